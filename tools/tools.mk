@@ -22,7 +22,8 @@ test-sim2:
 	@mkdir -p build/sim2; passed=0; failed=0; \
 	for test in $(SIM2_TESTS); do \
 	  if $(POPPY) sim -f rtl/gbl_small.f -f rtl/gbl_chk.f -I . dv/top/gbl_ref_pkg.sv \
-	      dv/top/gbl_image_pkg.sv dv/top/tb_top.sv --top tb_top --seed 1 +TEST=$$test \
+	      $(filter-out dv/top/gbl_ref_pkg.sv,$(sort $(wildcard dv/top/gbl_*_pkg.sv))) \
+	      dv/top/tb_top.sv --top tb_top --seed 1 +TEST=$$test \
 	      > build/sim2/$$test.log 2>&1 && grep -q "TEST PASSED" build/sim2/$$test.log; then \
 	    passed=$$((passed + 1)); echo "PASS $$test"; \
 	  else \
@@ -30,3 +31,38 @@ test-sim2:
 	  fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; test $$failed -eq 0
+
+# Synthesis timing at the ASAP7 slow corner, one unit top at a time or the
+# whole gbl_top. Reports go to build/synth/<build>/<top>/, and a run that fails
+# or leaves a report the table can't read fails the target.
+SYN_BUILD   = $(or $(BUILD),large)
+SYN_DIR     = build/synth/$(SYN_BUILD)
+SYN_THREADS ?= 4
+SYN_TIMEOUT ?= 3600
+SYN_UNITS   ?= gbl_key_hash gbl_trie_walk gbl_result_merge gbl_ecmp_select \
+               gbl_nexthop gbl_admit gbl_cmd_dispatch gbl_regs gbl_scrubber \
+               gbl_mem_init gbl_port_arbiter gbl_long_prefix gbl_route_unit \
+               gbl_group_engine
+
+# $(call syn_tops,TOPS,TABLE)
+define syn_tops
+	@status=0; for top in $(1); do \
+	  out=$(SYN_DIR)/$$top; \
+	  rm -rf $$out; mkdir -p $$out; \
+	  echo "synth: $(SYN_BUILD) $$top"; \
+	  timeout $(SYN_TIMEOUT) $(GATESYN) --run-record $$out/run.json tools/syn.tcl \
+	    $$top rtl/gbl_$(SYN_BUILD).f $$out syn/gbl.sdc $(SYN_THREADS) \
+	    > $$out/syn.log 2>&1 || { echo "synth: $$top failed, see $$out/syn.log"; status=1; }; \
+	done; \
+	python3 tools/syn_table.py $(SYN_DIR) $(1) > $(SYN_DIR)/$(2) || status=1; \
+	cat $(SYN_DIR)/$(2); \
+	exit $$status
+endef
+
+.PHONY: synth-units synth
+
+synth-units:
+	$(call syn_tops,$(SYN_UNITS),units.txt)
+
+synth:
+	$(call syn_tops,gbl_top,top.txt)
