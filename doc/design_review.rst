@@ -5,8 +5,8 @@ The plan was reviewed before any design work by reviewers who had no part in
 it and who were given only the requirements and the plan. Each finding below
 is a concrete case that broke the plan, the fix that went into the design, and
 the test or run that covers it. A second review of the plan later added the
-cases marked SR. Where the covering test is not written yet, because the unit
-it needs is not built, the table says so.
+cases marked SR. Where a covering test is written but fails, or is not
+written yet, the table says so.
 
 Test names are ``bench build test`` as listed by ``make test``. The top bench
 is ``top``.
@@ -31,21 +31,24 @@ First review
      - A command completes only after the drain mark of its last table write
        has passed.
      - ``top small drain_raw``, ``top small drain_nexthop``,
-       ``cmd_dispatch small drain``
+       ``cmd_dispatch small drain``, ``top small route_dr1``
    * - DR-2
      - 16K random /128 routes in 4K single-hash 4-way sets fail from about
        2.2K routes on.
      - high
      - Two banks of 4-way sets with independent hashes, bounded moves, and
        overflow into the ternary table.
-     - not written yet: the long-prefix unit is not built
+     - ``top small long_capacity``, ``top large long_capacity`` (2,048 and
+       16,384 routes, none refused), ``long_prefix large fill``; the forced-move
+       case ``top small long_moves`` fails (a known fault, see the README)
    * - DR-3
      - The aging scan reads an idle bucket, a new flow hits it, and the scan's
        later write moves the bucket and overwrites the fresh activity time.
      - high
      - The candidate bucket is held from the activity read until the write,
        and a hit on it cancels the move.
-     - not written yet: the group engine is not built
+     - ``group_engine small scan_hit``, ``scan_hit_held``; ``top small
+       group_hit_cancel``, ``group_hit_cancel_held``
    * - DR-4
      - An unbalanced group keeps the aging scan asking for every free slot and
        a raw read below it in priority is never granted.
@@ -53,14 +56,16 @@ First review
      - Round-robin among engine, raw access and scrubber on every table, with
        the scrubber paced by a register.
      - ``top small raw_progress`` (raw reads against the scrubber under full
-       load); the aging scan half waits for the group engine
+       load); ``top small group_raw_progress`` is written and fails against the
+       group engine (known failure)
    * - DR-5
      - Buckets held copies of member ports. A next hop moves to another port,
        that port fails, and the stale copy keeps the flow on a dead path.
      - medium
      - No port copies. Both next-hop copies are read in one stage and the port
        comes from the table.
-     - ``top small lookup_failover``; the port-change case waits for a test
+     - ``top small lookup_failover``, ``group_engine small scan_port``;
+       ``top small group_backup_port`` is written
    * - DR-6
      - Epochs that close only at the next commit never drain under full load,
        so freed blocks never return. Size-class lists strand memory.
@@ -68,14 +73,17 @@ First review
      - Drain marks from admission and retirement counts, waiting allocations,
        a buddy allocator with coalescing.
      - drain marks: ``admit small credits``, ``top small drain_raw``;
-       allocator not built
+       allocator: ``node_alloc small limbo_release``, ``node_alloc small
+       exhaust``, ``top small route_pool_exhaust``
    * - DR-7
      - A flipped bit in a free-list link, or in one child of a large node,
        blocks every later update of that list or node.
      - high
      - Links are parity-checked and a bad list is abandoned and counted. Copied
        words keep their bad parity. A prune command detaches a damaged subtree.
-     - not written yet: allocator and route engine not built; lookup side by
+     - ``node_alloc small bad_link``, ``route_engine small parity``,
+       ``top small route_parity_free``, ``top small route_parity_sibling``,
+       ``top small route_parity_replace``, ``top small route_prune``,
        ``top small lookup_parity_node``
    * - DR-8
      - Every member of underlay group U1 is on a failed port, and the overlay
@@ -83,7 +91,9 @@ First review
      - medium
      - A down bit per underlay group, set by command (and by the group engine
        when U1 loses its last member), moves overlay traffic to the backup.
-     - ``top small lookup_overlay_down``
+     - ``top small lookup_overlay_down``; the engine's own setting in
+       ``group_engine small last_member``, and ``top small group_last_member``
+       is written and fails against the group engine (known failure)
    * - DR-9
      - The block is reset after the first beat of a three-beat command, and the
        second beat is then parsed as a header.
@@ -96,8 +106,8 @@ First review
        nodes against the 96-bit target.
      - high
      - Childless nodes are stored as half-row leaves.
-     - leaf format: ``trie_walk small leaf_mix``; the measurement waits for the
-       route engine and allocator
+     - leaf format: ``trie_walk small leaf_mix``; the measurement of bits per
+       prefix after a 256K load is not written yet
    * - DR-11
      - The level's compute clock counted, added, selected and added again,
        about 3 ns in all.
@@ -116,7 +126,8 @@ First review
      - A free one-entry result block cannot hold a link plus parity.
      - medium
      - Two result entries per word, and the result pool counts words.
-     - result format: ``top small lookup_parity_result``; pool not built
+     - result format: ``top small lookup_parity_result``; the result pool's
+       records in ``node_alloc formal random`` and the other allocator runs
 
 Second review
 -------------
@@ -139,7 +150,8 @@ Second review
        on a different egress port if the group has one, and affected buckets
        are rechecked when a next-hop write changes a port. Stated in the
        specification, section Update commands.
-     - not written yet: the group engine is not built
+     - ``group_engine small scan_port``; ``top small group_backup_port`` is
+       written
    * - SR-2
      - With 64 buckets as the smallest group, the bucket memories hold half of
        the underlay groups and a quarter of the overlay groups.
@@ -164,7 +176,8 @@ Second review
      - medium
      - A member add assigns ownerless buckets at once, and aging applies only
        to owned buckets. Stated in the specification, section Update commands.
-     - not written yet: the group engine is not built
+     - ``group_engine small last_member``; ``top small group_empty_refill`` is
+       written and fails against the group engine (known failure)
    * - SR-5
      - Two route commits within one lookup's flight: a level-5 commit and an
        in-place modify of the /24 above it return a next hop that was never
@@ -173,11 +186,97 @@ Second review
      - Every route commit, in-place modifies included, waits for the previous
        commit's drain mark. Stated in the specification, section Update
        commands.
-     - not written yet: the route engine is not built
+     - ``top small route_commit_pair``, ``route_engine small atomic``
    * - SR-6
      - A hit between the aging scan's activity read and its idle-mark write is
        overwritten by the mark, and a busy bucket is later moved.
      - medium
      - A hit on the scanned bucket cancels the mark as well as the move.
        Stated in the specification, section Update commands.
-     - not written yet: the group engine is not built
+     - ``group_engine small scan_hit``, ``scan_hit_held``; ``top small
+       group_hit_cancel``, ``group_hit_cancel_held``
+
+Review of the update engines
+----------------------------
+
+The hand-off of commands to three engines, the shared table requesters, the
+allocator's free records, the route engine's commit rule, the group rules and
+the long-prefix placement were reviewed the same way before the engines were
+integrated. The cases marked ER came out of that review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ER-1
+     - The route engine compared the previous commit's drain mark only when
+       its next commit was ready. After more than 32,768 admissions with no
+       command, the 16-bit mark looked not passed and the next commit waited
+       for good.
+     - high
+     - Every held mark is watched every clock and cleared once it has passed.
+     - ``route_engine small mark_wrap``, ``route_engine large mark_wrap``, the
+       route engine checker's ``a_mark_dropped``
+   * - ER-2
+     - A member add to an empty underlay group, then a group down command for
+       that group. The dispatcher executed the down write while the engine
+       was still filling buckets, and the engine's clear landed last.
+     - medium-high
+     - A group down command waits until the group engine has completed every
+       earlier command.
+     - the dispatcher checker's ``a_down_after_group`` in every
+       ``cmd_dispatch`` and ``top`` run
+   * - ER-3
+     - Removing the only member of a 4,096-bucket underlay group set its down
+       bit only after the bucket pass, so overlay lookups trapped on emptied
+       buckets for about 0.4 ms while the backup group was live.
+     - medium
+     - The down bit is set once the remove has passed its checks, before the
+       first bucket write.
+     - ``group_engine small down_first``
+   * - ER-4
+     - A raw read of a root entry issued after a route add was granted before
+       the add's commit and returned the old word, although its completion
+       followed the add's.
+     - medium
+     - A raw access to a table that an engine owns waits until that engine has
+       completed every earlier command. A next-hop write does not wait, and
+       the specification says a running group command may see it.
+     - the dispatcher checker's ``a_raw_after_engine`` in every
+       ``cmd_dispatch`` and ``top`` run, ``cmd_dispatch small engine_order``
+   * - ER-5
+     - With the scrubber on the bucket table, the engine gets one free cycle
+       in 32, and a member remove in a 4,096-bucket group misses the stated
+       bound of 32 clocks a bucket.
+     - medium
+     - The bound is 96 clocks a bucket, since the engine is sure of one free
+       cycle in three.
+     - ``top large group_remove_bound``
+   * - ER-6
+     - A bad free record abandoned its list, but blocks further down kept
+       their tags, and each later free of their buddies read the bad record
+       again and dropped the list anew, leaking healthy blocks each time.
+     - medium
+     - An unlink that finds a bad or untagged neighbour writes nothing and
+       frees the block alone without coalescing.
+     - ``node_alloc small bad_neighbour``, ``node_alloc small bad_leftover``
+       and their large runs, the pool checker's head-only list drop
+   * - ER-7
+     - The scan could not visit a bucket every ``AGING_INTERVAL`` clocks for
+       small intervals, because a visit that writes needs two free cycles.
+     - low
+     - The specification says at most one bucket every interval and gives the
+       cost of a visit and of opening a group.
+     - no test; a statement of pace
+   * - ER-8
+     - A hit cancelled the scan's backup repair as well, so the busiest
+       buckets of a group kept a backup on the primary's port.
+     - low
+     - A hit cancels the move and the idle mark only; a backup rewrite goes
+       ahead.
+     - ``top small group_hit_cancel``, ``top small group_backup_port``

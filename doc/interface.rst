@@ -139,8 +139,8 @@ Longest-prefix match
 
 Routes are kept per VRF and family. IPv4 prefixes of length 0 to 32 and IPv6
 prefixes of length 0 to 64 live in the trie. IPv6 prefixes of length 65 to 128
-belong to the long-prefix unit, which is not built in this release, so such
-lookups see only the trie. The longest matching prefix wins, and a host route
+live in the long-prefix unit: /128 host routes in the host table and /65 to
+/127 in the ternary table. The longest matching prefix wins, so a host route
 beats a ternary entry, which beats a trie match.
 
 Trie layout
@@ -280,12 +280,14 @@ Id     Table                 Rows              Word
 18     underlay activity     underlay buckets  as table 15
 19     next hop A            next hops         ``gbl_nexthop_t`` + parity (33 bits)
 20     next hop B            next hops         copy of table 19
-21-28  host bank b, way w    host sets         table 21 + 4b + w, not built yet
-29     overlay member        overlay buckets   not built in this release
-30     underlay member       underlay buckets  not built in this release
+21-28  host bank b, way w    host sets         ``gbl_host_way_t`` + parity, table
+                                               21 + 4b + w
+29     overlay member        overlay buckets   ``gbl_member_t`` + parity
+30     underlay member       underlay buckets  ``gbl_member_t`` + parity
+31     ternary               ternary entries   ``gbl_ternary_t`` + parity, in flops
 =====  ====================  ================  ======================================
 
-Widths are for the large build. In the small build the node rows are 158 bits
+Widths are for the large build. In the small build the node rows are 160 bits
 and the group and bucket words are narrower. The formal build has 8 levels, so
 tables 9 to 11 do not exist there.
 
@@ -344,25 +346,24 @@ copy-on-write commit of routes.
 
 A next-hop write updates copy A and then copy B. A route that names a next
 hop directly, and every primary member, is read from copy A, and every backup
-member from copy B. The route and group commands
-(0x10 to 0x13, 0x20, 0x21 and 0x23 to 0x26) belong to the update engines, which
-are not built in this release. They are checked for length and complete with
-status not supported. The group down command is executed.
+member from copy B. Route commands go to the route engine, or to the long-prefix
+unit for IPv6 lengths above 64, and group commands other than group down go to
+the group engine.
 
-Update commands
-~~~~~~~~~~~~~~~
-
-The route and group commands are specified here so that software and the
-testbench can be written against them. They complete with status not supported
-until their engines are built.
+Route commands
+~~~~~~~~~~~~~~
 
 A route add installs a prefix (exists if it is already present, no space if a
 bank or the result memory is full). A route delete removes one (not found if
 absent). A route modify changes the forwarding index of an existing prefix. A
 route prune detaches the subtree under a prefix and leaks its memory, which is
 how software recovers a range whose words have bad parity before adding its
-routes again. Lengths above 64 for IPv6 go to the long-prefix unit: 128 to the
-host table, and 65 to 127 to the ternary table.
+routes again. IPv4 lengths 0 to 32 and IPv6 lengths 0 to 64 go to the trie.
+IPv6 lengths 65 to 128 go to the long-prefix unit: 128 to the host table and 65
+to 127 to the ternary table. (The formal build's trie holds 16 address bits of
+either family, so there the long-prefix unit takes IPv6 lengths 17 to 128.) An IPv4 length above 32, a VRF at or above the
+build's VRF count, or a forwarding index of a reserved form completes with
+status range. Address bits beyond the length are ignored.
 
 The route engine builds every changed node and result array in free memory and
 commits with one write of an existing word, so a lookup sees the whole old path
@@ -372,34 +373,148 @@ the drain mark of the previous commit has passed. Without that wait a lookup
 that read its trie path before one commit could read its result entry after a
 second one and return a next hop that was never correct for it.
 
-A group create writes a group entry (exists if valid already, range if the
-bucket region does not fit). Its buckets start without an owner. A member add
-assigns every bucket that has no owner to members below quota at once, without
-waiting for the buckets to go idle, because no flow is being served there. It
-also sets the quotas from the weights: member k's upper bound is
-``round(size * cumulative weight / total weight)`` and its quota is the
-difference from the previous bound, so the quotas add up to the group size. A
-member remove rewrites the removed member's buckets at once to members below
-quota. No other bucket's primary changes. A weight change only sets quotas.
+A host route is placed in one of two 4-way sets, one in each host bank. The
+set index comes from ``h = zlib.crc32(s)`` over the 18-byte string ``s`` of the
+VRF as two bytes, most significant first, followed by the 16 address bytes
+(bit 127 first). Bank 0 uses set ``h mod S`` and bank 1 set ``(h >> 16) mod
+S``, with ``S`` the build's host sets. A new route goes to the emptier of its
+two sets (bank 0 on a tie), in its lowest free way. When both are full the
+unit moves resident routes to their other sets, writing each new copy before
+clearing the old one, so a lookup in flight always finds every resident route.
+If any of the eight residents has a free way in its other set, the lowest such
+way (bank 0 first) takes it and the add needs that one move. Otherwise the
+unit follows a path of moves chosen at random, so a route can overflow while a
+longer path of moves exists. An add moves at most eight resident routes. A route that still can't be
+placed goes to the ternary table as a /128 entry, and only when that is full
+does the add complete with status no space. A /128
+route is reported with match source host wherever it is stored. A /65 to /127
+route takes the lowest free ternary entry. Among ternary entries of equal length
+that match, the lowest entry wins, and an entry whose length is outside 65 to
+128 never matches.
 
-Whenever a bucket's primary or backup is written, its backup is chosen among
-the group's members on a different egress port from the primary if the group
-has one, and the buckets whose primary and backup then share a port are
-rechecked when a next-hop write changes a member's port.
+A long-prefix command reads the route's two host sets and every ternary entry.
+A bad word among them makes an add, delete or modify complete with status
+parity and change nothing, while a prune ignores parity and clears the
+matching word, which is how software removes a damaged entry. Its statuses
+rank range first, then parity, then exists, not found or no space. For an add
+or modify, a forwarding beat with any of bits 63 to 18 set is out of range.
 
-The aging scan moves a bucket from a member above quota to one below quota only
-if the bucket is owned by a current member and its activity time is older than
-``IDLE_PERIOD``. It also writes an idle mark into entries it has found idle, so
-that timer wrap cannot make an old entry look recent. A lookup hit on the
-scanned bucket between the scan's activity read and its write cancels both the
-move and the mark. A group with too few idle buckets stays unbalanced until
-more buckets go idle.
+Group commands
+~~~~~~~~~~~~~~
 
-A group swap fills a new bucket region from the member list and then switches
-the group entry's base and size in one write. It completes after that write's
-drain mark has passed, so software may reuse the old region at once. A group
-whose last member is removed has its down bit set, so an overlay moves its
-flows to the backup underlay group.
+Each group has a member region of ``member_limit`` rows in its level's member
+table, starting at row ``member_base``. Member slot ``s`` is row ``member_base +
+s``. A row holds ``gbl_member_t``: valid, target (next hop for an underlay
+group, underlay group for an overlay group), weight, quota, count (the buckets
+whose primary is this member) and the member's backup choice.
+
+==========  ============================================================
+Command     Effect and checks
+==========  ============================================================
+create      Range if the group index, the log2 size, the bucket region,
+            the member region or ``member_limit`` (1 to the build's
+            members per group) is out of range, or if either region
+            overlaps that of another valid group of the level. Exists if
+            the group is valid. Writes every bucket of the region empty
+            (no owner), clears every member row of the region, then
+            writes the group entry.
+delete      Not found if the group is not valid. Writes the group entry
+            invalid. Both regions may be reused once it completes.
+member add  Not found if the group is not valid. Range if the slot is at
+            or above ``member_limit`` or the target is out of range.
+            Exists if the slot is valid. Writes the member, sets every
+            quota, then gives each bucket without an owner a primary by
+            rule A and a backup by rule B.
+remove      Not found if the group or the slot is not valid. Clears the
+            member and sets every quota. Each bucket whose primary was the
+            member gets a new primary by rule A and a backup by rule B, and
+            each bucket whose backup was the member gets a backup by rule
+            B. With no member left those buckets have no owner.
+weight      Not found if the group or the slot is not valid. Writes the
+            weight and sets every quota. A bucket that has an owner
+            keeps it, and each bucket without an owner gets a primary
+            by rule A and a backup by rule B.
+swap        Not found if the group is not valid. Range if the new region
+            or size is out of range or overlaps a valid group of the
+            level, the swapped group's own old region included. Fills
+            the new region as if every bucket had no owner and every count
+            were zero, then writes the group entry's base and size in one
+            write. The old region is free once the swap completes.
+==========  ============================================================
+
+Every group command checks its group index first: an index at or above the
+level's group count completes with status range. The other checks follow in
+the order of the table: the group's existence, then the ranges of the other
+fields, then the member slot's existence. A bucket without an owner holds the
+empty word (all zero). A member row holds valid, target, weight, quota and
+count as the model keeps them, and its backup choice field, which software
+should not rely on. A member add, remove or weight change that reads a bucket
+word with bad parity cannot trust the owner it names. It gives that bucket a
+primary by rule A and a backup by rule B as if it had no owner, reports the
+parity error (``PERR_COUNT``, ``PERR_LOG`` and interrupt bit 2) and completes
+with status ok. The lost word's owner keeps the bucket in its count, so that
+member may end one bucket short of its quota, and a resilient group may stay
+counted in ``AGING_UNBALANCED`` until a swap rebuilds the counts.
+
+Quotas follow cumulative rounding over the valid members in ascending slot
+order. With ``W`` the total weight and ``C_k`` the weight of the members up to
+and including slot ``k``, member ``k``'s bound is ``B_k = floor((2 * size *
+C_k + W) / (2 * W))`` and its quota is ``B_k - B_j``, where ``j`` is the
+previous valid slot (``B = 0`` before the first). The quotas add up to the
+group size. With ``W = 0`` every quota is zero. For example weights 1, 1 and 2
+in a 16-bucket group give bounds 4, 8 and 16 and quotas 4, 4 and 8.
+
+Rule A gives buckets their primaries. The buckets that need one are taken in
+ascending order, and each goes to the valid member with the lowest slot whose
+count is below its quota, whose count then rises by one. If no member is below
+quota the bucket has no owner, which traps with reason no member.
+
+Rule B chooses a backup for a primary in slot ``p``: the first valid member
+after ``p`` in cyclic slot order whose port differs from the primary's, else
+the first valid member after ``p``, else none. For an underlay group the port
+of a member is the port of its next hop in copy A. For an overlay group every
+member counts as a port of its own, so the backup is the next valid member.
+
+An underlay group's down bit is set by the group engine when a member remove
+that leaves no member has passed its checks, before the engine rewrites the
+first bucket, and cleared when a member add to a group that had none has
+written its buckets. Software
+can set and clear it at any time with the group down command.
+
+Resilient groups and aging
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A member add or a weight change moves no bucket that has an owner. The aging
+scan moves such buckets later, and only idle ones. When ``AGING_INTERVAL`` is
+not zero the scan of each level visits at most one bucket every
+``AGING_INTERVAL`` clocks. A visit that writes needs two bucket-table cycles,
+so under full lookup load it takes at least 32 clocks, and opening a group
+reads every member's next hop once. It takes the valid resilient groups in index order and their buckets
+in ascending order, and starts again after the last group. At the start of a
+group it sets every member's backup choice by rule B from the current next-hop
+ports.
+
+A bucket is idle when its activity entry has the idle mark set, or when
+``(TIME - stamp) mod 2^15`` is at least ``IDLE_PERIOD``. For an idle bucket
+whose primary is above its quota while another member is below quota, the scan
+moves the primary by rule A and writes the backup by rule B. An idle bucket
+that is not moved gets its idle mark set, so that timer wrap cannot make an old
+entry look recent. For any bucket whose backup differs from the backup choice
+of its primary, the backup is rewritten, which is how a next-hop write that
+moves a member to another port is repaired. A lookup that hits the bucket
+between the scan's activity read and its write cancels the move and the mark.
+A backup rewrite goes ahead, because it moves no flow. A group whose pass ends with a member still above quota is
+counted in ``AGING_UNBALANCED`` until a later pass ends balanced or the group
+is deleted. Where the scan starts after ``AGING_INTERVAL`` leaves zero is not
+specified.
+
+Plain groups are never scanned. Their buckets change only by member add and
+remove as above, and by swap.
+
+A member remove, in a group of ``2^n`` buckets and ``m`` member rows, completes
+within ``96 * 2^n + 64 * m + 1,024`` clocks of its last command beat, when no
+earlier command is pending, under
+full lookup load.
 
 Completions
 -----------
@@ -415,7 +530,7 @@ opcode      63:56  the command's opcode
 tag         55:48  the command's tag
 status      47:40  see below
 reserved    39:32  zero
-info        31:0   zero in this release
+info        31:0   zero
 ==========  =====  ==========================================================
 
 ====  ================  ====================================================
@@ -426,17 +541,24 @@ Code  Status            Cause
                         before the last one
 0x02  bad opcode        unknown opcode
 0x03  range             table, row, index, VRF or group out of range
-0x04  not supported     the operation or table is not built in this release
+0x04  not supported     the operation or table does not exist in this build
 0x05  parity            the command read a word with bad parity
 0x06  no space          a table or pool is full
 0x07  not found         the route or member does not exist
 0x08  exists            the route or member already exists
 ====  ================  ====================================================
 
-A command that fails changes nothing. Commands execute in arrival order and
-complete in that order in this release. A fenced command starts only after
-every earlier command has completed, which means that its completion packet
-has been transferred.
+A command that fails changes nothing. Completions leave in command order. The
+dispatcher executes raw, next-hop, seed and group down commands itself, in
+order, and hands route and group commands to the route engine, the long-prefix
+unit and the group engine, each of which executes its own commands in order.
+Commands of different executors can run at the same time. Two exceptions keep
+command order where it matters: a raw read or write of a table that an engine
+owns waits until that engine has completed every earlier command, and a group
+down command waits until the group engine has. A next-hop write does not wait,
+so a group command that is still running may choose backups from the new port.
+A fenced command starts only after every earlier command has completed, which
+means that its completion packet has been transferred.
 
 A command that writes a table completes only after every lookup accepted before
 its last write has left the pipeline (its drain mark has passed). So once
@@ -465,43 +587,56 @@ are handled at a time. Byte strobes apply to writable registers. An address
 that is not in the table answers with SLVERR, reads returning zero. Writes to
 read-only registers are ignored with OKAY. ``AxPROT`` is ignored.
 
-======  ===============  ====  ==========  =======================================
-Offset  Name             Type  Reset       Contents
-======  ===============  ====  ==========  =======================================
-0x000   ID               RO    0x47424C45  block identifier
-0x004   VERSION          RO    0x00010000  interface version
-0x008   VRFS             RO    build       VRF count
-0x00C   PORTS            RO    build       port count
-0x010   NEXTHOPS         RO    build       next-hop count
-0x014   UGROUPS          RO    build       underlay group count
-0x018   OGROUPS          RO    build       overlay group count
-0x020   CTRL             RW    0           bit 0 miss traps (1) or drops (0);
-                                           bits 15:8 miss code; bit 31 writes 1 to
-                                           clear every counter and the parity log,
-                                           reads 0
-0x024   STATUS           RO    0           bit 0 initialization done
-0x028   SCRUB_INTERVAL   RW    0           clocks between scrub reads, 0 stops
-0x02C   TIME_TICK        RW    333         clocks per activity time unit, 0 stops
-0x030   TIME             RO    0           activity time, 15 bits
-0x034   IDLE_PERIOD      RW    256         aging idle period in time units
-0x038   AGING_INTERVAL   RW    0           clocks between aging reads, 0 stops
-0x040   INT_STATUS       W1C   0           bit 0 trap, bit 1 command error,
-                                           bit 2 parity error
-0x044   INT_ENABLE       RW    0           same bits
-0x050   PERR_COUNT       RO    0           parity errors seen
-0x054   PERR_LOG         RO    0           first error: bit 31 valid, 4:0 table
-0x058   PERR_ADDR        RO    0           first error's row
-0x060   LOOKUP_COUNT     RO    0           keys accepted
-0x064   FWD_COUNT        RO    0           results forwarded
-0x068   DROP_COUNT       RO    0           results dropped
-0x06C   TRAP_COUNT       RO    0           results trapped
-0x070   BACKUP_COUNT     RO    0           results forwarded by the backup
-0x080   REASON_COUNT[r]  RO    0           results with reason r, at 0x080 + 4r,
-                                           r from 0 to 7
-0x0A0   CMD_COUNT        RO    0           completions sent
-0x0A4   CMD_ERR_COUNT    RO    0           completions with a status other than ok
-0x0A8   DROP_BEAT_COUNT  RO    0           command beats dropped while resyncing
-======  ===============  ====  ==========  =======================================
+======  ================  ====  ==========  =======================================
+Offset  Name              Type  Reset       Contents
+======  ================  ====  ==========  =======================================
+0x000   ID                RO    0x47424C45  block identifier
+0x004   VERSION           RO    0x00010000  interface version
+0x008   VRFS              RO    build       VRF count
+0x00C   PORTS             RO    build       port count
+0x010   NEXTHOPS          RO    build       next-hop count
+0x014   UGROUPS           RO    build       underlay group count
+0x018   OGROUPS           RO    build       overlay group count
+0x020   CTRL              RW    0           bit 0 miss traps (1) or drops (0);
+                                            bits 15:8 miss code; bit 31 writes 1 to
+                                            clear every counter and the parity log,
+                                            reads 0
+0x024   STATUS            RO    0           bit 0 initialization done
+0x028   SCRUB_INTERVAL    RW    0           clocks between scrub reads, 0 stops
+0x02C   TIME_TICK         RW    333         clocks per activity time unit, 0 stops
+0x030   TIME              RO    0           activity time, 15 bits
+0x034   IDLE_PERIOD       RW    256         aging idle period in time units
+0x038   AGING_INTERVAL    RW    0           clocks between aging reads, 0 stops
+0x040   INT_STATUS        W1C   0           bit 0 trap, bit 1 command error,
+                                            bit 2 parity error
+0x044   INT_ENABLE        RW    0           same bits
+0x050   PERR_COUNT        RO    0           parity errors seen
+0x054   PERR_LOG          RO    0           first error: bit 31 valid, 4:0 table
+0x058   PERR_ADDR         RO    0           first error's row
+0x060   LOOKUP_COUNT      RO    0           keys accepted
+0x064   FWD_COUNT         RO    0           results forwarded
+0x068   DROP_COUNT        RO    0           results dropped
+0x06C   TRAP_COUNT        RO    0           results trapped
+0x070   BACKUP_COUNT      RO    0           results forwarded by the backup
+0x080   REASON_COUNT[r]   RO    0           results with reason r, at 0x080 + 4r,
+                                            r from 0 to 7
+0x0A0   CMD_COUNT         RO    0           completions sent
+0x0A4   CMD_ERR_COUNT     RO    0           completions with a status other than ok
+0x0A8   DROP_BEAT_COUNT   RO    0           command beats dropped while resyncing
+0x0B0   AGING_UNBALANCED  RO    0           groups whose last aging pass ended
+                                            with a member above quota
+0x0B4   ROUTE_LEAK        RO    0           units leaked by route prune
+0x100   POOL_ALLOC[p]     RO    0           units allocated in pool p, at
+                                            0x100 + 16p
+0x104   POOL_FREE[p]      RO    0           units free in pool p, at 0x104 + 16p
+0x108   POOL_LEAK[p]      RO    0           units leaked in pool p, at 0x108 + 16p
+======  ================  ====  ==========  =======================================
+
+The node allocator keeps one pool per node bank of levels 1 and up and one for
+the result memory. Pool ``p`` below ``levels - 1`` holds level ``p + 1`` and
+counts half rows, and pool ``levels - 1`` holds the result memory and counts
+words, so the large build has pools 0 to 10. A freed unit counts as allocated
+until it leaves limbo.
 
 Register bits that the table does not name read as zero and ignore writes.
 Counters and the writable interval registers are 32 bits wide, and counters
@@ -510,7 +645,8 @@ the result stream, and a completion when its header beat is transferred. An
 interrupt status bit is set by each trap result, each completion with an error
 status and each parity error (lookup, command or scrubber). ``irq_o`` is the OR
 of the status bits that are enabled. The activity time advances by one every
-``TIME_TICK`` clocks and wraps at 15 bits.
+``TIME_TICK`` clocks and wraps at 15 bits. A write of ``TIME_TICK`` restarts
+the count, so the first step after the write comes ``TIME_TICK`` clocks later.
 
 Parity errors
 -------------
@@ -526,6 +662,14 @@ several levels find bad words in the same clock, the lowest level is reported
 and the others trap without a report. A raw read returns the word as stored, parity bit
 included, and reports nothing.
 
+A route command that rebuilds a result array writes every new result word that
+takes an entry from a word with bad parity with bad parity too, so a lookup of
+either entry of that new word traps, even when the other entry came from a good
+word or is the route just added. An entry that the command removes carries
+nothing forward. A word with bad parity that the route engine must decode (on
+its walk, or the node it changes) makes the command complete with status
+parity and change nothing.
+
 A lookup trapped for bad VRF, or for parity in the seed, the trie or the
 long-prefix unit, has ``match_src`` and ``match_len`` zero. A parity error in
 the result word keeps the trie's match in both fields.
@@ -536,10 +680,13 @@ Reset and initialization
 There is one clock domain and one reset. While ``rst_ni`` is low every output
 valid and ready is low. After ``rst_ni`` rises the block leaves reset two
 clocks later. The register port accepts transfers from then on. The block then
-writes the empty value into every word of every table, which takes about as
-many clocks as the deepest table has rows (262,144 in the large build, 16,384
-in the small one). ``STATUS`` bit 0 rises when it is done, and only then do
-``key_ready_o`` and ``cmd_tready_o`` rise.
+writes the empty value into every word of every table. ``STATUS`` bit 0 rises
+when it is done, and only then do ``key_ready_o`` and ``cmd_tready_o`` rise.
+
+A table deeper than 2,048 rows is written 2,048 rows at a time, one row of
+every 2,048-row part in each clock, so every table is empty after at most
+2,048 writes. ``STATUS`` bit 0 rises about 2,090 clocks after ``rst_ni``
+rises in both builds.
 
 Reset discards every lookup in flight and every queued result, and every
 register returns to its reset value. A completion packet that was being sent
@@ -554,6 +701,9 @@ Lookups always win a table's port. Maintenance (initialization, commands and
 the scrubber) uses the cycles that lookups leave free, at least one in 16 on
 every table. Among commands and the scrubber the free cycles go round-robin,
 so neither can starve the other.
+Under full lookup load a raw read or write that finds no earlier command
+pending completes within 128 clocks of its last command beat, whatever the
+engines and the scrubber are doing.
 
 =========================================  ====================================
 Case                                       Outcome
@@ -580,8 +730,8 @@ ports                          256        64        4
 stride                         6          6         2
 IPv4 / IPv6 trie address bits  32 / 64    32 / 64   16 / 16
 levels                         11         11        8
-node rows, all levels          354,304    26,752    232
-result words (2 entries each)  262,144    16,384    64
+node rows, all levels          460,800    35,968    232
+result words (2 entries each)  262,144    32,768    64
 next hops                      65,536     8,192     16
 underlay groups / buckets      4,096 /    512 /     4 / 16
                                131,072    16,384

@@ -12,7 +12,15 @@ builder in ``dv/top/gbl_image_pkg.sv``. Every run starts from a random initial
 state, with all bound checkers in ``rtl/chk/`` active.
 
 Tests are named ``bench build test`` and listed in ``dv/unit/*/tests.list`` and
-``dv/top/tests*.list``. The requirements' corner cases and the review findings
+``dv/top/tests*.list``, which ``make test`` and CI run. Top-level runs that take
+a minute or more of simulation each are listed in ``dv/top/long.list`` and run
+by ``make test-long`` outside CI: both builds' ``group_random_aging``, the large
+build's ``group_weight_few_idle``, ``group_hit_cancel``, ``group_raw_progress``,
+``group_remove_parity`` and ``long_capacity``, ``group_remove_bound`` and
+``group_remove_bound_load`` in both builds, the small build's
+``group_hit_cancel_held``, and ``route_update_rate`` in both builds. The long
+loads that measure memory per prefix, capacity and the update rate are in
+``dv/top/measure.list`` (``make measure``). The requirements' corner cases and the review findings
 map to tests as below. A case whose unit is not built yet is kept here with
 the rule it must check, so the test is written when the unit lands.
 
@@ -90,37 +98,102 @@ reset in mid-traffic, first cycle after  top reset_traffic, reset_first_cycle,
 reset                                    admit reset, key_hash reset
 =======================================  ============================================
 
-Waiting for their units
------------------------
+Route updates
+-------------
 
-These cases are specified now (the interface specification, section Update
-commands) and get their tests when the route engine, allocator, group engine
-and long-prefix unit land.
+=======================================  ============================================
+Case                                     Tests
+=======================================  ============================================
+add, delete, modify mixes, statuses      top route_mix, route_mix_v4, route_mix_v6,
+                                         route_status; route_engine random
+a lookup in flight across a commit;      top route_mix, route_commit_pair, route_dr1,
+two commits in one flight                route_versions_nexthop; route_engine atomic
+a default route alone, empty VRF         top route_default_alone, route_empty_vrf
+add and delete on consecutive commands   top route_add_delete; route_engine add_delete
+stride multiples and node boundaries     top route_boundary; route_engine boundaries
+parity in a node being replaced          top route_parity_replace; route_engine parity
+a bad word that is only copied           top route_parity_sibling
+parity in a free-list record             top route_parity_free; node_alloc bad_link,
+                                         bad_head_link
+a bad or unlinked buddy or neighbour     node_alloc bad_neighbour, bad_leftover, bad_leftover_merge
+on a free
+a limbo block held across 32,768         node_alloc limbo_wrap
+admissions
+pool exhaustion; delete then add         top route_pool_exhaust; node_alloc exhaust,
+reusing the block under load             limbo_release
+reset in mid-command                     top route_reset; route_engine reset_mid
+prune                                    top route_prune; route_engine prune
+a drain mark held across 32,768          route_engine mark_wrap
+admissions
+500K route updates per second            top route_update_rate; route_engine rate
+=======================================  ============================================
 
-======================================================  ===========================
-Case                                                    Unit
-======================================================  ===========================
-add and delete of one prefix on consecutive commands    route engine
-a lookup in flight across a commit returns the old or   route engine
-new longest match; two commits within one lookup's
-flight (an in-place modify after a deeper add)
-a parity error in a node being replaced                 route engine
-a freed block is not reused while a lookup can reach    allocator
-it; delete then add needing the same block under load
-a weight increase with too few idle buckets             group engine
-removing a member changes no other primary; adding      group engine
-one moves only idle buckets
-a backup on the same port as its primary is replaced    group engine
-when the group has another port; recheck after a
-next-hop port change
-an emptied resilient group gives its buckets to the     group engine
-next member at once
-a hit between the aging scan's read and write cancels   group engine
-the move and the idle mark
-full host-route capacity with random addresses          long-prefix unit
-500K route updates per second under full lookup load    route engine
-bits per IPv4 prefix after a random-order load          route engine, allocator
-======================================================  ===========================
+Long prefixes
+-------------
+
+=======================================  ============================================
+Case                                     Tests
+=======================================  ============================================
+host over ternary over trie, longest     top long_ranking
+ternary, lowest entry on a tie
+statuses of long route commands          top long_status
+random long routes over trie routes      top long_random; long_prefix random
+full host-route capacity                 top long_capacity; long_prefix fill
+moves never miss, overflow to ternary,   top long_moves; long_prefix moves, overflow
+no space
+one move placed where one will do        top long_moves; long_prefix one_move
+parity in a host way and a ternary       top long_parity_host, long_parity_ternary;
+entry, repair by prune                   long_prefix parity
+=======================================  ============================================
+
+Groups
+------
+
+=======================================  ============================================
+Case                                     Tests
+=======================================  ============================================
+random group and member commands with    top group_random, group_random_aging;
+every status                             group_engine random, create_delete
+removing a member changes no other       top group_random (scoreboard check);
+primary; adding moves only idle buckets  group_engine add_remove, checker a_remove_keeps
+a group whose last live member dies      top group_last_member; group_engine last_member
+a weight increase with too few idle      top group_weight_few_idle;
+buckets                                  group_engine scan_unbalanced
+a backup on the same port as its         top group_backup_port; group_engine scan_port
+primary; repair after a port change
+an emptied group refilled at once        top group_empty_refill
+a hit between the scan's read and write  top group_hit_cancel; group_engine scan_hit,
+                                         scan_hit_load
+a hit on an aging write held behind raw  top group_hit_cancel_held; group_engine
+access                                   scan_hit_held
+scan steps at most one per interval      top group_scan_pacing; group_engine scan_pace
+scan stopped and restarted               top group_weight_few_idle, group_scan_restart;
+                                         group_engine scan_restart
+a member command over a bucket with bad  top group_remove_parity (rebuilt bucket, the
+parity                                   old owner's count kept, the open weight-change
+                                         case, AGING_UNBALANCED until a swap);
+                                         group_engine parity
+down bit before the first bucket write   group_engine down_first
+a removal while the scan holds a         top group_remove_during_scan
+candidate of the same group
+a remove while the scan opens a group    group_engine remove_open
+raw access bound during a scan           top group_raw_progress
+member remove bound, 4,096 buckets       top group_remove_bound; group_engine
+                                         remove_bound
+remove bound while the scan opens a      top group_remove_bound_load
+512-member group under full load
+=======================================  ============================================
+
+Measurements
+------------
+
+``make measure`` runs the long loads outside CI, from the tables described
+below. ``measure_bits`` loads the IPv4 table in random order and prints the
+trie and result memory in use per prefix from the pool registers.
+``measure_capacity`` loads a build's stated tables and then looks up every
+route against the model. ``measure_update_rate`` runs a mixed add, delete and
+modify trace over a loaded table under full lookup load and prints the update
+rate with the lookup rate and latency of the same run.
 
 Cover points
 ------------
@@ -130,3 +203,107 @@ functional cover points are the cases in the tables above, each of which has a
 directed test that checks it reached the case (for example, the failover tests
 check that results were offered on both sides of the fall, and the drain tests
 that lookups were in flight across the write).
+
+Generated prefix tables
+-----------------------
+
+The measurement tests load prefix tables made by ``dv/scripts/gen_prefixes.py``
+on fixed seeds, and the generated files are kept in ``dv/tests/cases/``. Each
+line holds one prefix as VRF, family (0 for IPv4), length, address in hex with
+the host bits zero, and forwarding index in hex (``gbl_fwd_t``). The lines are
+in random order, and the first line of each file names the seed and the
+arguments that made it. Running the script without arguments makes every file
+again.
+
+=============================  ====  =========================================
+File                           Seed  Contents
+=============================  ====  =========================================
+prefixes_small.txt             101   16,384 IPv4, 4,096 IPv6 and 2,048 /128
+                                     prefixes in 64 VRFs
+prefixes_small_extra.txt       101   4,096 further prefixes of the same mix
+                                     and blocks, added by the update trace
+prefixes_large_v4.txt          201   262,144 IPv4 prefixes in 1,024 VRFs
+prefixes_large_v6.txt          202   65,536 IPv6 and 16,384 /128 prefixes in
+                                     1,024 VRFs
+=============================  ====  =========================================
+
+The largest file is under 6 MB, so the tests read every table from a file and
+none is generated inside the testbench. The large update-rate run loads the
+first lines of the large files and takes its adds from the lines after them.
+
+Length mix
+~~~~~~~~~~
+
+The mix follows the public summaries of the global routing table. In those
+reports the /24s are a little under 60 percent of IPv4 prefixes, the /22s and
+/23s come next at about 10 percent each, and lengths below /16 and above /24
+are rare. For IPv6 the /48s are about half of all prefixes and the /32s are the
+next group at about a tenth, followed by /64, /44 and /40. The shares below
+are the generator's weights, in percent of each family's prefixes below /65.
+The large files hold every length within 0.2 percentage points of its weight,
+and the small ones within about one point.
+
+======  =====  ======  =====  ======  =====
+IPv4    Share  IPv4    Share  IPv4    Share
+======  =====  ======  =====  ======  =====
+/8      0.02   /17     0.90   /26     0.35
+/9      0.02   /18     1.5    /27     0.30
+/10     0.05   /19     2.7    /28     0.30
+/11     0.10   /20     4.0    /29     0.35
+/12     0.25   /21     4.8    /30     0.50
+/13     0.45   /22     10.0   /31     0.10
+/14     0.80   /23     9.4    /32     2.0
+/15     0.90   /24     58.4
+/16     1.5    /25     0.30
+======  =====  ======  =====  ======  =====
+
+==========  =====  ==========  =====
+IPv6        Share  IPv6        Share
+==========  =====  ==========  =====
+/32         11.0   /45 to /47  4.1
+/33 to /35  1.6    /48         50.5
+/36         2.5    /49 to /55  2.4
+/37 to /39  1.1    /56         4.0
+/40         5.0    /57 to /63  2.4
+/41 to /43  1.3    /64         8.6
+/44         5.5
+==========  =====  ==========  =====
+
+Host routes (/128) are given as a count of their own, a third of the IPv6
+lines in the small table and a fifth in the large one.
+
+Clustering
+~~~~~~~~~~
+
+Prefixes are placed in blocks, so that populated blocks hold several prefixes
+as they do in real tables. Each VRF keeps its own blocks.
+
+* An IPv4 prefix longer than /16 opens a new /16 block with probability 1/8
+  and otherwise joins one of the VRF's /16 blocks, chosen uniformly. A prefix
+  longer than /20 then opens a new /20 inside that /16 with probability 1/3
+  and otherwise joins one of its /20s. The remaining bits are random. New /16
+  blocks are unicast (first byte 1 to 223, not 10 or 127).
+* An IPv4 prefix of /16 or shorter covers one of the VRF's /16 blocks with
+  probability 1/2, and otherwise lies anywhere in unicast space.
+* An IPv6 prefix joins one of the VRF's /32 blocks (a new one with probability
+  1/10, inside 2000::/3). A prefix longer than /40 joins one of that block's
+  /40s (a new one with probability 1/3).
+* A /128 joins one of the VRF's /64 subnets (a new one with probability 1/4,
+  inside one of the /40 blocks), with a random interface identifier.
+
+In the large IPv4 table this gives 32,215 populated /16s holding on average
+7.8 prefixes longer than /16, and 89,619 populated /20s holding on average 2.5
+prefixes longer than /20, 63 percent of them two or more. In the large IPv6
+table the populated /32s hold 6.2 prefixes and the populated /40s 2.2 on
+average.
+
+VRFs and forwarding
+~~~~~~~~~~~~~~~~~~~
+
+VRFs 0 to 3 are busy and take 40, 15, 10 and 5 percent of the prefixes. The
+other 30 percent fall on the rest of the build's VRFs, with a share that falls
+as one over the VRF's rank (VRF 4 first). The forwarding index names a next
+hop from 1 to 64 for 55 percent of the prefixes, an underlay group from 1 to 8
+for 25 percent and an overlay group 1 or 2 for 12 percent. The other 8 percent
+drop or trap with a random code. These are the next hops and groups that the
+route tests set up.

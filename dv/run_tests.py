@@ -2,8 +2,11 @@
 """Build every testbench once per build and run the test lists in parallel."""
 import argparse
 import concurrent.futures
+import fcntl
+import fnmatch
 import glob
 import os
+import shutil
 import subprocess
 import sys
 import time
@@ -14,6 +17,7 @@ SIM = os.environ.get("VERILATOR", "verilator")
 
 
 PREPARES = {}
+CXX_OPTS = {}
 
 
 def read_list(path, bench):
@@ -22,24 +26,27 @@ def read_list(path, bench):
         line = line.split("#", 1)[0].strip()
         if line.startswith("prepare "):
             PREPARES.setdefault(bench, []).append(line.split()[1:])
+        elif line.startswith("cxxopt "):
+            CXX_OPTS[bench] = line.split()[1]
         elif line:
             fields = line.split()
             runs.append((fields[0], fields[1], fields[2:]))
     return runs
 
 
-def benches():
+def benches(lists):
     found = []
     for path in sorted(glob.glob(os.path.join(ROOT, "dv/unit/*/tests.list"))):
         unit = os.path.basename(os.path.dirname(path))
         sources = sorted(glob.glob(os.path.join(os.path.dirname(path), "*.sv")))
         found.append((unit, "tb_" + unit, sources, read_list(path, unit)))
-    top_sources = [os.path.join(ROOT, "dv/top", name)
-                   for name in ("gbl_ref_pkg.sv", "gbl_image_pkg.sv", "tb_top.sv")]
-    for name in ("tests.list", "tests_lookup.list"):
-        path = os.path.join(ROOT, "dv/top", name)
-        if os.path.exists(path):
-            found.append(("top", "tb_top", top_sources, read_list(path, "top")))
+    # Packages first, the harness last
+    top_dir = os.path.join(ROOT, "dv/top")
+    packages = sorted(glob.glob(os.path.join(top_dir, "gbl_*_pkg.sv")),
+                      key=lambda path: (not path.endswith("gbl_ref_pkg.sv"), path))
+    top_sources = packages + [os.path.join(top_dir, "tb_top.sv")]
+    for path in sorted(glob.glob(os.path.join(top_dir, lists))):
+        found.append(("top", "tb_top", top_sources, read_list(path, "top")))
     merged = {}
     for bench, top, sources, runs in found:
         if bench in merged:
@@ -72,7 +79,39 @@ def known_failures():
     return known
 
 
-def build(bench, top, sources, build_name, out_dir, coverage):
+def compiler_cache():
+    """Share compiled objects between builds and trees when ccache is present."""
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env.setdefault("OBJCACHE", "ccache")
+        env.setdefault("CCACHE_DIR", os.path.join(REPO, "build/ccache"))
+        # The generated sources use a precompiled header, which ccache takes
+        # only with these relaxations
+        env.setdefault("CCACHE_SLOPPINESS",
+                       "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+    return env
+
+
+def build_slot():
+    """Hold one of a few machine-wide slots while a top-level bench compiles.
+
+    Each top-level compile takes several gigabytes, and runs started side by side
+    from other trees would otherwise push the machine into swap.
+    """
+    memory = os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES")
+    slots = max(1, int(os.environ.get("GBL_BUILD_SLOTS", memory // (8 << 30))))
+    while True:
+        for slot in range(slots):
+            handle = open(os.path.join("/tmp", f"gbl_build_slot_{slot}.lock"), "w")
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                return handle
+            except OSError:
+                handle.close()
+        time.sleep(5)
+
+
+def build(bench, top, sources, build_name, out_dir, coverage, subset=None, cxx_opt=None):
     mdir = os.path.join(out_dir, f"{bench}_{build_name}")
     cmd = [SIM, "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "-j", "4", "-O2", "--x-assign", "unique", "--x-initial", "unique",
@@ -81,10 +120,28 @@ def build(bench, top, sources, build_name, out_dir, coverage):
            *sources, "--top-module", top, "-Mdir", mdir, "-o", "sim"]
     if coverage:
         cmd += ["--coverage-line", "--coverage-user"]
+    # A subset build holds only the named tests; the bench leaves the others out
+    if subset is not None:
+        os.makedirs(mdir, exist_ok=True)
+        with open(os.path.join(mdir, "tb_only.svh"), "w") as handle:
+            handle.write("// Tests of this build, written by dv/run_tests.py\n")
+            for test in sorted(subset):
+                handle.write(f"`GBL_TB_RUN({test})\n")
+        cmd += ["+define+GBL_TB_ONLY", "-I" + mdir]
+    cxx_opt = cxx_opt or CXX_OPTS.get(bench)
+    if cxx_opt:
+        cmd += ["-MAKEFLAGS", f"OPT_FAST={cxx_opt} OPT_SLOW={cxx_opt} OPT_GLOBAL={cxx_opt}"]
     log = os.path.join(out_dir, f"build_{bench}_{build_name}.log")
-    with open(log, "w") as handle:
-        status = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-    return status.returncode == 0, os.path.join(mdir, "sim"), log
+    slot = build_slot() if bench == "top" else None
+    started = time.time()
+    try:
+        with open(log, "w") as handle:
+            status = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                    env=compiler_cache())
+    finally:
+        if slot:
+            slot.close()
+    return status.returncode == 0, os.path.join(mdir, "sim"), log, time.time() - started
 
 
 def run(binary, bench, build_name, test, label, args, out_dir, timeout, seed):
@@ -111,24 +168,35 @@ def main():
     parser.add_argument("--out", default=os.path.join(REPO, "build/sim"))
     parser.add_argument("--bench", action="append", help="only these benches")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=2400)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--root", default=REPO, help="tree holding rtl/ and dv/")
     parser.add_argument("--only", action="append", help="bench:build:test")
+    parser.add_argument("--lists", default="tests*.list",
+                        help="top-level lists to read, a pattern in dv/top")
+    parser.add_argument("--subset", action="store_true",
+                        help="build each bench with only the selected tests in it")
+    parser.add_argument("--cxx-opt", help="C++ optimization flag for the builds, such as -O0")
     options = parser.parse_args()
+    started = time.time()
     ROOT = os.path.abspath(options.root)
+    # Builds and runs work in ROOT, so a relative output folder is taken from here
+    options.out = os.path.abspath(options.out)
     os.makedirs(os.path.join(options.out, "logs"), exist_ok=True)
     os.makedirs(os.path.join(options.out, "coverage"), exist_ok=True)
 
-    plan = benches()
+    plan = benches(options.lists)
     if options.bench:
         plan = {name: plan[name] for name in options.bench if name in plan}
     if options.only:
-        wanted = {tuple(item.split(":")) for item in options.only}
-        plan = {bench: [top, sources, [run_item for run_item in runs
-                                       if (bench, run_item[0], run_item[3]) in wanted
-                                       or (bench, run_item[0], "*") in wanted]]
+        wanted = [tuple(item.split(":")) for item in options.only]
+
+        def chosen(bench, run_item):
+            return any(bench == want[0] and run_item[0] == want[1]
+                       and fnmatch.fnmatchcase(run_item[3], want[2]) for want in wanted)
+
+        plan = {bench: [top, sources, [run_item for run_item in runs if chosen(bench, run_item)]]
                 for bench, (top, sources, runs) in plan.items()}
         plan = {bench: entry for bench, entry in plan.items() if entry[2]}
     known = known_failures()
@@ -141,57 +209,76 @@ def main():
             print(f"0 passed, 1 failed")
             return 1
 
-    # Each bench and build is compiled once; the compiles run side by side
+    # Each bench and build is compiled once, and its runs start as soon as its
+    # compile is done, so the long top-level compiles overlap the unit runs.
+    # Top-level compiles go first because they take longest.
     targets = sorted({(bench, run_item[0]) for bench, (_, _, runs) in plan.items()
-                      for run_item in runs})
-    binaries = {}
+                      for run_item in runs}, key=lambda target: (target[0] != "top", target))
     failed, passed, known_hits, fixed = [], [], [], []
-    with concurrent.futures.ThreadPoolExecutor(max(1, options.jobs // 4)) as pool:
-        jobs = {pool.submit(build, bench, plan[bench][0], plan[bench][1], build_name,
-                            options.out, options.coverage): (bench, build_name)
-                for bench, build_name in targets}
-        for job in concurrent.futures.as_completed(jobs):
-            ok, binary, log = job.result()
-            binaries[jobs[job]] = binary if ok else None
-            if not ok:
-                print(f"BUILD FAILED {jobs[job][0]} {jobs[job][1]}: see {log}")
+    builders = concurrent.futures.ThreadPoolExecutor(max(1, options.jobs // 2))
+    runners = concurrent.futures.ThreadPoolExecutor(options.jobs)
+    def subset(bench, build_name):
+        if not options.subset:
+            return None
+        return {test for run_build, test, _, _ in plan[bench][2] if run_build == build_name}
 
-    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        jobs = {}
-        for bench, (_, _, runs) in plan.items():
-            for build_name, test, args, label in runs:
-                binary = binaries.get((bench, build_name))
-                key = (bench, build_name, label)
-                if binary is None:
-                    failed.append((key, "build failed"))
-                    continue
-                jobs[pool.submit(run, binary, bench, build_name, test, label, args,
-                                 options.out, options.timeout, options.seed)] = key
-        for job in concurrent.futures.as_completed(jobs):
-            key = jobs[job]
-            ok, code, seconds, log = job.result()
-            name = " ".join(key)
-            if ok:
-                passed.append(key)
-                if key in known:
-                    fixed.append(key)
-                print(f"PASS {name} ({seconds:.0f} s)")
-            elif key in known:
-                known_hits.append(key)
-                print(f"KNOWN FAILURE {name}: {known[key]} (exit {code}, {log})")
-            else:
-                failed.append((key, f"exit {code}, {log}"))
-                print(f"FAIL {name} (exit {code}, {log})")
+    builds = {builders.submit(build, bench, plan[bench][0], plan[bench][1], build_name,
+                              options.out, options.coverage, subset(bench, build_name),
+                              options.cxx_opt): (bench, build_name)
+              for bench, build_name in targets}
+    running = {}
+    for job in concurrent.futures.as_completed(builds):
+        bench, build_name = builds[job]
+        ok, binary, log, seconds = job.result()
+        if not ok:
+            print(f"BUILD FAILED {bench} {build_name}: see {log}", flush=True)
+        else:
+            print(f"BUILT {bench} {build_name} ({seconds:.0f} s)", flush=True)
+        for run_build, test, args, label in plan[bench][2]:
+            if run_build != build_name:
+                continue
+            key = (bench, build_name, label)
+            if not ok:
+                failed.append((key, "build failed"))
+                continue
+            running[runners.submit(run, binary, bench, build_name, test, label, args,
+                                   options.out, options.timeout, options.seed)] = key
+    builders.shutdown()
+
+    for job in concurrent.futures.as_completed(running):
+        key = running[job]
+        ok, code, seconds, log = job.result()
+        name = " ".join(key)
+        if ok:
+            passed.append(key)
+            if key in known:
+                fixed.append(key)
+            print(f"PASS {name} ({seconds:.0f} s)", flush=True)
+        elif key in known:
+            known_hits.append(key)
+            print(f"KNOWN FAILURE {name}: {known[key]} (exit {code}, {log})", flush=True)
+        else:
+            failed.append((key, f"exit {code}, {log}"))
+            print(f"FAIL {name} (exit {code}, {log})", flush=True)
+    runners.shutdown()
 
     # Figures measured against the targets, as the tests printed them
     measured = []
     ran = set(passed) | {key for key, _ in failed} | set(known_hits)
-    for key in (("top", "small", "rate"), ("top", "large", "lookup_latency"),
-                ("top", "small", "lookup_failover")):
+    reported = (("top", "small", "rate"), ("top", "large", "lookup_latency"),
+                ("top", "small", "lookup_failover"), ("top", "small", "route_update_rate"),
+                ("top", "large", "route_update_rate"), ("top", "large", "group_remove_bound"),
+                ("top", "small", "group_raw_progress"), ("top", "small", "long_capacity"),
+                ("top", "large", "long_capacity"))
+    for key in reported:
+        if key not in ran:
+            continue
         log = os.path.join(options.out, "logs", "_".join(key) + ".log")
-        if key in ran and os.path.exists(log):
+        if os.path.exists(log):
             for line in open(log, errors="replace"):
-                if line.startswith(("RATE ", "LATENCY ", "FAILOVER ")) and line not in measured:
+                if line.startswith(("RATE ", "LATENCY ", "FAILOVER ", "UPDATES ", "BOUND ",
+                                    "CAPACITY ")) \
+                        and line not in measured:
                     measured.append(line)
     for line in measured:
         print("measured " + line.rstrip())
@@ -206,6 +293,7 @@ def main():
         print("no test matched the selection")
         print("0 passed, 1 failed")
         return 1
+    print(f"test stage wall time {time.time() - started:.0f} s")
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 

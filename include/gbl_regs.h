@@ -31,6 +31,11 @@
 #define GBL_REG_CMD_COUNT        0x0A0u
 #define GBL_REG_CMD_ERR_COUNT    0x0A4u
 #define GBL_REG_DROP_BEAT_COUNT  0x0A8u
+#define GBL_REG_AGING_UNBALANCED 0x0B0u
+#define GBL_REG_ROUTE_LEAK       0x0B4u
+#define GBL_REG_POOL_ALLOC(p)    (0x100u + 16u * (unsigned)(p))
+#define GBL_REG_POOL_FREE(p)     (0x104u + 16u * (unsigned)(p))
+#define GBL_REG_POOL_LEAK(p)     (0x108u + 16u * (unsigned)(p))
 
 /* Reset values; VRFS to OGROUPS depend on the build */
 #define GBL_ID_RESET              0x47424C45u
@@ -48,6 +53,9 @@
 #define GBL_PERR_LOG_RESET        0x00000000u
 #define GBL_PERR_ADDR_RESET       0x00000000u
 #define GBL_COUNT_RESET           0x00000000u
+#define GBL_AGING_UNBALANCED_RESET 0x00000000u
+#define GBL_ROUTE_LEAK_RESET      0x00000000u
+#define GBL_POOL_STAT_RESET       0x00000000u
 
 /* CTRL */
 #define GBL_CTRL_MISS_TRAP_SHIFT  0
@@ -115,6 +123,7 @@
 #define GBL_TABLE_HOST(bank, way)    (21u + 4u * (unsigned)(bank) + (unsigned)(way))
 #define GBL_TABLE_OVERLAY_MEMBER     29u
 #define GBL_TABLE_UNDERLAY_MEMBER    30u
+#define GBL_TABLE_TERNARY            31u
 
 /* Command header */
 #define GBL_CMD_OPCODE_SHIFT      56

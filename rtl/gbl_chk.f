@@ -9,3 +9,14 @@ rtl/chk/gbl_cmd_dispatch_chk.sv
 rtl/chk/gbl_admit_chk.sv
 rtl/chk/gbl_port_arbiter_chk.sv
 rtl/chk/gbl_mem_init_chk.sv
+rtl/chk/gbl_long_prefix_chk.sv
+rtl/chk/gbl_long_prefix_walk_chk.sv
+rtl/chk/gbl_long_prefix_probe_chk.sv
+rtl/chk/gbl_route_engine_chk.sv
+rtl/chk/gbl_node_alloc_chk.sv
+rtl/chk/gbl_node_alloc_pool_chk.sv
+rtl/chk/gbl_group_control_chk.sv
+rtl/chk/gbl_group_region_chk.sv
+rtl/chk/gbl_group_bucket_chk.sv
+rtl/chk/gbl_mnt_share_chk.sv
+rtl/chk/gbl_cmd_cpl_chk.sv

@@ -18,6 +18,8 @@ module gbl_cmd_exec
     input  gbl_status_e                                          head_status_i,
     input  logic                                                 head_engine_i,
     output logic                                                 head_pop_o,
+    output logic                                                 busy_o,
+    input  logic         [    EngineCount-1:0]                   engine_open_i,
     output gbl_mnt_req_t [     TableCount-1:0]                   raw_mnt_req_o,
     input  logic         [     TableCount-1:0]                   raw_mnt_gnt_i,
     input  gbl_mnt_rsp_t [     TableCount-1:0]                   raw_mnt_rsp_i,
@@ -97,8 +99,26 @@ module gbl_cmd_exec
     return map;
   endfunction
 
+  // Tables each engine owns; a raw access to one waits for that engine
+  function automatic logic [TableSlots-1:0] engine_table_map(input gbl_engine_e engine);
+    logic [TableSlots-1:0] map;
+    for (int unsigned id = 0; id < TableSlots; id++) begin
+      case (engine)
+        EngRoute: map[id] = (id >= 32'(TblNode0)) && (id <= 32'(TblResult));
+        EngLong:
+        map[id] = ((id >= 32'(TblHost0)) && (id < 32'(TblOvlMember))) || (id == 32'(TblTernary));
+        default:
+        map[id] = ((id >= 32'(TblOvlGroup)) && (id <= 32'(TblUndActivity))) ||
+            (id == 32'(TblOvlMember)) || (id == 32'(TblUndMember));
+      endcase
+    end
+    return map;
+  endfunction
+
+  localparam logic [TableSlots-1:0] RouteOwned = engine_table_map(EngRoute);
+  localparam logic [TableSlots-1:0] LongOwned = engine_table_map(EngLong);
+  localparam logic [TableSlots-1:0] GroupOwned = engine_table_map(EngGroup);
   localparam logic [TableSlots-1:0] TablePresent = table_present_map();
-  localparam logic [TableSlots-1:0] TableReady = TablePresent & TableSlots'(TableBuilt);
   localparam row_map_t RowLimit = row_limit_map();
   localparam mask_map_t WidthMask = width_mask_map();
 
@@ -156,6 +176,7 @@ module gbl_cmd_exec
   logic                                step_update;
   exec_step_e                          step_next;
   logic                                slot_free;
+  logic                                slot_engine_wait;
 
   assign arg_table       = head_hdr_i.arg[ArgTableLsb+:TableIdWidth];
   assign arg_row         = head_hdr_i.arg[MntAddrWidth-1:0];
@@ -174,51 +195,44 @@ module gbl_cmd_exec
     dec_op     = DoNone;
     dec_status = head_status_i;
     if (head_status_i == StOk) begin
-      if (head_engine_i) begin
-        // Route and group engines are not built in this release
-        dec_status = StNotSupported;
-      end else begin
-        case (gbl_opcode_e'(head_hdr_i.opcode))
-          OpNop:   dec_op = DoNone;
-          OpRawRead, OpRawWrite: begin
-            if (!TablePresent[arg_table]) begin
-              dec_status = StRange;
-            end else if (!TableReady[arg_table]) begin
-              dec_status = StNotSupported;
-            end else if (RowLimitWidth'(arg_row) >= RowLimit[arg_table]) begin
-              dec_status = StRange;
-            end else if (head_hdr_i.opcode == OpRawRead) begin
-              dec_op = DoRawRead;
-            end else if (arg_parity_mode == RawParityReserved) begin
-              dec_status = StRange;
-            end else begin
-              dec_op = DoRawWrite;
-            end
+      case (gbl_opcode_e'(head_hdr_i.opcode))
+        OpNop:   dec_op = DoNone;
+        OpRawRead, OpRawWrite: begin
+          if (!TablePresent[arg_table]) begin
+            dec_status = StRange;
+          end else if (RowLimitWidth'(arg_row) >= RowLimit[arg_table]) begin
+            dec_status = StRange;
+          end else if (head_hdr_i.opcode == OpRawRead) begin
+            dec_op = DoRawRead;
+          end else if (arg_parity_mode == RawParityReserved) begin
+            dec_status = StRange;
+          end else begin
+            dec_op = DoRawWrite;
           end
-          OpNexthopWrite: begin
-            if (32'(arg_index) >= NexthopCount) begin
-              dec_status = StRange;
-            end else begin
-              dec_op = DoNexthop;
-            end
+        end
+        OpNexthopWrite: begin
+          if (32'(arg_index) >= NexthopCount) begin
+            dec_status = StRange;
+          end else begin
+            dec_op = DoNexthop;
           end
-          OpSeedWrite: begin
-            if (32'(arg_vrf) >= VrfCount) begin
-              dec_status = StRange;
-            end else begin
-              dec_op = DoSeed;
-            end
+        end
+        OpSeedWrite: begin
+          if (32'(arg_vrf) >= VrfCount) begin
+            dec_status = StRange;
+          end else begin
+            dec_op = DoSeed;
           end
-          OpGroupDown: begin
-            if (32'(arg_group) >= UnderlayGroups) begin
-              dec_status = StRange;
-            end else begin
-              dec_op = DoDown;
-            end
+        end
+        OpGroupDown: begin
+          if (32'(arg_group) >= UnderlayGroups) begin
+            dec_status = StRange;
+          end else begin
+            dec_op = DoDown;
           end
-          default: dec_status = StNotSupported;
-        endcase
-      end
+        end
+        default: dec_status = StNotSupported;
+      endcase
     end
   end
 
@@ -263,7 +277,20 @@ module gbl_cmd_exec
   assign dec_word = (dec_op == DoRawRead) ? '0 : word_out;
 
   // Slot control
-  assign slot_go = slot_valid_q && cpl_room_i && (!slot_fence_q || cpl_idle_i);
+  // Raw access to an engine's table and group down writes keep command order
+  // with that engine's earlier commands.
+  always_comb begin
+    slot_engine_wait = 1'b0;
+    if ((slot_op_q == DoRawRead) || (slot_op_q == DoRawWrite)) begin
+      slot_engine_wait = (RouteOwned[slot_table_q] && engine_open_i[EngRoute]) ||
+          (LongOwned[slot_table_q] && engine_open_i[EngLong]) ||
+          (GroupOwned[slot_table_q] && engine_open_i[EngGroup]);
+    end else if (slot_op_q == DoDown) begin
+      slot_engine_wait = engine_open_i[EngGroup];
+    end
+  end
+
+  assign slot_go = slot_valid_q && cpl_room_i && (!slot_fence_q || cpl_idle_i) && !slot_engine_wait;
   assign slot_raw = (slot_op_q == DoRawRead) || (slot_op_q == DoRawWrite);
   assign slot_access = slot_raw || (slot_op_q == DoNexthop) || (slot_op_q == DoSeed);
 
@@ -329,13 +356,15 @@ module gbl_cmd_exec
 
   // Slot registers
   assign slot_free  = !slot_valid_q || finish;
-  assign head_pop_o = head_valid_i && slot_free;
+  // Commands for the engines leave the head through the hand-off instead
+  assign head_pop_o = head_valid_i && !head_engine_i && slot_free;
+  assign busy_o     = slot_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q <= 1'b0;
     end else if (slot_free) begin
-      slot_valid_q <= head_valid_i;
+      slot_valid_q <= head_valid_i && !head_engine_i;
     end
   end
 
@@ -382,7 +411,7 @@ module gbl_cmd_exec
   for (genvar tbl = 0; tbl < TableCount; tbl++) begin : g_port
     localparam logic [TableIdWidth-1:0] TableId = TableIdWidth'(tbl);
 
-    if (TableReady[tbl]) begin : g_raw
+    if (TablePresent[tbl]) begin : g_raw
       assign raw_mnt_req_o[tbl] = (req_on && slot_raw && (slot_table_q == TableId)) ? req_word : '0;
     end else begin : g_raw_unused
       assign raw_mnt_req_o[tbl] = '0;

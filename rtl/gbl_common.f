@@ -19,4 +19,41 @@ rtl/gbl_cmd_exec.sv
 rtl/gbl_cmd_cpl.sv
 rtl/gbl_cmd_dispatch.sv
 rtl/gbl_regs.sv
+rtl/gbl_host_hash.sv
+rtl/gbl_host_table.sv
+rtl/gbl_ternary_table.sv
+rtl/gbl_long_prefix_reader.sv
+rtl/gbl_long_prefix_cmd.sv
+rtl/gbl_long_prefix_walk.sv
+rtl/gbl_long_prefix_probe.sv
+rtl/gbl_long_prefix_engine.sv
+rtl/gbl_long_prefix.sv
+rtl/gbl_route_pkg.sv
+rtl/gbl_route_node_copy.sv
+rtl/gbl_route_result_copy.sv
+rtl/gbl_route_walk.sv
+rtl/gbl_route_plan.sv
+rtl/gbl_route_update.sv
+rtl/gbl_route_engine.sv
+rtl/gbl_node_alloc_pkg.sv
+rtl/gbl_node_alloc_port.sv
+rtl/gbl_node_alloc_report.sv
+rtl/gbl_node_alloc_pool.sv
+rtl/gbl_node_alloc.sv
+rtl/gbl_group_divider.sv
+rtl/gbl_group_member_fetch.sv
+rtl/gbl_group_quota.sv
+rtl/gbl_group_quota_map.sv
+rtl/gbl_group_member_port.sv
+rtl/gbl_group_bucket_port.sv
+rtl/gbl_group_activity_port.sv
+rtl/gbl_group_bucket.sv
+rtl/gbl_group_region.sv
+rtl/gbl_group_decode.sv
+rtl/gbl_group_unbalanced.sv
+rtl/gbl_group_aging_tick.sv
+rtl/gbl_group_control.sv
+rtl/gbl_group_engine.sv
+rtl/gbl_mnt_share.sv
+rtl/gbl_route_unit.sv
 rtl/gbl_top.sv

@@ -26,6 +26,7 @@ module gbl_ecmp_select
     input  gbl_lk_ctx_t                     ctx_i,
     input  logic         [ActTimeWidth-1:0] act_time_i,
     input  gbl_down_wr_t                    down_wr_i,
+    input  gbl_down_wr_t                    eng_down_wr_i,
     input  gbl_mnt_req_t [     MntReqs-1:0] group_mnt_req_i,
     output logic         [     MntReqs-1:0] group_mnt_gnt_o,
     output gbl_mnt_rsp_t [     MntReqs-1:0] group_mnt_rsp_o,
@@ -84,6 +85,7 @@ module gbl_ecmp_select
   // Group table
   logic                      group_arb_ram_req;
   logic                      group_arb_ram_we;
+  logic                      group_arb_ram_fill;
   logic [GroupAddrWidth-1:0] group_arb_ram_addr;
   logic [    GroupWidth-1:0] group_arb_ram_wdata;
   logic [    GroupWidth-1:0] group_ram_rdata;
@@ -103,6 +105,7 @@ module gbl_ecmp_select
       .mnt_rsp_o   (group_mnt_rsp_o),
       .sram_req_o  (group_arb_ram_req),
       .sram_we_o   (group_arb_ram_we),
+      .sram_fill_o (group_arb_ram_fill),
       .sram_addr_o (group_arb_ram_addr),
       .sram_wdata_o(group_arb_ram_wdata),
       .sram_rdata_i(group_ram_rdata)
@@ -116,6 +119,7 @@ module gbl_ecmp_select
       .rst_ni (rst_ni),
       .req_i  (group_arb_ram_req),
       .we_i   (group_arb_ram_we),
+      .fill_i (group_arb_ram_fill),
       .addr_i (group_arb_ram_addr),
       .wdata_i(group_arb_ram_wdata),
       .rdata_o(group_ram_rdata)
@@ -281,6 +285,7 @@ module gbl_ecmp_select
   // Bucket memory
   logic                       bucket_arb_ram_req;
   logic                       bucket_arb_ram_we;
+  logic                       bucket_arb_ram_fill;
   logic [BucketAddrWidth-1:0] bucket_arb_ram_addr;
   logic [    BucketWidth-1:0] bucket_arb_ram_wdata;
   logic [    BucketWidth-1:0] bucket_ram_rdata;
@@ -300,6 +305,7 @@ module gbl_ecmp_select
       .mnt_rsp_o   (bucket_mnt_rsp_o),
       .sram_req_o  (bucket_arb_ram_req),
       .sram_we_o   (bucket_arb_ram_we),
+      .sram_fill_o (bucket_arb_ram_fill),
       .sram_addr_o (bucket_arb_ram_addr),
       .sram_wdata_o(bucket_arb_ram_wdata),
       .sram_rdata_i(bucket_ram_rdata)
@@ -313,6 +319,7 @@ module gbl_ecmp_select
       .rst_ni (rst_ni),
       .req_i  (bucket_arb_ram_req),
       .we_i   (bucket_arb_ram_we),
+      .fill_i (bucket_arb_ram_fill),
       .addr_i (bucket_arb_ram_addr),
       .wdata_i(bucket_arb_ram_wdata),
       .rdata_o(bucket_ram_rdata)
@@ -321,6 +328,7 @@ module gbl_ecmp_select
   // Activity memory
   logic                       activity_arb_ram_req;
   logic                       activity_arb_ram_we;
+  logic                       activity_arb_ram_fill;
   logic [BucketAddrWidth-1:0] activity_arb_ram_addr;
   logic [  ActivityWidth-1:0] activity_arb_ram_wdata;
   logic [  ActivityWidth-1:0] activity_ram_rdata;
@@ -340,6 +348,7 @@ module gbl_ecmp_select
       .mnt_rsp_o   (activity_mnt_rsp_o),
       .sram_req_o  (activity_arb_ram_req),
       .sram_we_o   (activity_arb_ram_we),
+      .sram_fill_o (activity_arb_ram_fill),
       .sram_addr_o (activity_arb_ram_addr),
       .sram_wdata_o(activity_arb_ram_wdata),
       .sram_rdata_i(activity_ram_rdata)
@@ -353,6 +362,7 @@ module gbl_ecmp_select
       .rst_ni (rst_ni),
       .req_i  (activity_arb_ram_req),
       .we_i   (activity_arb_ram_we),
+      .fill_i (activity_arb_ram_fill),
       .addr_i (activity_arb_ram_addr),
       .wdata_i(activity_arb_ram_wdata),
       .rdata_o(activity_ram_rdata)
@@ -401,16 +411,32 @@ module gbl_ecmp_select
 
   // Down bits
   // A write lands at the clock edge, so a lookup reading the same bit in that
-  // clock still sees the old value.
+  // clock still sees the old value. The command's write wins over the group
+  // engine's when both name one group in the same clock.
   if (Overlay) begin : g_down
     logic [UnderlayGroups-1:0] down_q;
+    logic [UnderlayGroups-1:0] down_we;
+    logic [UnderlayGroups-1:0] down_d;
     logic                      primary_in_range_c5;
+
+    always_comb begin
+      down_we = '0;
+      down_d  = down_q;
+      if (eng_down_wr_i.valid) begin
+        down_we[eng_down_wr_i.group] = 1'b1;
+        down_d[eng_down_wr_i.group]  = eng_down_wr_i.down;
+      end
+      if (down_wr_i.valid) begin
+        down_we[down_wr_i.group] = 1'b1;
+        down_d[down_wr_i.group]  = down_wr_i.down;
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         down_q <= '0;
-      end else if (down_wr_i.valid) begin
-        down_q[down_wr_i.group] <= down_wr_i.down;
+      end else if (down_we != '0) begin
+        down_q <= down_d;
       end
     end
 
@@ -421,7 +447,7 @@ module gbl_ecmp_select
     // The underlay level has no down bits
     gbl_down_wr_t unused_down_wr;
 
-    assign unused_down_wr  = down_wr_i;
+    assign unused_down_wr  = down_wr_i ^ eng_down_wr_i;
     assign primary_down_c5 = 1'b0;
   end
 

@@ -165,6 +165,7 @@ module gbl_key_hash
   logic [ SeedAddrBits-1:0] key_arb_addr_c1;
   logic                     arb_sram_req;
   logic                     arb_sram_we;
+  logic                     arb_sram_fill;
   logic [ SeedAddrBits-1:0] arb_sram_addr;
   logic [SeedWordWidth-1:0] arb_sram_wdata;
   logic [SeedWordWidth-1:0] sram_arb_rdata;
@@ -188,6 +189,7 @@ module gbl_key_hash
       .mnt_rsp_o   (seed_mnt_rsp_o),
       .sram_req_o  (arb_sram_req),
       .sram_we_o   (arb_sram_we),
+      .sram_fill_o (arb_sram_fill),
       .sram_addr_o (arb_sram_addr),
       .sram_wdata_o(arb_sram_wdata),
       .sram_rdata_i(sram_arb_rdata)
@@ -201,6 +203,7 @@ module gbl_key_hash
       .rst_ni (rst_ni),
       .req_i  (arb_sram_req),
       .we_i   (arb_sram_we),
+      .fill_i (arb_sram_fill),
       .addr_i (arb_sram_addr),
       .wdata_i(arb_sram_wdata),
       .rdata_o(sram_arb_rdata)

@@ -2,8 +2,10 @@
 //
 // Every table that exists in the build gets its own row counter, and all of
 // them write the all-zero word through their port arbiters in parallel, one row
-// per grant. init_done_o rises once every table has been written and stays high
-// until the next reset.
+// per grant. A table deeper than 2,048 rows is written with fills, which clear
+// the same row of every 2,048-row tile at once, so its counter stops at 2,048
+// (gbl_init_rows names the tables still written row by row). init_done_o
+// rises once every table has been written and stays high until the next reset.
 module gbl_mem_init
   import gbl_pkg::*;
 (
@@ -29,7 +31,8 @@ module gbl_mem_init
 
   for (genvar tbl = 0; tbl < TableCount; tbl++) begin : g_table
     localparam logic [TableIdWidth-1:0] TableId = TableIdWidth'(tbl);
-    localparam int unsigned Rows = gbl_table_rows(TableId);
+    localparam int unsigned Rows = gbl_init_rows(TableId);
+    localparam bit Fill = Rows < gbl_table_rows(TableId);
 
     if (Rows == 0) begin : g_absent
       logic unused_gnt;
@@ -66,6 +69,7 @@ module gbl_mem_init
         init_mnt_req_o[tbl]       = '0;
         init_mnt_req_o[tbl].valid = running_q && !done_q;
         init_mnt_req_o[tbl].we    = 1'b1;
+        init_mnt_req_o[tbl].fill  = Fill;
         init_mnt_req_o[tbl].addr  = row_q;
       end
 

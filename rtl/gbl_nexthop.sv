@@ -93,6 +93,7 @@ module gbl_nexthop
   // Next-hop copies
   logic [Copies-1:0]                       nh_arb_ram_req;
   logic [Copies-1:0]                       nh_arb_ram_we;
+  logic [Copies-1:0]                       nh_arb_ram_fill;
   logic [Copies-1:0][NexthopAddrWidth-1:0] nh_arb_ram_addr;
   logic [Copies-1:0][    NexthopWidth-1:0] nh_arb_ram_wdata;
   logic [Copies-1:0][    NexthopWidth-1:0] nh_ram_rdata;
@@ -113,6 +114,7 @@ module gbl_nexthop
         .mnt_rsp_o   (nh_mnt_rsp_o[copy]),
         .sram_req_o  (nh_arb_ram_req[copy]),
         .sram_we_o   (nh_arb_ram_we[copy]),
+        .sram_fill_o (nh_arb_ram_fill[copy]),
         .sram_addr_o (nh_arb_ram_addr[copy]),
         .sram_wdata_o(nh_arb_ram_wdata[copy]),
         .sram_rdata_i(nh_ram_rdata[copy])
@@ -126,6 +128,7 @@ module gbl_nexthop
         .rst_ni (rst_ni),
         .req_i  (nh_arb_ram_req[copy]),
         .we_i   (nh_arb_ram_we[copy]),
+        .fill_i (nh_arb_ram_fill[copy]),
         .addr_i (nh_arb_ram_addr[copy]),
         .wdata_i(nh_arb_ram_wdata[copy]),
         .rdata_o(nh_ram_rdata[copy])

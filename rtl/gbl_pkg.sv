@@ -204,12 +204,35 @@ package gbl_pkg;
     gbl_fwd_t             fwd;
   } gbl_host_way_t;
 
+  // Ternary entry for /65 to /127, and /128 routes the host table can't place
+  typedef struct packed {
+    logic                 valid;
+    logic [VrfWidth-1:0]  vrf;
+    logic [LenWidth-1:0]  len;
+    logic [AddrWidth-1:0] addr;
+    gbl_fwd_t             fwd;
+  } gbl_ternary_t;
+
+  // Member table row, one per member slot of a group's member region
+  localparam int unsigned GroupSizeWidth = GroupLog2Max + 1;
+  localparam int unsigned WeightWidth = 16;
+
+  typedef struct packed {
+    logic                      valid;
+    logic [15:0]               target;
+    logic [WeightWidth-1:0]    weight;
+    logic [GroupSizeWidth-1:0] quota;
+    logic [GroupSizeWidth-1:0] count;
+    logic                      alt_valid;
+    logic [MemberIdxWidth-1:0] alt_slot;
+  } gbl_member_t;
+
   // ---------------------------------------------------------------------------
   // Tables and maintenance access
   // ---------------------------------------------------------------------------
 
   localparam int unsigned TableIdWidth = 5;
-  localparam int unsigned TableCount = 31;
+  localparam int unsigned TableCount = 32;
 
   localparam logic [TableIdWidth-1:0] TblSeed = 5'd0;
   localparam logic [TableIdWidth-1:0] TblNode0 = 5'd1;  // levels 0 to 10 are 1 to 11
@@ -225,6 +248,8 @@ package gbl_pkg;
   localparam logic [TableIdWidth-1:0] TblHost0 = 5'd21;  // bank b way w is 21 + 4b + w
   localparam logic [TableIdWidth-1:0] TblOvlMember = 5'd29;
   localparam logic [TableIdWidth-1:0] TblUndMember = 5'd30;
+  localparam logic [TableIdWidth-1:0] TblTernary = 5'd31;
+  localparam int unsigned HostTables = 8;
 
   localparam int unsigned MntAddrWidth = 20;
   localparam int unsigned MntDataWidth = 192;
@@ -236,9 +261,12 @@ package gbl_pkg;
   localparam int unsigned MntRaw = 2;
   localparam int unsigned MntScrub = 3;
 
+  // A fill writes the row at addr in every 2,048-row tile of the table, and
+  // only initialization may set it
   typedef struct packed {
     logic                    valid;
     logic                    we;
+    logic                    fill;
     logic [MntAddrWidth-1:0] addr;
     logic [MntDataWidth-1:0] wdata;
   } gbl_mnt_req_t;
@@ -254,15 +282,12 @@ package gbl_pkg;
     logic [MntAddrWidth-1:0] addr;
   } gbl_perr_t;
 
-  // Tables whose owning unit is instantiated in this release
-  localparam logic [TableCount-1:0] TableBuilt = TableCount'((1 << 21) - 1);
-
   function automatic bit gbl_table_exists(input logic [TableIdWidth-1:0] table_id);
     int unsigned id;
     id = 32'(table_id);
     if (id >= TableCount) return 1'b0;
     if (id >= 32'(TblNode0) && id < 32'(TblResult)) return (id - 32'(TblNode0)) < Levels;
-    return TableBuilt[id];
+    return 1'b1;
   endfunction
 
   function automatic int unsigned gbl_table_rows(input logic [TableIdWidth-1:0] table_id);
@@ -279,7 +304,18 @@ package gbl_pkg;
     if (table_id == TblUndBucket || table_id == TblUndActivity) return UnderlayBuckets;
     if (table_id == TblUndMember) return UnderlayBuckets;
     if (table_id == TblNexthopA || table_id == TblNexthopB) return NexthopCount;
+    if (table_id == TblTernary) return TernaryEntries;
     return HostSets;
+  endfunction
+
+  // Rows that initialization writes, with a fill wherever this is below the
+  // table's rows. The ternary entries are flops and are written row by row.
+  function automatic int unsigned gbl_init_rows(input logic [TableIdWidth-1:0] table_id);
+    localparam int unsigned TileRows = 2048;
+    int unsigned rows;
+    rows = gbl_table_rows(table_id);
+    if (table_id == TblTernary) return rows;
+    return (rows > TileRows) ? TileRows : rows;
   endfunction
 
   // Word width including the parity bit, which is always the top bit
@@ -292,7 +328,8 @@ package gbl_pkg;
     if (table_id == TblOvlActivity || table_id == TblUndActivity) return $bits(gbl_activity_t) + 1;
     if (table_id == TblNexthopA || table_id == TblNexthopB) return $bits(gbl_nexthop_t) + 1;
     if (table_id >= TblHost0 && table_id < TblOvlMember) return $bits(gbl_host_way_t) + 1;
-    return MntDataWidth;
+    if (table_id == TblOvlMember || table_id == TblUndMember) return $bits(gbl_member_t) + 1;
+    return $bits(gbl_ternary_t) + 1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -439,6 +476,91 @@ package gbl_pkg;
   localparam int unsigned RawBeats = MntDataWidth / CmdDataWidth;
 
   // ---------------------------------------------------------------------------
+  // Update engines
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    EngRoute = 2'd0,
+    EngLong  = 2'd1,
+    EngGroup = 2'd2
+  } gbl_engine_e;
+
+  localparam int unsigned EngineCount = 3;
+
+  // A command handed to an engine, already checked for framing and length
+  typedef struct packed {
+    gbl_cmd_hdr_t                          hdr;
+    logic [RawBeats-1:0][CmdDataWidth-1:0] payload;
+  } gbl_eng_cmd_t;
+
+  // An engine's completion; the queue sends it once the mark has passed
+  typedef struct packed {
+    gbl_status_e                status;
+    logic [31:0]                info;
+    logic                       mark_valid;
+    logic [DrainCountWidth-1:0] mark;
+  } gbl_eng_cpl_t;
+
+  // Tables reached through the group engine's own requesters
+  localparam int unsigned GroupTables = 7;
+  localparam int unsigned GrpOvlGroup = 0;
+  localparam int unsigned GrpOvlBucket = 1;
+  localparam int unsigned GrpOvlActivity = 2;
+  localparam int unsigned GrpUndGroup = 3;
+  localparam int unsigned GrpUndBucket = 4;
+  localparam int unsigned GrpUndActivity = 5;
+  localparam int unsigned GrpNexthop = 6;
+
+  // Route header argument fields
+  localparam int unsigned RouteArgVrfLsb = 0;
+  localparam int unsigned RouteArgFamilyBit = 16;
+  localparam int unsigned RouteArgLenLsb = 24;
+
+  // ---------------------------------------------------------------------------
+  // Node allocator
+  // ---------------------------------------------------------------------------
+
+  // Pool p serves node level p + 1; the last pool is the result memory
+  localparam int unsigned PoolCount = Levels;
+  localparam int unsigned PoolIdWidth = $clog2(PoolCount);
+  localparam int unsigned PoolResult = PoolCount - 1;
+  localparam int unsigned PoolAddrWidth = (NodePtrWidth > ResultPtrWidth - 1) ?
+      NodePtrWidth : ResultPtrWidth - 1;
+  localparam int unsigned OrderWidth = $clog2(PoolAddrWidth + 1);
+  localparam int unsigned PoolStatWidth = 24;
+
+  // Units of a pool: half rows of a node bank, or result words
+  function automatic int unsigned gbl_pool_units(input int unsigned pool);
+    if (pool == PoolResult) return ResultWords;
+    return 2 * NodeRows[pool+1];
+  endfunction
+
+  typedef struct packed {
+    logic [PoolIdWidth-1:0] pool;
+    logic [OrderWidth-1:0]  order;
+  } gbl_alloc_req_t;
+
+  typedef struct packed {
+    logic                     ok;
+    logic [PoolAddrWidth-1:0] base;
+  } gbl_alloc_rsp_t;
+
+  // A freed block waits in limbo until its mark has passed, unless now is set
+  typedef struct packed {
+    logic [PoolIdWidth-1:0]     pool;
+    logic [PoolAddrWidth-1:0]   base;
+    logic [OrderWidth-1:0]      order;
+    logic                       now;
+    logic [DrainCountWidth-1:0] mark;
+  } gbl_free_t;
+
+  typedef struct packed {
+    logic [PoolStatWidth-1:0] allocated;
+    logic [PoolStatWidth-1:0] free;
+    logic [PoolStatWidth-1:0] leaked;
+  } gbl_pool_stat_t;
+
+  // ---------------------------------------------------------------------------
   // AXI4-Lite
   // ---------------------------------------------------------------------------
 
@@ -463,6 +585,11 @@ package gbl_pkg;
   localparam int unsigned PerrSrcNexthop = 5;
   localparam int unsigned PerrSrcScrub = 6;
   localparam int unsigned PerrSrcCmd = 7;
-  localparam int unsigned PerrSources = 8;
+  localparam int unsigned PerrSrcRoute = 8;
+  localparam int unsigned PerrSrcAlloc = 9;
+  localparam int unsigned PerrSrcLong = 10;
+  localparam int unsigned PerrSrcLongEng = 11;
+  localparam int unsigned PerrSrcGroup = 12;
+  localparam int unsigned PerrSources = 13;
 
 endpackage

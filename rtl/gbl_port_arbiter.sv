@@ -3,7 +3,8 @@
 // The lookup pipeline owns the port in every cycle it asks for it. In any other
 // cycle initialization wins, and the engine, raw access and the scrubber share
 // the port round-robin. A granted read returns its word two cycles later on the
-// requester's response.
+// requester's response. The fill flag reaches the RAM only with a granted
+// initialization request.
 module gbl_port_arbiter
   import gbl_pkg::*;
 #(
@@ -22,6 +23,7 @@ module gbl_port_arbiter
     output gbl_mnt_rsp_t [ MntReqs-1:0] mnt_rsp_o,
     output logic                        sram_req_o,
     output logic                        sram_we_o,
+    output logic                        sram_fill_o,
     output logic         [AddrBits-1:0] sram_addr_o,
     output logic         [   Width-1:0] sram_wdata_o,
     input  logic         [   Width-1:0] sram_rdata_i
@@ -29,12 +31,12 @@ module gbl_port_arbiter
 
   localparam int unsigned ReqIdxWidth = $clog2(MntReqs);
 
-  logic [MntReqs-1:0]     req_valid;
-  logic [MntReqs-1:0]     grant;
+  logic [    MntReqs-1:0] req_valid;
+  logic [    MntReqs-1:0] grant;
   logic [ReqIdxWidth-1:0] grant_idx;
   logic [ReqIdxWidth-1:0] rr_last_q;
-  logic [MntReqs-1:0]     read_grant_c1;
-  logic [MntReqs-1:0]     read_grant_c2;
+  logic [    MntReqs-1:0] read_grant_c1;
+  logic [    MntReqs-1:0] read_grant_c2;
 
   for (genvar req = 0; req < MntReqs; req++) begin : g_valid
     assign req_valid[req] = mnt_req_i[req].valid;
@@ -78,11 +80,13 @@ module gbl_port_arbiter
     if (lk_req_i) begin
       sram_req_o   = 1'b1;
       sram_we_o    = lk_we_i;
+      sram_fill_o  = 1'b0;
       sram_addr_o  = lk_addr_i;
       sram_wdata_o = lk_wdata_i;
     end else begin
       sram_req_o   = grant != '0;
       sram_we_o    = mnt_req_i[grant_idx].we;
+      sram_fill_o  = grant[MntInit] && mnt_req_i[MntInit].fill;
       sram_addr_o  = mnt_req_i[grant_idx].addr[AddrBits-1:0];
       sram_wdata_o = mnt_req_i[grant_idx].wdata[Width-1:0];
     end

@@ -9,41 +9,46 @@ module gbl_regs
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            s_axil_awvalid_i,
-    output logic                            s_axil_awready_o,
-    input  logic        [AxilAddrWidth-1:0] s_axil_awaddr_i,
-    input  logic        [              2:0] s_axil_awprot_i,
-    input  logic                            s_axil_wvalid_i,
-    output logic                            s_axil_wready_o,
-    input  logic        [AxilDataWidth-1:0] s_axil_wdata_i,
-    input  logic        [              3:0] s_axil_wstrb_i,
-    output logic                            s_axil_bvalid_o,
-    input  logic                            s_axil_bready_i,
-    output logic        [              1:0] s_axil_bresp_o,
-    input  logic                            s_axil_arvalid_i,
-    output logic                            s_axil_arready_o,
-    input  logic        [AxilAddrWidth-1:0] s_axil_araddr_i,
-    input  logic        [              2:0] s_axil_arprot_i,
-    output logic                            s_axil_rvalid_o,
-    input  logic                            s_axil_rready_i,
-    output logic        [AxilDataWidth-1:0] s_axil_rdata_o,
-    output logic        [              1:0] s_axil_rresp_o,
-    input  logic                            init_done_i,
-    input  logic                            lk_admit_i,
-    input  logic                            res_fire_i,
-    input  gbl_result_t                     res_data_i,
-    input  logic                            cpl_fire_i,
-    input  logic                            cpl_first_i,
-    input  logic        [ CmdDataWidth-1:0] cpl_data_i,
-    input  logic                            drop_beat_i,
-    input  gbl_perr_t   [  PerrSources-1:0] perr_i,
-    output logic                            miss_trap_o,
-    output logic        [              7:0] miss_code_o,
-    output logic        [             15:0] scrub_interval_o,
-    output logic        [ ActTimeWidth-1:0] act_time_o,
-    output logic                            irq_o
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               s_axil_awvalid_i,
+    output logic                               s_axil_awready_o,
+    input  logic           [AxilAddrWidth-1:0] s_axil_awaddr_i,
+    input  logic           [              2:0] s_axil_awprot_i,
+    input  logic                               s_axil_wvalid_i,
+    output logic                               s_axil_wready_o,
+    input  logic           [AxilDataWidth-1:0] s_axil_wdata_i,
+    input  logic           [              3:0] s_axil_wstrb_i,
+    output logic                               s_axil_bvalid_o,
+    input  logic                               s_axil_bready_i,
+    output logic           [              1:0] s_axil_bresp_o,
+    input  logic                               s_axil_arvalid_i,
+    output logic                               s_axil_arready_o,
+    input  logic           [AxilAddrWidth-1:0] s_axil_araddr_i,
+    input  logic           [              2:0] s_axil_arprot_i,
+    output logic                               s_axil_rvalid_o,
+    input  logic                               s_axil_rready_i,
+    output logic           [AxilDataWidth-1:0] s_axil_rdata_o,
+    output logic           [              1:0] s_axil_rresp_o,
+    input  logic                               init_done_i,
+    input  logic                               lk_admit_i,
+    input  logic                               res_fire_i,
+    input  gbl_result_t                        res_data_i,
+    input  logic                               cpl_fire_i,
+    input  logic                               cpl_first_i,
+    input  logic           [ CmdDataWidth-1:0] cpl_data_i,
+    input  logic                               drop_beat_i,
+    input  gbl_perr_t      [  PerrSources-1:0] perr_i,
+    input  gbl_pool_stat_t [    PoolCount-1:0] pool_stat_i,
+    input  logic           [AxilDataWidth-1:0] route_leak_i,
+    input  logic           [AxilDataWidth-1:0] unbalanced_i,
+    output logic                               miss_trap_o,
+    output logic           [              7:0] miss_code_o,
+    output logic           [             15:0] scrub_interval_o,
+    output logic           [ ActTimeWidth-1:0] act_time_o,
+    output logic           [ ActTimeWidth-1:0] idle_period_o,
+    output logic           [AxilDataWidth-1:0] aging_interval_o,
+    output logic                               irq_o
 );
 
   localparam int unsigned IndexWidth = AxilAddrWidth - 2;
@@ -83,6 +88,10 @@ module gbl_regs
   localparam logic [IndexWidth-1:0] IdxCmdCount = IndexWidth'('h0A0 >> 2);
   localparam logic [IndexWidth-1:0] IdxCmdErrCount = IndexWidth'('h0A4 >> 2);
   localparam logic [IndexWidth-1:0] IdxDropBeatCount = IndexWidth'('h0A8 >> 2);
+  localparam logic [IndexWidth-1:0] IdxAgingUnbalanced = IndexWidth'('h0B0 >> 2);
+  localparam logic [IndexWidth-1:0] IdxRouteLeak = IndexWidth'('h0B4 >> 2);
+  localparam logic [IndexWidth-1:0] IdxPoolBase = IndexWidth'('h100 >> 2);
+  localparam logic [IndexWidth-1:0] IdxPoolEnd = IndexWidth'(('h100 >> 2) + 4 * PoolCount);
 
   // Fixed values
   localparam logic [AxilDataWidth-1:0] BlockId = 32'h4742_4C45;
@@ -189,6 +198,7 @@ module gbl_regs
 
   // Activity time
   logic         [AxilDataWidth-1:0] tick_remaining_q;
+  logic         [AxilDataWidth-1:0] time_tick_written;
   logic                             tick_run;
   logic                             tick_due;
   logic         [ ActTimeWidth-1:0] act_time_q;
@@ -218,7 +228,8 @@ module gbl_regs
                          IdxIntEnable, IdxPerrCount, IdxPerrLog, IdxPerrAddr,
                          [IdxLookupCount : IdxBackupCount],
                          [IdxReasonCount : IdxReasonCount + IndexWidth'(ReasonCounts - 1)],
-                         [IdxCmdCount : IdxDropBeatCount]};
+                         [IdxCmdCount : IdxDropBeatCount], IdxAgingUnbalanced, IdxRouteLeak} ||
+        ((index >= IdxPoolBase) && (index < IdxPoolEnd) && (index[1:0] != 2'd3));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -323,31 +334,45 @@ module gbl_regs
   always_comb begin
     read_data = '0;
     unique case (ar_index_q)
-      IdxId:            read_data = BlockId;
-      IdxVersion:       read_data = BlockVersion;
-      IdxVrfs:          read_data = AxilDataWidth'(VrfCount);
-      IdxPorts:         read_data = AxilDataWidth'(PortCount);
-      IdxNexthops:      read_data = AxilDataWidth'(NexthopCount);
-      IdxUgroups:       read_data = AxilDataWidth'(UnderlayGroups);
-      IdxOgroups:       read_data = AxilDataWidth'(OverlayGroups);
+      IdxId:              read_data = BlockId;
+      IdxVersion:         read_data = BlockVersion;
+      IdxVrfs:            read_data = AxilDataWidth'(VrfCount);
+      IdxPorts:           read_data = AxilDataWidth'(PortCount);
+      IdxNexthops:        read_data = AxilDataWidth'(NexthopCount);
+      IdxUgroups:         read_data = AxilDataWidth'(UnderlayGroups);
+      IdxOgroups:         read_data = AxilDataWidth'(OverlayGroups);
       IdxCtrl: begin
         read_data[CtrlMissTrapBit] = ctrl_miss_trap_q;
         read_data[CtrlMissCodeLsb+:MissCodeWidth] = ctrl_miss_code_q;
       end
-      IdxStatus:        read_data[0] = init_done_i;
-      IdxScrubInterval: read_data = scrub_interval_q;
-      IdxTimeTick:      read_data = time_tick_q;
-      IdxTime:          read_data[ActTimeWidth-1:0] = act_time_q;
-      IdxIdlePeriod:    read_data = idle_period_q;
-      IdxAgingInterval: read_data = aging_interval_q;
-      IdxIntStatus:     read_data[IrqCount-1:0] = int_status_q;
-      IdxIntEnable:     read_data[IrqCount-1:0] = int_enable_q;
+      IdxStatus:          read_data[0] = init_done_i;
+      IdxScrubInterval:   read_data = scrub_interval_q;
+      IdxTimeTick:        read_data = time_tick_q;
+      IdxTime:            read_data[ActTimeWidth-1:0] = act_time_q;
+      IdxIdlePeriod:      read_data = idle_period_q;
+      IdxAgingInterval:   read_data = aging_interval_q;
+      IdxIntStatus:       read_data[IrqCount-1:0] = int_status_q;
+      IdxIntEnable:       read_data[IrqCount-1:0] = int_enable_q;
       IdxPerrLog: begin
         read_data[PerrLogValidBit]  = perr_log_q.valid;
         read_data[TableIdWidth-1:0] = perr_log_q.table_id;
       end
-      IdxPerrAddr:      read_data[MntAddrWidth-1:0] = perr_log_q.addr;
+      IdxPerrAddr:        read_data[MntAddrWidth-1:0] = perr_log_q.addr;
+      IdxAgingUnbalanced: read_data = unbalanced_i;
+      IdxRouteLeak:       read_data = route_leak_i;
       default: begin
+        // Pool usage, four words a pool
+        for (int p = 0; p < PoolCount; p++) begin
+          if (ar_index_q == IdxPoolBase + IndexWidth'(4 * p)) begin
+            read_data = AxilDataWidth'(pool_stat_i[p].allocated);
+          end
+          if (ar_index_q == IdxPoolBase + IndexWidth'(4 * p + 1)) begin
+            read_data = AxilDataWidth'(pool_stat_i[p].free);
+          end
+          if (ar_index_q == IdxPoolBase + IndexWidth'(4 * p + 2)) begin
+            read_data = AxilDataWidth'(pool_stat_i[p].leaked);
+          end
+        end
         for (int c = 0; c < Counters; c++) begin
           if (ar_index_q == CountIndex[c]) begin
             read_data = count_value[c];
@@ -425,7 +450,7 @@ module gbl_regs
     if (!rst_ni) begin
       time_tick_q <= TimeTickReset;
     end else if (time_tick_we) begin
-      time_tick_q <= (time_tick_q & ~write_mask) | (w_data_q & write_mask);
+      time_tick_q <= time_tick_written;
     end
   end
 
@@ -457,13 +482,16 @@ module gbl_regs
   // Activity time
   // ---------------------------------------------------------------------------
 
-  // A new TIME_TICK is used from the next reload, once the current count has run out
+  // A write of TIME_TICK restarts the count, so the new period holds from the write
   assign tick_run = (time_tick_q != '0);
   assign tick_due = tick_run && (tick_remaining_q == '0);
+  assign time_tick_written = (time_tick_q & ~write_mask) | (w_data_q & write_mask);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tick_remaining_q <= TimeTickReset - 1'b1;
+    end else if (time_tick_we) begin
+      tick_remaining_q <= time_tick_written - 1'b1;
     end else if (tick_run) begin
       tick_remaining_q <= tick_due ? time_tick_q - 1'b1 : tick_remaining_q - 1'b1;
     end
@@ -478,6 +506,11 @@ module gbl_regs
   end
 
   assign act_time_o = act_time_q;
+
+  // The idle period saturates at the activity time's range
+  assign idle_period_o = (idle_period_q[AxilDataWidth-1:ActTimeWidth] != '0) ?
+      '1 : idle_period_q[ActTimeWidth-1:0];
+  assign aging_interval_o = aging_interval_q;
 
   // ---------------------------------------------------------------------------
   // Event capture

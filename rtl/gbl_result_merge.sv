@@ -67,6 +67,7 @@ module gbl_result_merge
   logic [   WordAddrBits-1:0] walk_arb_addr_c35;
   logic                       arb_sram_req;
   logic                       arb_sram_we;
+  logic                       arb_sram_fill;
   logic [   WordAddrBits-1:0] arb_sram_addr;
   logic [ResultWordWidth-1:0] arb_sram_wdata;
   logic [ResultWordWidth-1:0] sram_arb_rdata;
@@ -92,6 +93,7 @@ module gbl_result_merge
       .mnt_rsp_o   (result_mnt_rsp_o),
       .sram_req_o  (arb_sram_req),
       .sram_we_o   (arb_sram_we),
+      .sram_fill_o (arb_sram_fill),
       .sram_addr_o (arb_sram_addr),
       .sram_wdata_o(arb_sram_wdata),
       .sram_rdata_i(sram_arb_rdata)
@@ -105,6 +107,7 @@ module gbl_result_merge
       .rst_ni (rst_ni),
       .req_i  (arb_sram_req),
       .we_i   (arb_sram_we),
+      .fill_i (arb_sram_fill),
       .addr_i (arb_sram_addr),
       .wdata_i(arb_sram_wdata),
       .rdata_o(sram_arb_rdata)

@@ -38,6 +38,7 @@ module gbl_trie_walk
   logic          [        Levels-1:0]                   level_lk_req;
   logic          [        Levels-1:0]                   level_sram_req;
   logic          [        Levels-1:0]                   level_sram_we;
+  logic          [        Levels-1:0]                   level_sram_fill;
   logic          [        Levels-1:0]                   level_perr_valid;
   logic          [        Levels-1:0][MntAddrWidth-1:0] level_perr_addr;
 
@@ -164,6 +165,7 @@ module gbl_trie_walk
         .mnt_rsp_o   (node_mnt_rsp_o[level]),
         .sram_req_o  (level_sram_req[level]),
         .sram_we_o   (level_sram_we[level]),
+        .sram_fill_o (level_sram_fill[level]),
         .sram_addr_o (sram_addr),
         .sram_wdata_o(sram_wdata),
         .sram_rdata_i(sram_rdata)
@@ -177,6 +179,7 @@ module gbl_trie_walk
         .rst_ni (rst_ni),
         .req_i  (level_sram_req[level]),
         .we_i   (level_sram_we[level]),
+        .fill_i (level_sram_fill[level]),
         .addr_i (sram_addr),
         .wdata_i(sram_wdata),
         .rdata_o(sram_rdata)

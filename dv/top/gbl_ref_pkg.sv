@@ -229,6 +229,20 @@ package gbl_ref_pkg;
     gbl_fwd_t          fwd;
   } gbl_ref_route_t;
 
+  // One change of a route or a next hop, kept so that any earlier state can be looked at again
+  typedef struct {
+    int           version;
+    bit           is_route;
+    int           slot;
+    bit [127:0]   addr;
+    bit           had;
+    gbl_fwd_t     fwd_before;
+    int           index;
+    bit           hop_had;
+    gbl_nexthop_t hop_before;
+    bit           live;
+  } gbl_ref_change_t;
+
   class gbl_ref_model;
 
     // Routes per (VRF, family, length), keyed by the masked address
@@ -266,11 +280,24 @@ package gbl_ref_pkg;
     // Care mask of the last prediction
     gbl_result_t last_care;
 
+    // State versions. With the journal on, every route and next-hop change is
+    // recorded under the current version, and predict_at looks at the state as
+    // it was when that version was current.
+    int version;
+    bit journal_on;
+    int view_version;
+    gbl_ref_change_t journal[$];
+    int route_changes[int][bit [127:0]][$];
+    int hop_changes[int][$];
+
     function new();
       long_prefix_built = 1'b0;
       miss_trap = 1'b0;
       miss_code = '0;
       strict = 1'b0;
+      version = 0;
+      journal_on = 1'b0;
+      view_version = -1;
     endfunction
 
     static function int route_slot(input bit [VrfWidth-1:0] vrf, input bit family,
@@ -291,6 +318,7 @@ package gbl_ref_pkg;
         $error("model: prefix length %0d too long for family %0d", len, family);
         return;
       end
+      note_route(route_slot(vrf, family, len), ref_prefix_mask(family, len, addr));
       route_fwd[route_slot(vrf, family, len)][ref_prefix_mask(family, len, addr)] = fwd;
     endfunction
 
@@ -298,6 +326,7 @@ package gbl_ref_pkg;
                                input int unsigned len, input bit [127:0] addr);
       int slot;
       slot = route_slot(vrf, family, len);
+      note_route(slot, ref_prefix_mask(family, len, addr));
       if (route_fwd.exists(slot)) route_fwd[slot].delete(ref_prefix_mask(family, len, addr));
     endfunction
 
@@ -347,6 +376,138 @@ package gbl_ref_pkg;
       end
     endfunction
 
+    // Journal
+
+    // Later changes belong to a new version, which is returned
+    function int begin_change();
+      version++;
+      return version;
+    endfunction
+
+    function void note_route(input int slot, input bit [127:0] masked);
+      gbl_ref_change_t change;
+      if (!journal_on) return;
+      change = '{default: 0};
+      change.version = version;
+      change.is_route = 1'b1;
+      change.slot = slot;
+      change.addr = masked;
+      change.had = route_fwd.exists(slot) && route_fwd[slot].exists(masked);
+      if (change.had) change.fwd_before = route_fwd[slot][masked];
+      change.live = 1'b1;
+      route_changes[slot][masked].push_back(journal.size());
+      journal.push_back(change);
+    endfunction
+
+    function void set_nexthop(input int unsigned index, input gbl_nexthop_t hop);
+      gbl_ref_change_t change;
+      if (journal_on) begin
+        change = '{default: 0};
+        change.version = version;
+        change.index = int'(index);
+        change.hop_had = nexthop.exists(index);
+        if (change.hop_had) change.hop_before = nexthop[index];
+        change.live = 1'b1;
+        hop_changes[int'(index)].push_back(journal.size());
+        journal.push_back(change);
+      end
+      nexthop[index] = hop;
+    endfunction
+
+    // Undo the changes of one version, for a command that failed where it was
+    // expected to succeed; the version then equals the one before it. A later
+    // change of the same route or next hop takes over the state before it.
+    function void revert(input int which);
+      gbl_ref_change_t change;
+      int ids[$];
+      int later;
+      for (int i = journal.size() - 1; i >= 0; i--) begin
+        if (journal[i].version < which) break;
+        if (journal[i].version != which || !journal[i].live) continue;
+        change = journal[i];
+        journal[i].live = 1'b0;
+        ids = change.is_route ? route_changes[change.slot][change.addr] : hop_changes[change.index];
+        later = -1;
+        foreach (ids[k]) begin
+          if (later < 0 && ids[k] > i && journal[ids[k]].live) later = ids[k];
+        end
+        if (later >= 0) begin
+          journal[later].had = change.had;
+          journal[later].fwd_before = change.fwd_before;
+          journal[later].hop_had = change.hop_had;
+          journal[later].hop_before = change.hop_before;
+        end else if (change.is_route) begin
+          if (change.had) route_fwd[change.slot][change.addr] = change.fwd_before;
+          else if (route_fwd.exists(change.slot)) route_fwd[change.slot].delete(change.addr);
+        end else if (change.hop_had) begin
+          nexthop[change.index] = change.hop_before;
+        end else begin
+          nexthop.delete(change.index);
+        end
+      end
+    endfunction
+
+    // Route of one slot and masked address as seen from view_version
+    function bit route_at(input int slot, input bit [127:0] masked, output gbl_fwd_t fwd);
+      gbl_ref_change_t change;
+      int ids[$];
+      fwd = '0;
+      if (view_version >= 0 && route_changes.exists(
+              slot
+          ) && route_changes[slot].exists(
+              masked
+          )) begin
+        ids = route_changes[slot][masked];
+        foreach (ids[i]) begin
+          change = journal[ids[i]];
+          if (change.live && change.version > view_version) begin
+            fwd = change.fwd_before;
+            return change.had;
+          end
+        end
+      end
+      if (!route_fwd.exists(slot) || !route_fwd[slot].exists(masked)) return 1'b0;
+      fwd = route_fwd[slot][masked];
+      return 1'b1;
+    endfunction
+
+    // Expected result with the state of an earlier version
+    function gbl_result_t predict_at(input gbl_key_t key, input bit [PortCount-1:0] live,
+                                     input int at_version);
+      gbl_result_t result;
+      view_version = (at_version >= version) ? -1 : at_version;
+      result = predict(key, live);
+      view_version = -1;
+      return result;
+    endfunction
+
+    // Every trie route of a VRF and family at or below a prefix leaves
+    function int prune_routes(input bit [VrfWidth-1:0] vrf, input bit family,
+                              input int unsigned len, input bit [127:0] addr);
+      bit [127:0] prefix;
+      bit [127:0] doomed[$];
+      gbl_fwd_t same_length[bit [127:0]];
+      int slot;
+      int count;
+      prefix = ref_prefix_mask(family, len, addr);
+      count  = 0;
+      for (int sub = int'(len); sub <= int'(ref_trie_max_len(family)); sub++) begin
+        slot = route_slot(vrf, family, sub);
+        if (!route_fwd.exists(slot)) continue;
+        doomed = {};
+        same_length = route_fwd[slot];
+        foreach (same_length[masked]) begin
+          if (ref_prefix_mask(family, len, masked) == prefix) doomed.push_back(masked);
+        end
+        foreach (doomed[i]) begin
+          note_route(slot, doomed[i]);
+          route_fwd[slot].delete(doomed[i]);
+          count++;
+        end
+      end
+      return count;
+    endfunction
+
     // Longest match: host, then ternary, then trie
     function bit longest_match(input bit [VrfWidth-1:0] vrf, input bit family,
                                input bit [127:0] addr, output gbl_ref_route_t route,
@@ -365,10 +526,9 @@ package gbl_ref_pkg;
         for (int len = 128; len > int'(ref_trie_max_len(family)); len--) begin
           slot   = route_slot(vrf, family, len);
           masked = ref_prefix_mask(family, len, addr);
-          if (route_fwd.exists(slot) && route_fwd[slot].exists(masked)) begin
+          if (route_at(slot, masked, route.fwd)) begin
             route.len = len;
             route.addr = masked;
-            route.fwd = route_fwd[slot][masked];
             source = (len == 128) ? SrcHost : SrcTernary;
             return 1'b1;
           end
@@ -379,10 +539,9 @@ package gbl_ref_pkg;
       for (int len = top; len >= 0; len--) begin
         slot   = route_slot(vrf, family, len);
         masked = ref_prefix_mask(family, len, addr);
-        if (route_fwd.exists(slot) && route_fwd[slot].exists(masked)) begin
+        if (route_at(slot, masked, route.fwd)) begin
           route.len = len;
           route.addr = masked;
-          route.fwd = route_fwd[slot][masked];
           source = SrcTrie;
           return 1'b1;
         end
@@ -425,6 +584,11 @@ package gbl_ref_pkg;
       bad_node[node_name(vrf, family, level, addr)] = 1'b1;
     endfunction
 
+    // A prune detached the damaged nodes
+    function void clear_bad_nodes();
+      bad_node.delete();
+    endfunction
+
     // The result word of this route holds bad parity
     function void mark_bad_result(input bit [VrfWidth-1:0] vrf, input bit family,
                                   input int unsigned len, input bit [127:0] addr);
@@ -454,6 +618,16 @@ package gbl_ref_pkg;
     endfunction
 
     function gbl_nexthop_t nexthop_at(input int unsigned index);
+      gbl_ref_change_t change;
+      int ids[$];
+      if (view_version >= 0 && hop_changes.exists(int'(index))) begin
+        ids = hop_changes[int'(index)];
+        foreach (ids[i]) begin
+          change = journal[ids[i]];
+          if (change.live && change.version > view_version)
+            return change.hop_had ? change.hop_before : '0;
+        end
+      end
       return nexthop.exists(index) ? nexthop[index] : '0;
     endfunction
 

@@ -209,7 +209,7 @@ package gbl_tb_pkg;
   // Table geometry
   function automatic bit tb_table_built(int unsigned id);
     if (id >= TblNode0 && id < TblResult) return (id - TblNode0) < Levels;
-    return id <= TblNexthopB;
+    return id < TableCount;
   endfunction
 
   function automatic int unsigned tb_table_rows(int unsigned id);
@@ -221,6 +221,10 @@ package gbl_tb_pkg;
     if (id == TblUndGroup) return UnderlayGroups;
     if (id == TblUndBucket || id == TblUndActivity) return UnderlayBuckets;
     if (id == TblNexthopA || id == TblNexthopB) return NexthopCount;
+    if (id >= TblHost0 && id < TblOvlMember) return HostSets;
+    if (id == TblOvlMember) return OverlayBuckets;
+    if (id == TblUndMember) return UnderlayBuckets;
+    if (id == TblTernary) return TernaryEntries;
     return 0;
   endfunction
 
@@ -232,6 +236,9 @@ package gbl_tb_pkg;
     if (id == TblOvlBucket || id == TblUndBucket) return $bits(gbl_bucket_t) + 1;
     if (id == TblOvlActivity || id == TblUndActivity) return $bits(gbl_activity_t) + 1;
     if (id == TblNexthopA || id == TblNexthopB) return $bits(gbl_nexthop_t) + 1;
+    if (id >= TblHost0 && id < TblOvlMember) return $bits(gbl_host_way_t) + 1;
+    if (id == TblOvlMember || id == TblUndMember) return $bits(gbl_member_t) + 1;
+    if (id == TblTernary) return $bits(gbl_ternary_t) + 1;
     return 0;
   endfunction
 

@@ -461,21 +461,109 @@ task automatic cpl_expect(input logic [7:0] opcode, input logic [7:0] tag,
   if (message != "") tb_error({what, ": ", message});
 endtask
 
-tb_cmd_req cmd_req_q[$];
+function automatic gbl_status_e cpl_status(tb_cpl packet);
+  return packet == null ? gbl_status_e'(8'hFF) : packet.hdr.status;
+endfunction
 
-// Runs one command at a time for cmd_run
+tb_cmd_req cmd_req_q[$];
+logic [63:0] cmd_no_payload[$];
+
+// Each call site holds a copy of the task it calls, so the table access tasks that tests call
+// many times leave building the command and checking its completion to the command server. A
+// job is queued with its request, and the caller waits on the request as cmd_run does.
+typedef enum int unsigned {
+  CmdJobRawRead,
+  CmdJobRawWrite,
+  CmdJobNexthop
+} cmd_job_e;
+
+typedef struct {
+  tb_cmd_req   request;
+  cmd_job_e    kind;
+  int unsigned table_id;
+  int unsigned row;
+  logic [1:0]  mode;
+  word_t       word;
+  bit          check;
+  string       what;
+} cmd_job_t;
+
+cmd_job_t cmd_job_q[$];
+
+function automatic void cmd_job_prepare(cmd_job_t job);
+  case (job.kind)
+    CmdJobRawRead: begin
+      job.request.opcode = OpRawRead;
+      job.request.arg = tb_raw_arg(job.table_id, job.row, 2'd0);
+    end
+    CmdJobRawWrite: begin
+      job.request.opcode = OpRawWrite;
+      job.request.arg = tb_raw_arg(job.table_id, job.row, job.mode);
+      job.request.payload = tb_util::word_beats(job.word);
+    end
+    default: begin
+      job.request.opcode = OpNexthopWrite;
+      job.request.arg = 40'(job.row);
+      job.request.payload.push_back(job.word[63:0]);
+    end
+  endcase
+endfunction
+
+// A job with its check flag set reports a failed status, and a read also a word unlike job.word
+function automatic void cmd_job_finish(cmd_job_t job);
+  gbl_status_e status;
+  word_t       value;
+  if (!job.check) return;
+  status = cpl_status(job.request.packet);
+  case (job.kind)
+    CmdJobRawRead: begin
+      value = job.request.packet == null ? '0 : job.request.packet.word();
+      if (status != StOk)
+        tb_error(
+            $sformatf(
+            "%s: raw read table %0d row %0d status %02h", job.what, job.table_id, job.row, status));
+      else if (value !== job.word)
+        tb_error($sformatf(
+                 "%s: table %0d row %0d read %048h, expected %048h",
+                 job.what,
+                 job.table_id,
+                 job.row,
+                 value,
+                 job.word
+                 ));
+    end
+    CmdJobRawWrite: begin
+      if (status != StOk)
+        tb_error($sformatf("raw write table %0d row %0d: status %02h", job.table_id, job.row, status
+                 ));
+    end
+    default: begin
+      if (status != StOk) tb_error($sformatf("next-hop write %0d: status %02h", job.row, status));
+    end
+  endcase
+endfunction
+
+// Runs one command at a time for cmd_run and the table access tasks
 initial begin : command_server
   tb_cmd_req       request;
+  cmd_job_t        job;
+  bit              has_job;
   logic      [7:0] tag;
   string           message;
   forever begin
     while (cmd_req_q.size() == 0) @(clk_i);
     request = cmd_req_q[0];
+    has_job = cmd_job_q.size() != 0 && cmd_job_q[0].request == request;
+    if (has_job) begin
+      job = cmd_job_q.pop_front();
+      cmd_job_prepare(job);
+    end
     tag = next_tag();
     cmd_push(tb_header(request.opcode, tag, request.fence, request.arg), request.payload);
     cpl_get(request.packet);
     message = tb_util::cpl_mismatch(request.packet, request.opcode, tag);
     if (message != "") tb_error(message);
+    if (has_job) cmd_job_finish(job);
     void'(cmd_req_q.pop_front());
     request.done = 1'b1;
   end
@@ -490,8 +578,15 @@ task automatic cmd_run(input logic [7:0] opcode, input logic [39:0] arg,
   packet = request.packet;
 endtask
 
-function automatic gbl_status_e cpl_status(tb_cpl packet);
-  return packet == null ? gbl_status_e'(8'hFF) : packet.hdr.status;
+// A table access task fills cmd_job_next and queues it before it first waits, so callers in
+// parallel never see each other's job
+cmd_job_t cmd_job_next;
+
+function automatic tb_cmd_req cmd_job_push();
+  cmd_job_next.request = new(8'h00, '0, cmd_no_payload, 1'b0);
+  cmd_job_q.push_back(cmd_job_next);
+  cmd_req_q.push_back(cmd_job_next.request);
+  return cmd_job_next.request;
 endfunction
 
 // Table access
@@ -501,28 +596,42 @@ endfunction
 
 task automatic raw_read(input int unsigned table_id, input int unsigned row, output word_t word,
                         output gbl_status_e status);
-  tb_cpl        packet;
-  logic  [63:0] payload[$];
-  cmd_run(OpRawRead, tb_raw_arg(table_id, row, 2'd0), payload, 1'b0, packet);
-  status = cpl_status(packet);
-  word   = packet == null ? '0 : packet.word();
+  tb_cmd_req request;
+  cmd_job_next.kind = CmdJobRawRead;
+  cmd_job_next.table_id = table_id;
+  cmd_job_next.row = row;
+  cmd_job_next.check = 1'b0;
+  request = cmd_job_push();
+  while (!request.done) @(clk_i);
+  status = cpl_status(request.packet);
+  word   = request.packet == null ? '0 : request.packet.word();
 endtask
 
 task automatic raw_write(input int unsigned table_id, input int unsigned row, input word_t word,
                          input logic [1:0] mode, output gbl_status_e status);
-  tb_cpl        packet;
-  logic  [63:0] payload[$];
-  raw_payload(word, payload);
-  cmd_run(OpRawWrite, tb_raw_arg(table_id, row, mode), payload, 1'b0, packet);
-  status = cpl_status(packet);
+  tb_cmd_req request;
+  cmd_job_next.kind = CmdJobRawWrite;
+  cmd_job_next.table_id = table_id;
+  cmd_job_next.row = row;
+  cmd_job_next.mode = mode;
+  cmd_job_next.word = word;
+  cmd_job_next.check = 1'b0;
+  request = cmd_job_push();
+  while (!request.done) @(clk_i);
+  status = cpl_status(request.packet);
 endtask
 
 task automatic raw_write_ok(input int unsigned table_id, input int unsigned row, input word_t word,
                             input logic [1:0] mode = RawParityCompute);
-  gbl_status_e status;
-  raw_write(table_id, row, word, mode, status);
-  if (status != StOk)
-    tb_error($sformatf("raw write table %0d row %0d: status %02h", table_id, row, status));
+  tb_cmd_req request;
+  cmd_job_next.kind = CmdJobRawWrite;
+  cmd_job_next.table_id = table_id;
+  cmd_job_next.row = row;
+  cmd_job_next.mode = mode;
+  cmd_job_next.word = word;
+  cmd_job_next.check = 1'b1;
+  request = cmd_job_push();
+  while (!request.done) @(clk_i);
 endtask
 
 function automatic word_t raw_read_expect(word_t written, int unsigned table_id, logic [1:0] mode);
@@ -537,30 +646,37 @@ endfunction
 
 task automatic raw_check(input int unsigned table_id, input int unsigned row, input word_t expected,
                          input string what);
-  word_t       value;
-  gbl_status_e status;
-  raw_read(table_id, row, value, status);
-  if (status != StOk)
-    tb_error($sformatf("%s: raw read table %0d row %0d status %02h", what, table_id, row, status));
-  else if (value !== expected)
-    tb_error(
-        $sformatf(
-        "%s: table %0d row %0d read %048h, expected %048h", what, table_id, row, value, expected));
+  tb_cmd_req request;
+  cmd_job_next.kind = CmdJobRawRead;
+  cmd_job_next.table_id = table_id;
+  cmd_job_next.row = row;
+  cmd_job_next.word = expected;
+  cmd_job_next.check = 1'b1;
+  cmd_job_next.what = what;
+  request = cmd_job_push();
+  while (!request.done) @(clk_i);
 endtask
 
 task automatic nexthop_write(input int unsigned index, input gbl_nexthop_t hop,
                              output gbl_status_e status);
-  tb_cpl        packet;
-  logic  [63:0] payload[$];
-  payload.push_back(64'(hop));
-  cmd_run(OpNexthopWrite, 40'(index), payload, 1'b0, packet);
-  status = cpl_status(packet);
+  tb_cmd_req request;
+  cmd_job_next.kind = CmdJobNexthop;
+  cmd_job_next.row = index;
+  cmd_job_next.word = word_t'(64'(hop));
+  cmd_job_next.check = 1'b0;
+  request = cmd_job_push();
+  while (!request.done) @(clk_i);
+  status = cpl_status(request.packet);
 endtask
 
 task automatic nexthop_write_ok(input int unsigned index, input gbl_nexthop_t hop);
-  gbl_status_e status;
-  nexthop_write(index, hop, status);
-  if (status != StOk) tb_error($sformatf("next-hop write %0d: status %02h", index, status));
+  tb_cmd_req request;
+  cmd_job_next.kind = CmdJobNexthop;
+  cmd_job_next.row = index;
+  cmd_job_next.word = word_t'(64'(hop));
+  cmd_job_next.check = 1'b1;
+  request = cmd_job_push();
+  while (!request.done) @(clk_i);
 endtask
 
 task automatic seed_write(input int unsigned vrf, input gbl_seed_t seed_value,
@@ -578,6 +694,30 @@ endtask
 
 tb_axil_req axil_wr_q[$];
 tb_axil_req axil_rd_q[$];
+
+// Checks that reg_read, reg_check and reg_write leave to the channel servers, so that each call
+// site holds only its request and its wait. A check is queued with its request.
+typedef struct {
+  tb_axil_req  request;
+  bit          compare;
+  logic [31:0] expected;
+  logic [31:0] mask;
+  string       what;
+} axil_check_t;
+
+axil_check_t axil_rd_check_q[$];
+tb_axil_req axil_wr_check_q[$];
+
+function automatic void axil_read_check(axil_check_t check);
+  string message;
+  if (check.request.resp !== AxiRespOkay)
+    tb_error($sformatf("read of %03h answered %0d", check.request.addr, check.request.resp));
+  if (check.compare) begin
+    message = tb_util::reg_mismatch(check.what, check.request.addr, check.request.data,
+                                    check.expected, check.mask);
+    if (message != "") tb_error(message);
+  end
+endfunction
 
 initial begin
   s_axil_awvalid_i = 1'b0;
@@ -633,6 +773,11 @@ initial begin : axil_write_server
     join
     if (cycle - start >= 1000)
       tb_error($sformatf("AXI4-Lite write to %03h did not complete", request.addr));
+    if (axil_wr_check_q.size() != 0 && axil_wr_check_q[0] == request) begin
+      void'(axil_wr_check_q.pop_front());
+      if (request.resp !== AxiRespOkay)
+        tb_error($sformatf("write of %03h answered %0d", request.addr, request.resp));
+    end
     void'(axil_wr_q.pop_front());
     request.done = 1'b1;
   end
@@ -667,6 +812,8 @@ initial begin : axil_read_server
     join
     if (cycle - start >= 1000)
       tb_error($sformatf("AXI4-Lite read of %03h did not complete", request.addr));
+    if (axil_rd_check_q.size() != 0 && axil_rd_check_q[0].request == request)
+      axil_read_check(axil_rd_check_q.pop_front());
     void'(axil_rd_q.pop_front());
     request.done = 1'b1;
   end
@@ -697,26 +844,45 @@ task automatic axil_read(input logic [11:0] addr, output logic [31:0] data, outp
   resp = request.resp;
 endtask
 
+// A register read fills axil_check_next and queues it before it first waits. The request's
+// delays are drawn here, from the caller's random generator.
+axil_check_t axil_check_next;
+
+function automatic tb_axil_req axil_check_push(logic [11:0] addr);
+  axil_check_next.request = new(addr, axil_max_delay);
+  axil_rd_check_q.push_back(axil_check_next);
+  axil_rd_q.push_back(axil_check_next.request);
+  return axil_check_next.request;
+endfunction
+
 task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
-  logic [1:0] resp;
-  axil_read(addr, data, resp);
-  if (resp !== AxiRespOkay) tb_error($sformatf("read of %03h answered %0d", addr, resp));
+  tb_axil_req request;
+  axil_check_next.compare = 1'b0;
+  request = axil_check_push(addr);
+  while (!request.done) @(clk_i);
+  data = request.data;
 endtask
 
 task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
                          input logic [3:0] strb = 4'hF);
-  logic [1:0] resp;
-  axil_write(addr, data, strb, resp);
-  if (resp !== AxiRespOkay) tb_error($sformatf("write of %03h answered %0d", addr, resp));
+  tb_axil_req request;
+  request = new(addr, axil_max_delay);
+  request.data = data;
+  request.strb = strb;
+  axil_wr_check_q.push_back(request);
+  axil_wr_q.push_back(request);
+  while (!request.done) @(clk_i);
 endtask
 
 task automatic reg_check(input logic [11:0] addr, input logic [31:0] expected, input string what,
                          input logic [31:0] mask = '1);
-  logic  [31:0] value;
-  string        message;
-  reg_read(addr, value);
-  message = tb_util::reg_mismatch(what, addr, value, expected, mask);
-  if (message != "") tb_error(message);
+  tb_axil_req request;
+  axil_check_next.compare = 1'b1;
+  axil_check_next.expected = expected;
+  axil_check_next.mask = mask;
+  axil_check_next.what = what;
+  request = axil_check_push(addr);
+  while (!request.done) @(clk_i);
 endtask
 
 // ---------------------------------------------------------------------------
@@ -787,9 +953,11 @@ endfunction
 task automatic wait_init();
   logic   [31:0] value;
   longint        start;
+  longint        bound;
   start = cycle;
+  bound = init_bound();
   value = '0;
-  while (!value[0] && cycle - start < init_bound()) begin
+  while (!value[0] && cycle - start < bound) begin
     reg_read(RegStatus, value);
     if (!value[0]) repeat (64) @(posedge clk_i);
   end
@@ -797,11 +965,11 @@ task automatic wait_init();
     tb_error($sformatf("STATUS bit 0 still clear %0d clocks after reset", cycle - start));
     tb_finish();
   end
-  while (init_done_cycle < 0 && cycle - start < init_bound() + 64) @(posedge clk_i);
+  while (init_done_cycle < 0 && cycle - start < bound + 64) @(posedge clk_i);
   init_clocks = init_done_cycle - reset_release_cycle;
   tb_info($sformatf(
           "initialization done %0d clocks after reset (deepest table %0d rows)",
           init_clocks,
-          (init_bound() - 4096) / 2
+          (bound - 4096) / 2
           ));
 endtask

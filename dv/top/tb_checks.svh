@@ -177,3 +177,213 @@ function automatic void tb_report();
   $display("SUMMARY keys accepted %0d, results %0d, completions %0d, errors %0d", keys_accepted,
            results_done, tb_cmd_count, tb_errors);
 endfunction
+
+// ---------------------------------------------------------------------------
+// Results across state-changing commands
+// ---------------------------------------------------------------------------
+
+// A command that changes the state seen by lookups moves the model to a new
+// version. A key accepted after the command's completion must see that
+// version or a later one. A key that left the pipeline before the command's
+// header was accepted must see an earlier one. Any other key was in flight
+// across the command and may see the state before or after it, and nothing
+// else.
+typedef struct {
+  logic [7:0] opcode;
+  logic [7:0] tag;
+  int         version;
+  longint     header_cycle;
+  longint     cpl_cycle;
+} vsb_cmd_t;
+
+typedef struct {
+  tb_lookup           item;
+  bit [PortCount-1:0] live;
+  int                 floor;
+} vsb_item_t;
+
+gbl_ref_pkg::gbl_ref_model vsb_model;
+vsb_cmd_t                  vsb_cmds       [$];
+vsb_item_t                 vsb_q          [$];
+int                        vsb_floor;
+int                        vsb_base;
+longint                    vsb_checked;
+longint                    vsb_spanning;
+longint                    vsb_saw_older;
+longint                    vsb_saw_newer;
+longint                    vsb_mismatches;
+
+initial begin
+  vsb_model = null;
+  vsb_floor = 0;
+  vsb_base  = 0;
+  vsb_clear_counts();
+end
+
+function automatic void vsb_clear_counts();
+  vsb_checked = 0;
+  vsb_spanning = 0;
+  vsb_saw_older = 0;
+  vsb_saw_newer = 0;
+  vsb_mismatches = 0;
+endfunction
+
+// Everything up to the model's current version has completed
+function automatic void vsb_settle();
+  vsb_floor = vsb_model.version;
+endfunction
+
+// A command pushed with this opcode and tag takes the model to version
+function automatic void vsb_track(logic [7:0] opcode, logic [7:0] tag, int version);
+  vsb_cmd_t command;
+  command.opcode = opcode;
+  command.tag = tag;
+  command.version = version;
+  command.header_cycle = -1;
+  command.cpl_cycle = -1;
+  vsb_cmds.push_back(command);
+endfunction
+
+// A key whose result is checked against the versions it may see
+function automatic tb_lookup vsb_send(gbl_key_t key, string label = "");
+  vsb_item_t entry;
+  entry.item = key_send(key);
+  entry.item.label = label;
+  entry.live = port_live_i;
+  entry.floor = vsb_floor;
+  vsb_q.push_back(entry);
+  return entry.item;
+endfunction
+
+always @(posedge clk_i) begin : vsb_monitor
+  gbl_cmd_hdr_t header;
+  gbl_cpl_hdr_t cpl_header;
+  if (!rst_ni) begin
+    vsb_cmds.delete();
+    vsb_q.delete();
+    vsb_base = 0;
+  end else begin
+    if (cmd_tvalid_i && cmd_tready_o && cmd_tuser_i) begin
+      header = gbl_cmd_hdr_t'(cmd_tdata_i);
+      foreach (vsb_cmds[i]) begin
+        if (vsb_cmds[i].header_cycle < 0 && vsb_cmds[i].opcode == header.opcode &&
+            vsb_cmds[i].tag == header.tag) begin
+          vsb_cmds[i].header_cycle = cycle;
+          break;
+        end
+      end
+    end
+    if (cpl_tvalid_o && cpl_tready_i && cpl_tuser_o) begin
+      cpl_header = gbl_cpl_hdr_t'(cpl_tdata_o);
+      foreach (vsb_cmds[i]) begin
+        if (vsb_cmds[i].header_cycle >= 0 && vsb_cmds[i].cpl_cycle < 0 &&
+            vsb_cmds[i].opcode == cpl_header.opcode && vsb_cmds[i].tag == cpl_header.tag) begin
+          vsb_cmds[i].cpl_cycle = cycle;
+          break;
+        end
+      end
+    end
+    while (vsb_q.size() != 0 && vsb_q[0].item.done_cycle >= 0) vsb_check(vsb_q.pop_front());
+    vsb_trim();
+  end
+end
+
+// Commands completed before the oldest key still owed were accepted fold into the base
+function automatic void vsb_trim();
+  longint oldest;
+  oldest = cycle;
+  if (vsb_q.size() != 0 && vsb_q[0].item.accept_cycle >= 0) oldest = vsb_q[0].item.accept_cycle;
+  while (vsb_cmds.size() != 0 && vsb_cmds[0].cpl_cycle >= 0 && vsb_cmds[0].cpl_cycle < oldest) begin
+    if (vsb_cmds[0].version > vsb_base) vsb_base = vsb_cmds[0].version;
+    void'(vsb_cmds.pop_front());
+  end
+endfunction
+
+function automatic void vsb_check(vsb_item_t entry);
+  tb_lookup    item;
+  longint      leave;
+  int          low;
+  int          high;
+  int          seen;
+  gbl_result_t expected;
+  gbl_result_t care;
+  string       message;
+  item = entry.item;
+  if (vsb_model == null) begin
+    tb_error("versioned result check with no model");
+    return;
+  end
+
+  // Table reads end when the result is written into the FIFO
+  leave = item.accept_cycle + SpecLatency;
+  if (item.offer_cycle >= 0 && item.offer_cycle < leave) leave = item.offer_cycle;
+  low = entry.floor > vsb_base ? entry.floor : vsb_base;
+  foreach (vsb_cmds[i]) begin
+    if (vsb_cmds[i].cpl_cycle >= 0 && vsb_cmds[i].cpl_cycle < item.accept_cycle &&
+        vsb_cmds[i].version > low)
+      low = vsb_cmds[i].version;
+  end
+  high = low;
+  foreach (vsb_cmds[i]) begin
+    if (vsb_cmds[i].header_cycle >= 0 && vsb_cmds[i].header_cycle <= leave &&
+        vsb_cmds[i].version > high)
+      high = vsb_cmds[i].version;
+  end
+
+  seen = -1;
+  for (int v = low; v <= high; v++) begin
+    expected = vsb_model.predict_at(item.key, entry.live, v);
+    care = vsb_model.last_care;
+    expected.key_id = item.key.key_id;
+    if (((item.result ^ expected) & care) == '0) begin
+      seen = v;
+      break;
+    end
+  end
+  vsb_checked++;
+  if (high > low) vsb_spanning++;
+  if (seen >= 0 && high > low && seen == low) vsb_saw_older++;
+  if (seen > low) vsb_saw_newer++;
+  if (seen < 0) begin
+    vsb_mismatches++;
+    message = $sformatf(
+        "result mismatch %s seq %0d, accepted %0d, offered %0d, versions %0d to %0d\n    got      %s",
+        item.label,
+        item.seq,
+        item.accept_cycle,
+        item.offer_cycle,
+        low,
+        high,
+        tb_result_str(
+            item.result
+        )
+    );
+    for (int v = low; v <= high && v <= low + 3; v++) begin
+      expected = vsb_model.predict_at(item.key, entry.live, v);
+      expected.key_id = item.key.key_id;
+      message = {message, $sformatf("\n    version %0d %s", v, tb_result_str(expected))};
+    end
+    message = {
+      message,
+      $sformatf(
+          "\n    key vrf %0d family %0d dst %032h", item.key.vrf, item.key.family, item.key.dst_addr
+      )
+    };
+    tb_error(message);
+  end
+endfunction
+
+// Wait until every versioned key has been checked
+task automatic vsb_drain(input longint timeout = 200000);
+  longint start;
+  start = cycle;
+  while (vsb_q.size() != 0 && cycle - start < timeout) @(posedge clk_i);
+  if (vsb_q.size() != 0)
+    tb_error($sformatf("%0d versioned keys unchecked after %0d clocks", vsb_q.size(), timeout));
+endtask
+
+function automatic void vsb_report(string label);
+  $display(
+      "VERSIONS %s: %0d results checked, %0d in flight across a command (%0d matched the older state, %0d a newer one), %0d mismatches",
+      label, vsb_checked, vsb_spanning, vsb_saw_older, vsb_saw_newer, vsb_mismatches);
+endfunction

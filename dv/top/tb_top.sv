@@ -128,25 +128,42 @@ module tb_top;
 
   // Every test runs in a process of its own, started when its name is given. Verilator inlines
   // every task into the calling process, so one dispatching process would hold all tests at once.
+  // A test seeds its process as seed_process(100) would, from the seed read at start, so that no
+  // test holds a copy of that function.
   bit test_go = 1'b0;
   bit test_claimed = 1'b0;
   bit test_done = 1'b0;
 
-  `define GBL_TB_TEST(NAME) \
+  `define GBL_TB_RUN(NAME) \
   initial begin \
     wait (test_go); \
     if (test_name == `"NAME`") begin \
-      seed_process(100); \
+      process::self().srandom(seed * 7919 + 100); \
       test_claimed = 1'b1; \
       test_``NAME(); \
       test_done = 1'b1; \
     end \
   end
 
+  // A build for a few tests only names them in tb_only.svh, and leaves the rest out
+`ifdef GBL_TB_ONLY
+  `define GBL_TB_TEST(NAME)
+`else
+  `define GBL_TB_TEST(NAME) `GBL_TB_RUN(NAME)
+`endif
+
   `include "dv/top/tb_bfm.svh"
   `include "dv/top/tb_checks.svh"
   `include "dv/top/tests_proto.svh"
+  `include "dv/top/tb_cmds.svh"
   `include "dv/top/tests_lookup.svh"
+  `include "dv/top/tests_route.svh"
+  `include "dv/top/tests_group.svh"
+  `include "dv/top/tests_long.svh"
+  `include "dv/top/tests_measure.svh"
+`ifdef GBL_TB_ONLY
+  `include "tb_only.svh"
+`endif
 
   task automatic tb_finish();
     tb_report();
@@ -178,8 +195,6 @@ module tb_top;
 
   // Test sequence
   initial begin : main
-    bit found;
-
     tb_errors = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -194,19 +209,14 @@ module tb_top;
     repeat (4) @(posedge clk_i);
 
     // A few tests check the first clocks after reset themselves
-    found = 1'b0;
     if (!proto_test_owns_reset(test_name)) begin
       reset_release();
       wait_init();
     end
     test_go = 1'b1;
     #1;
-    if (test_claimed) begin
-      wait (test_done);
-    end else begin
-      run_lookup_test(test_name, found);
-      if (!found) tb_error($sformatf("unknown test %s", test_name));
-    end
+    if (test_claimed) wait (test_done);
+    else tb_error($sformatf("unknown test %s", test_name));
 
     tb_finish();
   end

@@ -13,25 +13,56 @@ string                        lk_cases;
 // Commands in bulk
 // ---------------------------------------------------------------------------
 
+// A command with a version takes the model to that version, and keys checked
+// by the versioned scoreboard see it in flight. A command whose status may also
+// be one of other_ok (a full pool, say) leaves the model as it was when it gets it.
 typedef struct {
   logic [7:0]       opcode;
   logic [39:0]      arg;
   int unsigned      beats;
   logic [2:0][63:0] payload;
   gbl_status_e      status;
+  int               version;
+  logic [15:0]      other_ok;
+  bit               fence;
 } lk_cmd_t;
 
-lk_cmd_t lk_cmd_q[$];
+lk_cmd_t     lk_cmd_q           [$];
+int unsigned lk_cmd_window;
+longint      lk_cmd_first_cycle;
+longint      lk_cmd_last_cycle;
+longint      lk_cmd_done;
+longint      lk_cmd_status_count[int];
+gbl_status_e lk_cmd_statuses    [$];
+
+initial lk_cmd_window = 16;
 
 function automatic void lk_queue_cmd(logic [7:0] opcode, logic [39:0] arg, int unsigned beats,
-                                     logic [2:0][63:0] payload, gbl_status_e status = StOk);
+                                     logic [2:0][63:0] payload, gbl_status_e status = StOk,
+                                     int version = -1);
   lk_cmd_t command;
   command.opcode = opcode;
   command.arg = arg;
   command.beats = beats;
   command.payload = payload;
   command.status = status;
+  command.version = version;
+  command.other_ok = '0;
+  command.fence = 1'b0;
   lk_cmd_q.push_back(command);
+endfunction
+
+// Route command with its address and forwarding beats
+function automatic void lk_queue_route(logic [7:0] opcode, int unsigned vrf, bit family,
+                                       int unsigned len, bit [127:0] addr, gbl_fwd_t fwd,
+                                       gbl_status_e status = StOk, int version = -1);
+  logic [39:0] arg;
+  arg = '0;
+  arg[RouteArgVrfLsb+:VrfWidth] = VrfWidth'(vrf);
+  arg[RouteArgFamilyBit] = family;
+  arg[RouteArgLenLsb+:8] = 8'(len);
+  lk_queue_cmd(opcode, arg, (opcode == OpRouteAdd || opcode == OpRouteModify) ? 3 : 2, {
+               64'(fwd), addr[63:0], addr[127:64]}, status, version);
 endfunction
 
 function automatic void lk_queue_raw(int unsigned table_id, int unsigned row, word_t word,
@@ -54,7 +85,7 @@ function automatic void lk_queue_down(int unsigned group, bit down);
   lk_queue_cmd(OpGroupDown, arg, 0, '0);
 endfunction
 
-// Up to 16 commands in flight; completions come back in command order
+// Up to lk_cmd_window commands in flight; completions come back in command order
 task automatic lk_run_cmds_body(input string what);
   lk_cmd_t        sent_q  [$];
   logic    [ 7:0] tag_q   [$];
@@ -64,17 +95,20 @@ task automatic lk_run_cmds_body(input string what);
   tb_cpl          packet;
   int             total;
   total = lk_cmd_q.size();
+  lk_cmd_first_cycle = -1;
   while (lk_cmd_q.size() != 0 || sent_q.size() != 0) begin
-    while (lk_cmd_q.size() != 0 && sent_q.size() < 16) begin
+    while (lk_cmd_q.size() != 0 && sent_q.size() < int'(lk_cmd_window)) begin
       command = lk_cmd_q.pop_front();
       tag = next_tag();
       payload.delete();
       for (int i = 0; i < int'(command.beats); i++) payload.push_back(command.payload[i]);
-      cmd_push(tb_header(command.opcode, tag, 1'b0, command.arg), payload);
+      if (command.version >= 0) vsb_track(command.opcode, tag, command.version);
+      cmd_push(tb_header(command.opcode, tag, command.fence, command.arg), payload);
+      if (lk_cmd_first_cycle < 0) lk_cmd_first_cycle = cycle;
       sent_q.push_back(command);
       tag_q.push_back(tag);
     end
-    cpl_get(packet);
+    cpl_get(packet, 100000);
     command = sent_q.pop_front();
     tag = tag_q.pop_front();
     if (packet == null) begin
@@ -85,7 +119,13 @@ task automatic lk_run_cmds_body(input string what);
       lk_cmd_q.delete();
       return;
     end
-    if (packet.hdr.opcode != command.opcode || packet.hdr.tag != tag)
+    lk_cmd_last_cycle = packet.cycle;
+    lk_cmd_done++;
+    lk_cmd_statuses.push_back(packet.hdr.status);
+    if (lk_cmd_status_count.exists(int'(packet.hdr.status)))
+      lk_cmd_status_count[int'(packet.hdr.status)]++;
+    else lk_cmd_status_count[int'(packet.hdr.status)] = 1;
+    if (packet.hdr.opcode != command.opcode || packet.hdr.tag != tag) begin
       lk_fail($sformatf(
               "%s: completion opcode %02h tag %02h, expected opcode %02h tag %02h",
               what,
@@ -94,15 +134,21 @@ task automatic lk_run_cmds_body(input string what);
               command.opcode,
               tag
               ));
-    else if (packet.hdr.status != command.status)
-      lk_fail($sformatf(
-              "%s: opcode %02h arg %010h completed with status %02h, expected %02h",
-              what,
-              command.opcode,
-              command.arg,
-              packet.hdr.status,
-              command.status
-              ));
+    end else if (packet.hdr.status != command.status) begin
+      // A failed command changes nothing, so the model goes back to the state before it
+      if (command.version >= 0 && packet.hdr.status != StOk) lk_model.revert(command.version);
+      if (packet.hdr.status > 8'd15 || !command.other_ok[packet.hdr.status[3:0]])
+        lk_fail($sformatf(
+                "%s: opcode %02h arg %010h payload %016h %016h completed with status %02h, expected %02h",
+                what,
+                command.opcode,
+                command.arg,
+                command.payload[0],
+                command.payload[1],
+                packet.hdr.status,
+                command.status
+                ));
+    end
   end
   if (verbose) tb_info($sformatf("%s: %0d commands done", what, total));
 endtask
@@ -288,24 +334,106 @@ function automatic void lk_setup();
   // +LK_STRICT also checks the fields the specification leaves open
   lk_model.strict = $test$plusargs("LK_STRICT");
   lk_image = new(lk_model);
+  lk_use_image = 1'b0;
+  lk_cmd_done = 0;
+  lk_cmd_status_count.delete();
+  lk_cmd_statuses.delete();
   lk_live = '1;
   port_live_i = '1;
   lk_key_id = 0;
   if (!$value$plusargs("CASES=%s", lk_cases)) lk_cases = "dv/tests/cases";
 endfunction
 
-// Trie, result memory, groups and buckets by raw writes; next hops and seeds by their commands
+// The trie by route commands, or by raw writes of an image for the parity
+// tests, which need to know where every word is; groups and buckets by raw
+// writes; next hops and seeds by their commands
+bit lk_use_image;
+
+typedef struct {
+  int unsigned vrf;
+  bit          family;
+  int unsigned len;
+  bit [127:0]  addr;
+  gbl_fwd_t    fwd;
+} lk_route_t;
+
+// Routes the table holds from earlier loads, by name
+lk_route_t lk_loaded[string];
+
 task automatic lk_load(input string what = "load");
   lk_serve_what = what;
   lk_serve(LkServeLoad);
 endtask
 
+// Route commands that make the table hold exactly the model's trie routes
+function automatic void lk_queue_sync(ref int adds, ref int deletes, ref int modifies);
+  gbl_ref_route_t routes[$];
+  lk_route_t      wanted[string];
+  lk_route_t      route;
+  lk_route_t      add_q [$];
+  string          name;
+  int             roots [$];
+  int             pick;
+  adds = 0;
+  deletes = 0;
+  modifies = 0;
+  lk_model.used_roots(roots);
+  foreach (roots[r]) begin
+    if (roots[r] / 2 >= int'(VrfCount)) continue;
+    lk_model.trie_routes(VrfWidth'(roots[r] / 2), bit'(roots[r] % 2), routes);
+    foreach (routes[i]) begin
+      route.vrf = int'(routes[i].vrf);
+      route.family = routes[i].family;
+      route.len = routes[i].len;
+      route.addr = routes[i].addr;
+      route.fwd = routes[i].fwd;
+      wanted[gbl_ref_model::route_name(routes[i].vrf, routes[i].family, routes[i].len,
+                                       routes[i].addr)] = route;
+    end
+  end
+  foreach (lk_loaded[loaded_name]) begin
+    name = loaded_name;
+    if (wanted.exists(name)) continue;
+    route = lk_loaded[name];
+    lk_queue_route(OpRouteDelete, route.vrf, route.family, route.len, route.addr, '0);
+    deletes++;
+  end
+  foreach (wanted[wanted_name]) begin
+    name  = wanted_name;
+    route = wanted[name];
+    if (!lk_loaded.exists(name)) add_q.push_back(route);
+    else if (lk_loaded[name].fwd != route.fwd) begin
+      lk_queue_route(OpRouteModify, route.vrf, route.family, route.len, route.addr, route.fwd);
+      modifies++;
+    end
+  end
+  // Random order, so arrays grow through several sizes as a real table's do
+  while (add_q.size() != 0) begin
+    pick  = $urandom_range(add_q.size() - 1);
+    route = add_q[pick];
+    add_q.delete(pick);
+    lk_queue_route(OpRouteAdd, route.vrf, route.family, route.len, route.addr, route.fwd);
+    adds++;
+  end
+  lk_loaded = wanted;
+endfunction
+
 task automatic lk_load_body(input string what);
   longint start;
+  int     adds;
+  int     deletes;
+  int     modifies;
   start = cycle;
   lk_image.clear();
-  lk_image.build_trie();
-  lk_image.emit_trie();
+  adds = 0;
+  deletes = 0;
+  modifies = 0;
+  if (lk_use_image) begin
+    lk_image.build_trie();
+    lk_image.emit_trie();
+  end else begin
+    lk_queue_sync(adds, deletes, modifies);
+  end
   lk_image.emit_groups();
   if (lk_image.overflow != 0) lk_fail($sformatf("%s: image does not fit the build", what));
   foreach (lk_image.writes[i]) begin
@@ -314,16 +442,28 @@ task automatic lk_load_body(input string what);
   end
   foreach (lk_model.nexthop[index]) lk_queue_nexthop(index, lk_model.nexthop[index]);
   foreach (lk_model.seed[vrf]) lk_queue_seed(vrf, lk_model.seed[vrf]);
-  tb_info($sformatf(
-          "%s: %0d table writes (%0d full nodes, %0d leaves, %0d result entries), %0d next hops, %0d seeds",
-          what,
-          lk_image.writes.size(),
-          lk_image.full_nodes,
-          lk_image.leaf_nodes,
-          lk_image.next_entry,
-          lk_model.nexthop.num(),
-          lk_model.seed.num()
-          ));
+  if (lk_use_image)
+    tb_info($sformatf(
+            "%s: %0d table writes (%0d full nodes, %0d leaves, %0d result entries), %0d next hops, %0d seeds",
+            what,
+            lk_image.writes.size(),
+            lk_image.full_nodes,
+            lk_image.leaf_nodes,
+            lk_image.next_entry,
+            lk_model.nexthop.num(),
+            lk_model.seed.num()
+            ));
+  else
+    tb_info($sformatf(
+            "%s: %0d route adds, %0d deletes, %0d modifies, %0d group table writes, %0d next hops, %0d seeds",
+            what,
+            adds,
+            deletes,
+            modifies,
+            lk_image.writes.size(),
+            lk_model.nexthop.num(),
+            lk_model.seed.num()
+            ));
   lk_run_cmds_body(what);
   tb_info($sformatf("%s: took %0d clocks", what, cycle - start));
 endtask
@@ -595,7 +735,7 @@ endfunction
 // One route and one group
 // ---------------------------------------------------------------------------
 
-task automatic test_lookup_default_nexthop();
+task automatic lk_test_default_nexthop();
   lk_setup();
   lk_model.nexthop[5] = lk_hop(3, 20'h12345, 7);
   lk_model.add_route(0, FamilyV4, 0, '0, lk_fwd(FwdNexthop, 5));
@@ -609,7 +749,7 @@ task automatic test_lookup_default_nexthop();
   lk_require(RsnNoRoute, 15, "empty VRF");
 endtask
 
-task automatic test_lookup_one_group();
+task automatic lk_test_one_group();
   lk_setup();
   for (int n = 10; n < 13; n++) lk_model.nexthop[n] = lk_hop(n - 9, 20'h00100 + n, n % 16);
   for (int n = 20; n < 22; n++) lk_model.nexthop[n] = lk_hop(n - 16, 20'h00200 + n, n % 16);
@@ -629,7 +769,7 @@ endtask
 // Forwarding kinds
 // ---------------------------------------------------------------------------
 
-task automatic test_lookup_nexthop();
+task automatic lk_test_nexthop();
   lk_setup();
   for (int n = 0; n < 32; n++) begin
     lk_model.nexthop[n*37+1] = lk_hop((n * 7) % PortCount, $urandom, $urandom);
@@ -651,7 +791,7 @@ task automatic test_lookup_nexthop();
   lk_require(RsnNone, 400, "next hops");
 endtask
 
-task automatic test_lookup_underlay();
+task automatic lk_test_underlay();
   lk_setup();
   lk_model_groups();
   for (int g = 1; g <= 8; g++) begin
@@ -673,7 +813,7 @@ task automatic test_lookup_underlay();
   lk_require_backup(20, "underlay");
 endtask
 
-task automatic test_lookup_overlay();
+task automatic lk_test_overlay();
   lk_setup();
   lk_model_groups();
   for (int g = 1; g <= 2; g++) begin
@@ -695,7 +835,7 @@ task automatic test_lookup_overlay();
   lk_require_backup(10, "overlay");
 endtask
 
-task automatic test_lookup_drop_trap();
+task automatic lk_test_drop_trap();
   bit [127:0] addr;
   lk_setup();
   lk_model.nexthop[9] = lk_hop(9, 20'h99999, 9);
@@ -712,22 +852,33 @@ task automatic test_lookup_drop_trap();
       lk_model.add_route(0, f, 3 + n / 8, addr, tb_fwd_special(~n[0], 8'(n)));
     end
   end
-  lk_model.add_route(1, FamilyV4, 16, 128'hC0A8_0000, lk_fwd(FwdSpecial, 16'h7F5A));
-  lk_model.add_route(1, FamilyV4, 17, 128'hC0A8_8000, lk_fwd(FwdSpecial, 16'hFFA5));
   lk_load();
   lk_send_spread(0, FamilyV4, 300, "drop and trap v4");
   lk_send_spread(0, FamilyV6, 300, "drop and trap v6");
-  lk_send_spread(1, FamilyV4, 40, "special index bits");
   lk_wait();
   lk_require(RsnRoute, 150, "drop and trap");
   lk_check(tb_drop_count > 50 && tb_trap_count > 50, "drop and trap: both actions needed");
+endtask
+
+// Index bits 14:8 of a special entry mean nothing to a lookup. A route add
+// rejects them with status range, so the entries are planted by raw writes.
+task automatic lk_test_special_bits();
+  lk_setup();
+  lk_use_image = 1'b1;
+  lk_model.add_route(1, FamilyV4, 16, 128'hC0A8_0000, lk_fwd(FwdSpecial, 16'h7F5A));
+  lk_model.add_route(1, FamilyV4, 17, 128'hC0A8_8000, lk_fwd(FwdSpecial, 16'hFFA5));
+  lk_load();
+  lk_send_spread(1, FamilyV4, 80, "special index bits");
+  lk_wait();
+  lk_require(RsnRoute, 40, "special index bits");
+  lk_check(tb_drop_count > 10 && tb_trap_count > 10, "special index bits: both actions needed");
 endtask
 
 // ---------------------------------------------------------------------------
 // Miss, invalid groups and indices, bad VRF
 // ---------------------------------------------------------------------------
 
-task automatic test_lookup_miss();
+task automatic lk_test_miss();
   lk_setup();
   lk_model.nexthop[2] = lk_hop(2, 20'h22222, 2);
   lk_model.add_route(0, FamilyV4, 8, 128'h0A00_0000, lk_fwd(FwdNexthop, 2));
@@ -758,7 +909,7 @@ task automatic test_lookup_miss();
   lk_check(tb_drop_count > 100 && tb_trap_count > 100, "miss: both actions needed");
 endtask
 
-task automatic test_lookup_group_invalid();
+task automatic lk_test_group_invalid();
   gbl_group_t group;
   lk_setup();
   lk_model.nexthop[1] = lk_hop(1, 20'h11111, 1);
@@ -796,7 +947,7 @@ endtask
 
 // Every group of both levels at the smallest size, all at once. The last
 // overlay group ends at the last overlay bucket.
-task automatic test_lookup_all_groups();
+task automatic lk_test_all_groups();
   int unsigned sample_step;
   lk_setup();
   sample_step = UnderlayGroups / 8;
@@ -830,7 +981,7 @@ task automatic test_lookup_all_groups();
   lk_require(RsnNone, 200, "all groups");
 endtask
 
-task automatic test_lookup_group_range();
+task automatic lk_test_group_range();
   lk_setup();
   lk_model.nexthop[1]   = lk_hop(1, 20'h11111, 1);
   lk_model.und_group[1] = lk_group(4, 0, 0);
@@ -877,7 +1028,7 @@ task automatic test_lookup_group_range();
   lk_require(RsnNone, 5, "index range control");
 endtask
 
-task automatic test_lookup_bad_vrf();
+task automatic lk_test_bad_vrf();
   lk_setup();
   if (VrfCount >= 1024) begin
     lk_fail("bad VRF needs a build with fewer than 1,024 VRFs; run this test on the small build");
@@ -1209,13 +1360,13 @@ task automatic lk_failover_stream(input string label);
   lk_require_backup(100, label);
 endtask
 
-task automatic test_lookup_failover();
+task automatic lk_test_failover();
   lk_failover_stream("failover");
 endtask
 
 // With a full result FIFO: the head was offered before the fall and keeps its
 // choice, everything behind it is first offered long after
-task automatic test_lookup_failover_full_fifo();
+task automatic lk_test_failover_full_fifo();
   tb_lookup                 items       [$];
   bit       [PortCount-1:0] live_before;
   longint                   fall_edge;
@@ -1282,7 +1433,7 @@ function automatic bit lk_flap_state(int unsigned which, longint at, output long
   return value;
 endfunction
 
-task automatic test_lookup_liveness_flap();
+task automatic lk_test_liveness_flap();
   tb_lookup                    items      [$];
   bit          [PortCount-1:0] live       [4];
   gbl_result_t                 choice     [4];
@@ -1363,7 +1514,7 @@ task automatic test_lookup_liveness_flap();
 endtask
 
 // Both members dead, then one back
-task automatic test_lookup_both_dead();
+task automatic lk_test_both_dead();
   lk_failover_setup();
   lk_set_port_quiet(LkPortPrimary, 1'b0);
   lk_set_port_quiet(LkPortBackup, 1'b0);
@@ -1378,7 +1529,7 @@ task automatic test_lookup_both_dead();
 endtask
 
 // A group of two members backing each other up loses one, then the other
-task automatic test_lookup_last_member();
+task automatic lk_test_last_member();
   lk_setup();
   lk_model.nexthop[1]   = lk_hop(LkPortPrimary, 20'hAAAAA, 1);
   lk_model.nexthop[2]   = lk_hop(LkPortBackup, 20'hBBBBB, 2);
@@ -1400,7 +1551,7 @@ task automatic test_lookup_last_member();
 endtask
 
 // The down bit of the primary underlay group moves overlay traffic to the backup group
-task automatic test_lookup_overlay_down();
+task automatic lk_test_overlay_down();
   lk_setup();
   lk_model.nexthop[1] = lk_hop(1, 20'h11111, 1);
   lk_model.nexthop[2] = lk_hop(2, 20'h22222, 2);
@@ -1463,7 +1614,7 @@ endtask
 
 // Keys in a symmetric VRF hash like their reverse; in the plain VRF with the
 // same seeds they follow the model
-task automatic test_lookup_symmetric();
+task automatic lk_test_symmetric();
   gbl_key_t key;
   gbl_key_t reverse;
   tb_lookup pairs   [$];
@@ -1519,7 +1670,7 @@ task automatic test_lookup_symmetric();
 endtask
 
 // The same keys in VRFs with different seeds
-task automatic test_lookup_vrf_seeds();
+task automatic lk_test_vrf_seeds();
   gbl_key_t key;
   lk_hash_setup();
   for (int v = 0; v < 12; v++) begin
@@ -1542,7 +1693,7 @@ endtask
 
 // CRC-32 and CRC-16 from Python's zlib and binascii, seen through the bucket
 // offset; each vector uses four VRFs, one per hash select
-task automatic test_lookup_crc();
+task automatic lk_test_crc();
   int                  fd;
   int                  fields;
   int unsigned         family;
@@ -1721,10 +1872,11 @@ function automatic int lk_full_level(int unsigned vrf, bit family, bit [127:0] a
   return -1;
 endfunction
 
-task automatic test_lookup_parity_node();
+task automatic lk_test_parity_node();
   gbl_image_node_loc_t loc;
   int                  level;
   lk_parity_routes();
+  lk_use_image = 1'b1;
   lk_load("parity routes");
   lk_parity_traffic("before the fault");
 
@@ -1763,13 +1915,14 @@ endtask
 
 // One leaf of a row of two gets bad parity in its own half; its neighbour in the
 // other half stays good
-task automatic test_lookup_parity_leaf();
+task automatic lk_test_parity_leaf();
   gbl_image_node_loc_t         locs [3];
   bit                  [127:0] addrs[3];
   word_t                       word;
   int                          bad;
   int                          good;
   lk_parity_routes();
+  lk_use_image = 1'b1;
   lk_load("parity routes");
   addrs[0] = 128'h0A01_0203;
   addrs[1] = 128'h0A01_1103;
@@ -1805,12 +1958,13 @@ task automatic test_lookup_parity_leaf();
   lk_require(RsnParity, 40, "parity leaf");
 endtask
 
-task automatic test_lookup_parity_result();
+task automatic lk_test_parity_result();
   int    entry;
   int    word_index;
   string names[$];
   word_t word;
   lk_parity_routes();
+  lk_use_image = 1'b1;
   lk_load("parity routes");
   entry = lk_image.find_entry(0, FamilyV4, 24, 128'h0A01_0200);
   if (entry < 0) begin
@@ -1841,7 +1995,7 @@ task automatic test_lookup_parity_result();
   lk_require(RsnParity, 40, "parity result");
 endtask
 
-task automatic test_lookup_parity_bucket();
+task automatic lk_test_parity_bucket();
   lk_setup();
   lk_model_groups();
   lk_model.add_route(0, FamilyV4, 0, '0, lk_fwd(FwdUnderlay, 1));
@@ -1868,7 +2022,7 @@ task automatic test_lookup_parity_bucket();
 endtask
 
 // Group entries and seeds: every lookup that reads them traps
-task automatic test_lookup_parity_group();
+task automatic lk_test_parity_group();
   lk_setup();
   lk_model_groups();
   lk_model.add_route(0, FamilyV4, 0, '0, lk_fwd(FwdUnderlay, 2));
@@ -1907,7 +2061,7 @@ endtask
 // ---------------------------------------------------------------------------
 
 // A bucket whose primary is not valid traps with reason no member, whatever its backup
-task automatic test_lookup_bucket_empty();
+task automatic lk_test_bucket_empty();
   gbl_bucket_t bucket;
   lk_setup();
   lk_model.nexthop[1]   = lk_hop(1, 20'h11111, 1);
@@ -1944,7 +2098,7 @@ task automatic test_lookup_bucket_empty();
 endtask
 
 // The last VRF of the build, the last rows of the root table
-task automatic test_lookup_last_vrf();
+task automatic lk_test_last_vrf();
   lk_setup();
   for (int n = 1; n <= 4; n++) lk_model.nexthop[n] = lk_hop(n, 20'h01010 * n, n);
   lk_model.add_route(VrfCount - 1, FamilyV4, 0, '0, lk_fwd(FwdNexthop, 1));
@@ -1962,7 +2116,7 @@ task automatic test_lookup_last_vrf();
 endtask
 
 // Every bucket read stamps the bucket's activity entry with TIME
-task automatic test_lookup_activity();
+task automatic lk_test_activity();
   logic          [31:0] time_value;
   logic          [31:0] time_later;
   bit                   hit          [2] [int];
@@ -2057,7 +2211,7 @@ endtask
 // ---------------------------------------------------------------------------
 
 // Keys far apart, so each result meets an empty FIFO
-task automatic test_lookup_latency();
+task automatic lk_test_latency();
   tb_lookup items[$];
   longint   worst[2];
   longint   best[2];
@@ -2120,68 +2274,85 @@ endtask
 // Dispatch
 // ---------------------------------------------------------------------------
 
-task automatic run_lookup_test(input string name, output bit found);
+// Every lookup test ends by reporting the outcomes and queued errors
+`define GBL_LK_TEST(NAME, BODY) \
+  task automatic test_``NAME(); \
+    BODY; \
+    lk_outcomes(); \
+    lk_flush_errors(); \
+  endtask \
+  `GBL_TB_TEST(NAME)
+
+`GBL_LK_TEST(lookup_default_nexthop, lk_test_default_nexthop())
+`GBL_LK_TEST(lookup_one_group, lk_test_one_group())
+`GBL_LK_TEST(lookup_nexthop, lk_test_nexthop())
+`GBL_LK_TEST(lookup_underlay, lk_test_underlay())
+`GBL_LK_TEST(lookup_overlay, lk_test_overlay())
+`GBL_LK_TEST(lookup_drop_trap, lk_test_drop_trap())
+`GBL_LK_TEST(lookup_special_bits, lk_test_special_bits())
+`GBL_LK_TEST(lookup_miss, lk_test_miss())
+`GBL_LK_TEST(lookup_group_invalid, lk_test_group_invalid())
+`GBL_LK_TEST(lookup_group_range, lk_test_group_range())
+`GBL_LK_TEST(lookup_all_groups, lk_test_all_groups())
+`GBL_LK_TEST(lookup_bad_vrf, lk_test_bad_vrf())
+`GBL_LK_TEST(lookup_failover, lk_test_failover())
+`GBL_LK_TEST(lookup_failover_full_fifo, lk_test_failover_full_fifo())
+`GBL_LK_TEST(lookup_liveness_flap, lk_test_liveness_flap())
+`GBL_LK_TEST(lookup_both_dead, lk_test_both_dead())
+`GBL_LK_TEST(lookup_last_member, lk_test_last_member())
+`GBL_LK_TEST(lookup_overlay_down, lk_test_overlay_down())
+`GBL_LK_TEST(lookup_symmetric, lk_test_symmetric())
+`GBL_LK_TEST(lookup_vrf_seeds, lk_test_vrf_seeds())
+`GBL_LK_TEST(lookup_crc, lk_test_crc())
+`GBL_LK_TEST(lookup_parity_node, lk_test_parity_node())
+`GBL_LK_TEST(lookup_parity_leaf, lk_test_parity_leaf())
+`GBL_LK_TEST(lookup_parity_result, lk_test_parity_result())
+`GBL_LK_TEST(lookup_parity_bucket, lk_test_parity_bucket())
+`GBL_LK_TEST(lookup_parity_group, lk_test_parity_group())
+`GBL_LK_TEST(lookup_latency, lk_test_latency())
+`GBL_LK_TEST(lookup_bucket_empty, lk_test_bucket_empty())
+`GBL_LK_TEST(lookup_last_vrf, lk_test_last_vrf())
+`GBL_LK_TEST(lookup_activity, lk_test_activity())
+
+task automatic lk_length_set(input string name);
   int lengths_v4[$];
   int lengths_v6[$];
-  found = 1'b1;
-  case (name)
-    "lookup_default_nexthop": test_lookup_default_nexthop();
-    "lookup_one_group": test_lookup_one_group();
-    "lookup_nexthop": test_lookup_nexthop();
-    "lookup_underlay": test_lookup_underlay();
-    "lookup_overlay": test_lookup_overlay();
-    "lookup_drop_trap": test_lookup_drop_trap();
-    "lookup_miss": test_lookup_miss();
-    "lookup_group_invalid": test_lookup_group_invalid();
-    "lookup_group_range": test_lookup_group_range();
-    "lookup_all_groups": test_lookup_all_groups();
-    "lookup_bad_vrf": test_lookup_bad_vrf();
-    "lookup_every_length", "lookup_node_boundary", "lookup_stride_multiple": begin
-      if (name == "lookup_every_length") lk_every_length(lengths_v4, lengths_v6);
-      else if (name == "lookup_node_boundary") lk_node_boundary(lengths_v4, lengths_v6);
-      else lk_stride_multiple(lengths_v4, lengths_v6);
-      lk_lengths(lengths_v4, lengths_v6);
-    end
-    "lookup_random", "lookup_random_v4", "lookup_random_v6", "lookup_random_backpressure",
-    "lookup_random_scrub": begin
-      if (name == "lookup_random_backpressure") begin
-        res_ready_pct = 60;
-        key_gap_pct   = 10;
-      end
-      // The scrubber takes every cycle the lookups leave free
-      if (name == "lookup_random_scrub") lk_reg_write(RegScrubInterval, 32'd1);
-      lk_random_tables((name == "lookup_random_v4") ? 0 : (name == "lookup_random_v6") ? 1 : 2);
-    end
-    "lookup_failover": test_lookup_failover();
-    "lookup_failover_backpressure": begin
-      res_ready_pct = 60;
-      test_lookup_failover();
-    end
-    "lookup_failover_full_fifo": test_lookup_failover_full_fifo();
-    "lookup_liveness_flap": test_lookup_liveness_flap();
-    "lookup_liveness_flap_backpressure": begin
-      res_ready_pct = 40;
-      test_lookup_liveness_flap();
-    end
-    "lookup_both_dead": test_lookup_both_dead();
-    "lookup_last_member": test_lookup_last_member();
-    "lookup_overlay_down": test_lookup_overlay_down();
-    "lookup_symmetric": test_lookup_symmetric();
-    "lookup_vrf_seeds": test_lookup_vrf_seeds();
-    "lookup_crc": test_lookup_crc();
-    "lookup_parity_node": test_lookup_parity_node();
-    "lookup_parity_leaf": test_lookup_parity_leaf();
-    "lookup_parity_result": test_lookup_parity_result();
-    "lookup_parity_bucket": test_lookup_parity_bucket();
-    "lookup_parity_group": test_lookup_parity_group();
-    "lookup_latency": test_lookup_latency();
-    "lookup_bucket_empty": test_lookup_bucket_empty();
-    "lookup_last_vrf": test_lookup_last_vrf();
-    "lookup_activity": test_lookup_activity();
-    default: found = 1'b0;
-  endcase
-  if (found) begin
-    lk_outcomes();
-    lk_flush_errors();
-  end
+  if (name == "lookup_every_length") lk_every_length(lengths_v4, lengths_v6);
+  else if (name == "lookup_node_boundary") lk_node_boundary(lengths_v4, lengths_v6);
+  else lk_stride_multiple(lengths_v4, lengths_v6);
+  lk_lengths(lengths_v4, lengths_v6);
 endtask
+
+`GBL_LK_TEST(lookup_every_length, lk_length_set("lookup_every_length"))
+`GBL_LK_TEST(lookup_node_boundary, lk_length_set("lookup_node_boundary"))
+`GBL_LK_TEST(lookup_stride_multiple, lk_length_set("lookup_stride_multiple"))
+
+`GBL_LK_TEST(lookup_random, lk_random_tables(2))
+`GBL_LK_TEST(lookup_random_v4, lk_random_tables(0))
+`GBL_LK_TEST(lookup_random_v6, lk_random_tables(1))
+
+task automatic lk_random_backpressure();
+  res_ready_pct = 60;
+  key_gap_pct   = 10;
+  lk_random_tables(2);
+endtask
+`GBL_LK_TEST(lookup_random_backpressure, lk_random_backpressure())
+
+// The scrubber takes every cycle the lookups leave free
+task automatic lk_random_scrub();
+  lk_reg_write(RegScrubInterval, 32'd1);
+  lk_random_tables(2);
+endtask
+`GBL_LK_TEST(lookup_random_scrub, lk_random_scrub())
+
+task automatic lk_failover_backpressure();
+  res_ready_pct = 60;
+  lk_test_failover();
+endtask
+`GBL_LK_TEST(lookup_failover_backpressure, lk_failover_backpressure())
+
+task automatic lk_liveness_flap_backpressure();
+  res_ready_pct = 40;
+  lk_test_liveness_flap();
+endtask
+`GBL_LK_TEST(lookup_liveness_flap_backpressure, lk_liveness_flap_backpressure())

@@ -273,6 +273,13 @@ task automatic test_reg_reset();
   raw_check(TblNexthopA, 3, '0, "next hop after the second reset");
 endtask
 
+// Allocator and aging registers
+localparam logic [11:0] ProtoRegAgingUnbalanced = 12'h0B0;
+localparam logic [11:0] ProtoRegRouteLeak = 12'h0B4;
+localparam logic [11:0] ProtoRegPoolAlloc = 12'h100;
+localparam logic [11:0] ProtoRegPoolFree = 12'h104;
+localparam logic [11:0] ProtoRegPoolLeak = 12'h108;
+
 task automatic test_reg_access();
   logic [11:0] rw_regs[$];
   logic [11:0] ro_regs[$];
@@ -350,6 +357,13 @@ task automatic test_reg_access();
       RegDropBeatCount
   };
   for (int r = 0; r < 8; r++) ro_regs.push_back(RegReasonCount + 12'(4 * r));
+  ro_regs.push_back(ProtoRegAgingUnbalanced);
+  ro_regs.push_back(ProtoRegRouteLeak);
+  for (int p = 0; p < int'(PoolCount); p++) begin
+    ro_regs.push_back(ProtoRegPoolAlloc + 12'(16 * p));
+    ro_regs.push_back(ProtoRegPoolFree + 12'(16 * p));
+    ro_regs.push_back(ProtoRegPoolLeak + 12'(16 * p));
+  end
   foreach (ro_regs[i]) begin
     reg_read(ro_regs[i], previous);
     axil_write(ro_regs[i], ~previous, 4'hF, resp);
@@ -370,9 +384,12 @@ task automatic test_reg_access();
       12'h078,
       12'h07C,
       12'h0AC,
-      12'h0B0,
+      12'h0B8,
+      12'h0BC,
       12'h0FC,
-      12'h100,
+      ProtoRegPoolAlloc + 12'h00C,
+      ProtoRegPoolAlloc + 12'(16 * PoolCount),
+      ProtoRegPoolAlloc + 12'(16 * PoolCount + 4),
       12'h400,
       12'h800,
       12'hFFC
@@ -795,6 +812,21 @@ task automatic expect_no_completion(input int unsigned clocks, input string what
   cpl_q.delete();
 endtask
 
+// Arguments that every engine rejects with status range: an IPv4 length of 40,
+// or an overlay group index past the build's overlay groups
+function automatic logic [39:0] engine_range_arg(input logic [7:0] opcode);
+  logic [39:0] arg;
+  arg = '0;
+  if (opcode[7:4] == 4'h1) begin
+    arg[RouteArgVrfLsb+:VrfWidth] = VrfWidth'(1);
+    arg[RouteArgLenLsb+:8] = 8'd40;
+  end else begin
+    arg[11:0] = 12'hFFF;
+    arg[16]   = 1'b1;
+  end
+  return arg;
+endfunction
+
 task automatic test_cmd_framing();
   longint             drops;
   tb_cpl              packet;
@@ -876,7 +908,7 @@ task automatic test_cmd_framing();
     cpl_expect(opcodes[i], tag, StBadOpcode, $sformatf("opcode %02h", opcodes[i]), packet);
   end
 
-  // Update-engine commands: checked for length, then not supported
+  // Update-engine commands: checked for length by the dispatcher, then range by their engine
   opcodes = '{
       OpRouteAdd,
       OpRouteDelete,
@@ -894,8 +926,8 @@ task automatic test_cmd_framing();
     payload.delete();
     repeat (lengths[i]) payload.push_back({$urandom, $urandom});
     tag = next_tag();
-    cmd_push(tb_header(opcodes[i], tag, 1'b0, 40'h1_0001), payload);
-    cpl_expect(opcodes[i], tag, StNotSupported, $sformatf("opcode %02h", opcodes[i]), packet);
+    cmd_push(tb_header(opcodes[i], tag, 1'b0, engine_range_arg(opcodes[i])), payload);
+    cpl_expect(opcodes[i], tag, StRange, $sformatf("opcode %02h", opcodes[i]), packet);
     tag = next_tag();
     push_beats(tb_header(opcodes[i], tag, 1'b0, 40'h1_0001), lengths[i], lengths[i] + 1);
     cpl_expect(opcodes[i], tag, StMalformed, $sformatf("opcode %02h one beat long", opcodes[i]),
@@ -1041,11 +1073,12 @@ task automatic test_cmd_random();
     endcase
     if (opcode == OpGroupDown && arg[11:0] >= UnderlayGroups) entry.status = StRange;
     if (opcode == OpRawRead || opcode == OpRawWrite) begin
-      if (arg[36:32] == TblHost0) entry.status = StNotSupported;
-      else if (arg[19:0] >= tb_table_rows(arg[36:32])) entry.status = StRange;
+      if (arg[19:0] >= tb_table_rows(arg[36:32])) entry.status = StRange;
     end
-    if (opcode inside {OpRouteAdd, OpRouteDelete, OpGroupCreate, OpGroupDelete, OpMemberAdd, OpGroupSwap})
-      entry.status = StNotSupported;
+    if (opcode inside {OpRouteAdd, OpRouteDelete, OpGroupCreate, OpGroupDelete, OpMemberAdd, OpGroupSwap}) begin
+      arg = engine_range_arg(opcode);
+      entry.status = StRange;
+    end
     if (!(opcode inside {OpNop, OpRawRead, OpRawWrite, OpNexthopWrite, OpSeedWrite, OpRouteAdd,
                          OpRouteDelete, OpGroupCreate, OpGroupDelete, OpGroupDown, OpMemberAdd, OpGroupSwap}))
       entry.status = StBadOpcode;
@@ -1214,7 +1247,7 @@ task automatic test_raw_tables();
   gbl_seed_t    seed_value;
 
   // First, last and two random rows of every table, all written before any is read
-  for (int t = 0; t <= TblNexthopB; t++) begin
+  for (int t = 0; t < TableCount; t++) begin
     if (!tb_table_built(t)) continue;
     rows = tb_table_rows(t);
     row_list = '{0, rows - 1, $urandom_range(rows - 1), $urandom_range(rows - 1)};
@@ -1227,7 +1260,7 @@ task automatic test_raw_tables();
   foreach (written[k]) raw_check(k / 1048576, k % 1048576, written[k], "raw write and read back");
 
   // Rows past the end
-  for (int t = 0; t <= TblNexthopB; t++) begin
+  for (int t = 0; t < TableCount; t++) begin
     if (!tb_table_built(t)) continue;
     rows = tb_table_rows(t);
     if (rows < 1048576) begin
@@ -1244,22 +1277,12 @@ task automatic test_raw_tables();
     raw_check(t, rows - 1, written[key], "last row after writes past the end");
   end
 
-  // Tables not built, and ids past the table list
-  for (int t = TblNexthopB + 1; t < TableCount; t++) begin
-    raw_read(t, 0, word, status);
-    tb_check(status == StNotSupported, $sformatf("raw read table %0d: status %02h", t, status));
-    raw_write(t, 0, '1, RawParityCompute, status);
-    tb_check(status == StNotSupported, $sformatf("raw write table %0d: status %02h", t, status));
-  end
+  // Levels the build does not have
   for (int t = TblNode0 + Levels; t < TblResult; t++) begin
     raw_read(t, 0, word, status);
     tb_check(status == StRange, $sformatf(
              "raw read of missing level table %0d: status %02h", t, status));
   end
-  raw_read(31, 0, word, status);
-  tb_check(status == StRange, $sformatf("raw read table 31: status %02h", status));
-  raw_write(31, 0, '1, RawParityCompute, status);
-  tb_check(status == StRange, $sformatf("raw write table 31: status %02h", status));
 
   // Next-hop and seed writes fill their tables with parity
   hop = make_hop(45, 20'hABCDE, 9);
@@ -1398,7 +1421,7 @@ task automatic test_scrub_parity();
   longint        total;
 
   total = 0;
-  for (int t = 0; t <= TblNexthopB; t++) if (tb_table_built(t)) total += tb_table_rows(t);
+  for (int t = 0; t < TableCount; t++) if (tb_table_built(t)) total += tb_table_rows(t);
   raw_write_ok(TblUndBucket, 300, tb_bucket_word('0), RawParityFlip);
   reg_check(RegPerrCount, 32'h0, "PERR_COUNT with the scrubber stopped");
   reg_write(RegScrubInterval, 32'd1);

@@ -27,6 +27,7 @@ module gbl_admit_chk
 );
 
   localparam logic [SlotWidth-1:0] SlotReserved = 4'd15;
+  localparam int unsigned OrderPtrWidth = $clog2(ResultFifoDepth);
 
   logic                    key_accept;
   logic                    res_fire;
@@ -45,6 +46,31 @@ module gbl_admit_chk
       outstanding_q <= '0;
     end else if (key_accept != res_fire) begin
       outstanding_q <= key_accept ? outstanding_q + 1'b1 : outstanding_q - 1'b1;
+    end
+  end
+
+  // Key ids of accepted keys in order, at most ResultFifoDepth owed
+  logic [   KeyIdWidth-1:0] order_id_q [ResultFifoDepth];
+  logic [OrderPtrWidth-1:0] order_wr_q;
+  logic [OrderPtrWidth-1:0] order_rd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_wr_q <= '0;
+      order_rd_q <= '0;
+    end else begin
+      if (key_accept) begin
+        order_wr_q <= order_wr_q + 1'b1;
+      end
+      if (res_fire) begin
+        order_rd_q <= order_rd_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (key_accept) begin
+      order_id_q[order_wr_q] <= key_data_i.key_id;
     end
   end
 
@@ -104,6 +130,13 @@ module gbl_admit_chk
   a_no_result_without_key :
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_valid_o && res_ready_i |-> outstanding_q != '0)
   else $error("result transferred with no lookup outstanding");
+
+  // The formal harness proves the same rule with a tagged key
+  a_one_result_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      res_valid_o && res_ready_i |-> (outstanding_q != '0) &&
+      (res_data_o.key_id == order_id_q[order_rd_q]))
+  else $error("result not the next accepted key in order, or with no key owed");
 
   // Pipeline return
   a_fifo_write_timing :

@@ -30,7 +30,9 @@ module gbl_cmd_dispatch_chk
     input gbl_perr_t                          perr_o,
     input logic                               exec_cpl_push,
     input gbl_cpl_hdr_t                       exec_cpl_hdr,
-    input logic                               cpl_exec_room
+    input logic                               cpl_exec_room,
+    input logic                               hand_pop,
+    input logic         [    EngineCount-1:0] cpl_exec_engine_open
 );
 
   // Commands that can be inside the unit at once: the open packet, its stashed
@@ -313,9 +315,9 @@ module gbl_cmd_dispatch_chk
   drain_t                       drain_head;
   drain_t                       drain_in;
 
-  assign retired_now  = retired_total_q + TotalWidth'(retire_count_i - retire_prev_q);
-  assign write_now    = write_grant || down_wr_o.valid;
-  assign write_target = retired_now + TotalWidth'(admit_count_i - retire_count_i);
+  assign retired_now  = retired_total_q + TotalWidth'(DrainCountWidth'(retire_count_i - retire_prev_q));
+  assign write_now = write_grant || down_wr_o.valid;
+  assign write_target = retired_now + TotalWidth'(DrainCountWidth'(admit_count_i - retire_count_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -337,15 +339,17 @@ module gbl_cmd_dispatch_chk
     end
   end
 
+  // Commands handed to an engine hold their place with no write of their own;
+  // the completion queue's checker covers the engine's mark
   always_comb begin
-    drain_in.has_write = write_seen_q || write_now;
+    drain_in.has_write = !hand_pop && (write_seen_q || write_now);
     drain_in.target    = write_now ? write_target : write_target_q;
   end
 
   assign drain_head = drain_track_q[drain_rd_ptr_q];
 
   always_ff @(posedge clk_i) begin
-    if (exec_cpl_push) begin
+    if (exec_cpl_push || hand_pop) begin
       drain_track_q[drain_wr_ptr_q] <= drain_in;
     end
   end
@@ -355,7 +359,7 @@ module gbl_cmd_dispatch_chk
       drain_wr_ptr_q <= '0;
       drain_rd_ptr_q <= '0;
     end else begin
-      if (exec_cpl_push) begin
+      if (exec_cpl_push || hand_pop) begin
         drain_wr_ptr_q <= drain_wr_ptr_q + 1'b1;
       end
       if (cpl_first_fire) begin
@@ -375,6 +379,27 @@ module gbl_cmd_dispatch_chk
       (gbl_opcode_e'(exec_cpl_hdr.opcode) inside {OpRawWrite, OpNexthopWrite, OpSeedWrite, OpGroupDown}) |->
       drain_in.has_write)
   else $error("writing command left the executor without a write");
+
+  // Raw access to an engine's table waits for that engine's earlier commands
+  for (genvar tbl = 0; tbl < TableCount; tbl++) begin : g_raw_order
+    localparam bit RouteTable = (tbl >= TblNode0) && (tbl <= TblResult);
+    localparam bit LongTable = ((tbl >= TblHost0) && (tbl < TblOvlMember)) || (tbl == TblTernary);
+    localparam bit GroupTable = ((tbl >= TblOvlGroup) && (tbl <= TblUndActivity)) ||
+        (tbl == TblOvlMember) || (tbl == TblUndMember);
+
+    a_raw_after_engine :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (raw_mnt_req_o[tbl].valid && raw_mnt_gnt_i[tbl]) |->
+        !((RouteTable && cpl_exec_engine_open[EngRoute]) ||
+          (LongTable && cpl_exec_engine_open[EngLong]) ||
+          (GroupTable && cpl_exec_engine_open[EngGroup])))
+    else $error("raw access to table %0d overtook an earlier engine command", tbl);
+  end
+
+  a_down_after_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      down_wr_o.valid |-> !cpl_exec_engine_open[EngGroup])
+  else $error("group down overtook an earlier group command");
 
 endmodule
 // verilator lint_on SYNCASYNCNET

@@ -10,6 +10,7 @@ module gbl_mem_init_chk
 );
 
   localparam int unsigned RowCountWidth = MntAddrWidth + 1;
+  localparam int unsigned TileRows = 2048;
 
   logic [TableCount-1:0] table_complete;
   logic                  started_q;
@@ -23,7 +24,9 @@ module gbl_mem_init_chk
   end
 
   for (genvar tbl = 0; tbl < TableCount; tbl++) begin : g_table
-    localparam int unsigned Rows = gbl_table_rows(TableIdWidth'(tbl));
+    localparam int unsigned TableRows = gbl_table_rows(TableIdWidth'(tbl));
+    localparam int unsigned Rows = gbl_init_rows(TableIdWidth'(tbl));
+    localparam bit Fill = Rows < TableRows;
 
     if (Rows == 0) begin : g_absent
       assign table_complete[tbl] = 1'b1;
@@ -53,9 +56,15 @@ module gbl_mem_init_chk
       a_rows_in_order :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           init_mnt_req_o[tbl].valid |-> init_mnt_req_o[tbl].we &&
-          (init_mnt_req_o[tbl].wdata == '0) &&
+          (init_mnt_req_o[tbl].fill == Fill) && (init_mnt_req_o[tbl].wdata == '0) &&
           (init_mnt_req_o[tbl].addr == MntAddrWidth'(written_q)))
       else $error("table %0d: request is not a zero write of the next row", tbl);
+
+      // Fills of the first tile's rows must reach every row of the table
+      a_rows_covered :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          Fill ? (Rows == TileRows) : (Rows == TableRows))
+      else $error("table %0d: %0d rows written do not cover %0d", tbl, Rows, TableRows);
 
       // Sampled values come from the ports themselves, because Verilator 5.052 samples
       // a copy made in this module too late and reports a change that did not happen.

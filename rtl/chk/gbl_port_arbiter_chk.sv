@@ -17,6 +17,7 @@ module gbl_port_arbiter_chk
     input gbl_mnt_rsp_t [ MntReqs-1:0] mnt_rsp_o,
     input logic                        sram_req_o,
     input logic                        sram_we_o,
+    input logic                        sram_fill_o,
     input logic         [AddrBits-1:0] sram_addr_o,
     input logic         [   Width-1:0] sram_wdata_o,
     input logic         [   Width-1:0] sram_rdata_i
@@ -25,6 +26,10 @@ module gbl_port_arbiter_chk
   // A waiting requester sees each of the other round-robin requesters win once at most
   localparam int unsigned PassLimit = MntReqs - 2;
   localparam int unsigned PassWidth = $clog2(MntReqs + 1);
+
+  // A fill names a row of the first 2,048-row tile
+  localparam int unsigned TileRows = 2048;
+  localparam int unsigned FillRows = (Depth < TileRows) ? Depth : TileRows;
 
   logic [MntReqs-1:0] read_grant;
   logic [MntReqs-1:0] read_grant_c1;
@@ -84,9 +89,26 @@ module gbl_port_arbiter_chk
 
   a_sram_lookup :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lk_req_i |-> (sram_we_o == lk_we_i) && (sram_addr_o == lk_addr_i) &&
+      lk_req_i |-> (sram_we_o == lk_we_i) && !sram_fill_o && (sram_addr_o == lk_addr_i) &&
       (sram_wdata_o == lk_wdata_i))
   else $error("SRAM port does not carry the lookup access");
+
+  // Fills
+  a_sram_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sram_fill_o == (mnt_gnt_o[MntInit] && mnt_req_i[MntInit].fill))
+  else $error("SRAM fill does not match a granted initialization fill");
+
+  a_fill_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mnt_req_i[MntInit].valid && mnt_req_i[MntInit].fill |-> mnt_req_i[MntInit].we)
+  else $error("fill requested as a read");
+
+  a_fill_first_tile :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mnt_req_i[MntInit].valid && mnt_req_i[MntInit].fill |->
+      32'(mnt_req_i[MntInit].addr) < FillRows)
+  else $error("fill row beyond the first tile");
 
   for (genvar req = 0; req < MntReqs; req++) begin : g_req
     a_grant_requested :
@@ -100,18 +122,29 @@ module gbl_port_arbiter_chk
         (sram_wdata_o == mnt_req_i[req].wdata[Width-1:0]))
     else $error("SRAM port does not carry the granted request %0d", req);
 
+    if (req != MntInit) begin : g_no_fill
+      a_no_fill :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          mnt_req_i[req].valid |-> !mnt_req_i[req].fill)
+      else $error("requester %0d asks for a fill", req);
+    end
+
     a_address_in_table :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         mnt_gnt_o[req] |-> 32'(mnt_req_i[req].addr) < Depth)
     else $error("requester %0d granted a row beyond the table", req);
 
-    // Requests are held, unchanged, until granted
+    // Requests are held, unchanged, until granted. A waiting write may be
+    // withdrawn, as the group engine withdraws an aging write after a hit.
     a_request_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        mnt_req_i[req].valid && !mnt_gnt_o[req] |=> mnt_req_i[req].valid && $stable(
+        mnt_req_i[req].valid && !mnt_gnt_o[req] |=>
+        (mnt_req_i[req].valid && $stable(
         mnt_req_i[req]
-    ))
-    else $error("requester %0d withdrew or changed a waiting request", req);
+    )) || (!mnt_req_i[req].valid && $past(
+        mnt_req_i[req].we
+    )))
+    else $error("requester %0d withdrew a waiting read or changed a waiting request", req);
 
     // Read return
     a_read_return :

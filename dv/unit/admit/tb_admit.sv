@@ -10,6 +10,31 @@ module tb_admit;
   localparam int unsigned KeyIdCount = 2 ** KeyIdWidth;
   localparam int unsigned PortSelWidth = (PortCount > 1) ? $clog2(PortCount) : 1;
 
+  // Test selection
+  string test_name;
+  bit test_go = 1'b0;
+  bit test_claimed = 1'b0;
+  bit test_done = 1'b0;
+
+  // Each test runs in its own process, because the simulator inlines every
+  // task into the process that calls it
+  `define GBL_TB_RUN(NAME) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == `"NAME`") begin \
+      test_claimed = 1'b1; \
+      test_``NAME(); \
+      test_done = 1'b1; \
+    end \
+  end
+
+  // A build for a few tests names them in tb_only.svh and leaves the rest out
+`ifdef GBL_TB_ONLY
+  `define GBL_TB_TEST(NAME)
+`else
+  `define GBL_TB_TEST(NAME) `GBL_TB_RUN(NAME)
+`endif
+
   // ---------------------------------------------------------------------------
   // Device under test
   // ---------------------------------------------------------------------------
@@ -786,9 +811,22 @@ module tb_admit;
     drain();
   endtask
 
+  `GBL_TB_TEST(full_rate)
+  `GBL_TB_TEST(latency)
+  `GBL_TB_TEST(backpressure)
+  `GBL_TB_TEST(credits)
+  `GBL_TB_TEST(liveness)
+  `GBL_TB_TEST(failover)
+  `GBL_TB_TEST(direct)
+  `GBL_TB_TEST(trap)
+  `GBL_TB_TEST(reset)
+  `GBL_TB_TEST(random)
+`ifdef GBL_TB_ONLY
+  `include "tb_only.svh"
+`endif
+
   initial begin
-    string test_name;
-    int    seed;
+    int seed;
 
     if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "no +TEST=<name> given");
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -812,19 +850,10 @@ module tb_admit;
     wait_clocks(2);
 
     $display("%s: seed %0d, latency %0d, %0d ports", test_name, seed, Latency, PortCount);
-    case (test_name)
-      "full_rate":    test_full_rate();
-      "latency":      test_latency();
-      "backpressure": test_backpressure();
-      "credits":      test_credits();
-      "liveness":     test_liveness();
-      "failover":     test_failover();
-      "direct":       test_direct();
-      "trap":         test_trap();
-      "reset":        test_reset();
-      "random":       test_random();
-      default:        $fatal(1, "unknown test %s", test_name);
-    endcase
+    test_go = 1'b1;
+    #1;
+    if (!test_claimed) $fatal(1, "unknown test %s", test_name);
+    wait (test_done);
     report(test_name);
     $display("TEST PASSED");
     $finish;

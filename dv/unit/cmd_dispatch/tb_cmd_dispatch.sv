@@ -33,7 +33,36 @@ module tb_cmd_dispatch;
     logic [7:0]  status;
     logic        has_data;
     word_t       data;
+    logic        via_engine;
   } expect_cpl_t;
+
+  // Test selection
+  string test_name;
+  int unsigned test_seed;
+  bit test_go = 1'b0;
+  bit test_claimed = 1'b0;
+  bit test_done = 1'b0;
+
+  // Each test runs in its own process, because the simulator inlines every
+  // task into the process that calls it. The test seeds its own generator,
+  // which would otherwise depend on which other tests the build holds.
+  `define GBL_TB_RUN(NAME) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == `"NAME`") begin \
+      process::self().srandom(test_seed); \
+      test_claimed = 1'b1; \
+      test_``NAME(); \
+      test_done = 1'b1; \
+    end \
+  end
+
+  // A build for a few tests names them in tb_only.svh and leaves the rest out
+`ifdef GBL_TB_ONLY
+  `define GBL_TB_TEST(NAME)
+`else
+  `define GBL_TB_TEST(NAME) `GBL_TB_RUN(NAME)
+`endif
 
   // ---------------------------------------------------------------------------
   // Clock, reset and initialization
@@ -96,32 +125,44 @@ module tb_cmd_dispatch;
   gbl_down_wr_t                       down_wr;
   logic                               drop_beat;
   gbl_perr_t                          perr;
+  logic         [    EngineCount-1:0] eng_cmd_valid;
+  logic         [    EngineCount-1:0] eng_cmd_ready;
+  gbl_eng_cmd_t                       eng_cmd;
+  logic         [    EngineCount-1:0] eng_cpl_valid;
+  logic         [    EngineCount-1:0] eng_cpl_ready;
+  gbl_eng_cpl_t [    EngineCount-1:0] eng_cpl;
 
   gbl_cmd_dispatch u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .init_done_i   (init_done),
-      .cmd_tvalid_i  (cmd_tvalid),
-      .cmd_tready_o  (cmd_tready),
-      .cmd_tdata_i   (cmd_tdata),
-      .cmd_tlast_i   (cmd_tlast),
-      .cmd_tuser_i   (cmd_tuser),
-      .cpl_tvalid_o  (cpl_tvalid),
-      .cpl_tready_i  (cpl_tready),
-      .cpl_tdata_o   (cpl_tdata),
-      .cpl_tlast_o   (cpl_tlast),
-      .cpl_tuser_o   (cpl_tuser),
-      .raw_mnt_req_o (raw_req),
-      .raw_mnt_gnt_i (raw_gnt),
-      .raw_mnt_rsp_i (raw_rsp),
-      .eng_mnt_req_o (eng_req),
-      .eng_mnt_gnt_i (eng_gnt),
-      .eng_mnt_rsp_i (eng_rsp),
-      .admit_count_i (admit_count),
-      .retire_count_i(retire_count),
-      .down_wr_o     (down_wr),
-      .drop_beat_o   (drop_beat),
-      .perr_o        (perr)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .init_done_i    (init_done),
+      .cmd_tvalid_i   (cmd_tvalid),
+      .cmd_tready_o   (cmd_tready),
+      .cmd_tdata_i    (cmd_tdata),
+      .cmd_tlast_i    (cmd_tlast),
+      .cmd_tuser_i    (cmd_tuser),
+      .cpl_tvalid_o   (cpl_tvalid),
+      .cpl_tready_i   (cpl_tready),
+      .cpl_tdata_o    (cpl_tdata),
+      .cpl_tlast_o    (cpl_tlast),
+      .cpl_tuser_o    (cpl_tuser),
+      .raw_mnt_req_o  (raw_req),
+      .raw_mnt_gnt_i  (raw_gnt),
+      .raw_mnt_rsp_i  (raw_rsp),
+      .eng_mnt_req_o  (eng_req),
+      .eng_mnt_gnt_i  (eng_gnt),
+      .eng_mnt_rsp_i  (eng_rsp),
+      .admit_count_i  (admit_count),
+      .retire_count_i (retire_count),
+      .eng_cmd_valid_o(eng_cmd_valid),
+      .eng_cmd_ready_i(eng_cmd_ready),
+      .eng_cmd_o      (eng_cmd),
+      .eng_cpl_valid_i(eng_cpl_valid),
+      .eng_cpl_ready_o(eng_cpl_ready),
+      .eng_cpl_i      (eng_cpl),
+      .down_wr_o      (down_wr),
+      .drop_beat_o    (drop_beat),
+      .perr_o         (perr)
   );
 
   // ---------------------------------------------------------------------------
@@ -130,14 +171,14 @@ module tb_cmd_dispatch;
 
   // Table ids of this build; trie levels beyond the build's count do not exist
   function automatic bit spec_table_in_build(int unsigned id);
-    if (id > 30) return 1'b0;
+    if (id > 31) return 1'b0;
     if (id >= 1 && id <= 11) return (id - 1) < Levels;
     return 1'b1;
   endfunction
 
-  // Host banks and member tables (21 to 30) are not built in this release
+  // Every table of the build takes raw reads and writes
   function automatic bit spec_table_built(int unsigned id);
-    return spec_table_in_build(id) && (id <= 20);
+    return spec_table_in_build(id);
   endfunction
 
   function automatic int unsigned spec_rows(int unsigned id);
@@ -150,6 +191,10 @@ module tb_cmd_dispatch;
     if (id == 16) return UnderlayGroups;
     if (id == 17 || id == 18) return UnderlayBuckets;
     if (id == 19 || id == 20) return NexthopCount;
+    if (id >= 21 && id <= 28) return HostSets;
+    if (id == 29) return OverlayBuckets;
+    if (id == 30) return UnderlayBuckets;
+    if (id == 31) return TernaryEntries;
     return 0;
   endfunction
 
@@ -162,6 +207,9 @@ module tb_cmd_dispatch;
     if (id == 14 || id == 17) return $bits(gbl_bucket_t) + 1;
     if (id == 15 || id == 18) return $bits(gbl_activity_t) + 1;
     if (id == 19 || id == 20) return $bits(gbl_nexthop_t) + 1;
+    if (id >= 21 && id <= 28) return $bits(gbl_host_way_t) + 1;
+    if (id == 29 || id == 30) return $bits(gbl_member_t) + 1;
+    if (id == 31) return $bits(gbl_ternary_t) + 1;
     return MntDataWidth;
   endfunction
 
@@ -185,6 +233,16 @@ module tb_cmd_dispatch;
 
   function automatic bit spec_engine_op(logic [7:0] opcode);
     return (opcode inside {8'h10, 8'h11, 8'h12, 8'h13, 8'h20, 8'h21, 8'h23, 8'h24, 8'h25, 8'h26});
+  endfunction
+
+  // Route commands go to the route engine, IPv6 lengths beyond the trie's
+  // address bits to the long-prefix unit, group commands to the group engine
+  function automatic int unsigned spec_engine(logic [63:0] hdr);
+    if (hdr[63:56] inside {8'h10, 8'h11, 8'h12, 8'h13}) begin
+      if (hdr[16] && 32'(hdr[31:24]) > V6AddrWidth) return 1;
+      return 0;
+    end
+    return 2;
   endfunction
 
   // Even parity over the table's width, parity bit on top
@@ -222,7 +280,7 @@ module tb_cmd_dispatch;
         $fatal(1, "table widths differ from the specification's large build");
       end
     end
-    if (VrfCount == 64 && spec_width(1) != 158) begin
+    if (VrfCount == 64 && spec_width(1) != 160) begin
       $fatal(1, "node row width differs from the specification's small build");
     end
   endtask
@@ -352,6 +410,8 @@ module tb_cmd_dispatch;
       rd_valid_c1 <= '0;
       rd_valid_c2 <= '0;
     end else begin
+      // A loop, not a copy of the table model for every table
+      /*verilator unroll_disable*/
       for (int tbl = 0; tbl < TableCount; tbl++) begin
         rd_valid_c1[tbl] <= raw_gnt[tbl] && !raw_req[tbl].we;
         rd_data_c1[tbl]  <= port_read(tbl, raw_req[tbl].addr);
@@ -369,6 +429,60 @@ module tb_cmd_dispatch;
       eng_rsp[tbl].rdata  = rsp_junk;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Engine state: commands the specification routes to each engine, commands
+  // each engine holds, and the completions the engines returned
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [31:0]               cmd;
+    logic [63:0]               hdr;
+    logic [RawBeats-1:0][63:0] payload;
+    logic [1:0]                beats;
+  } eng_expect_t;
+
+  typedef struct packed {
+    logic [31:0] cmd;
+    logic [63:0] due;
+  } eng_flight_t;
+
+  eng_expect_t           eng_expect        [EngineCount]  [$];
+  eng_flight_t           eng_flight        [EngineCount]  [$];
+  bit                    eng_offer_seen    [EngineCount];
+  gbl_eng_cmd_t          eng_offer_cmd     [EngineCount];
+  logic            [7:0] fill_status       [int unsigned];
+  bit                    fill_mark_valid   [int unsigned];
+  longint unsigned       fill_mark_total   [int unsigned];
+  bit                    fill_done         [int unsigned];
+  int unsigned           eng_ready_pct     [EngineCount];
+  int unsigned           eng_cpl_pct       [EngineCount];
+  int unsigned           eng_delay_min     [EngineCount];
+  int unsigned           eng_delay_max     [EngineCount];
+  bit                    eng_hold_cmd      [EngineCount];
+  bit                    eng_hold_cpl      [EngineCount];
+  int unsigned           eng_ok_pct;
+  int unsigned           eng_mark_pct;
+  int unsigned           eng_behind_max;
+  int unsigned           eng_received      [EngineCount];
+  int unsigned           eng_op_received   [int unsigned];
+  int unsigned           eng_fence_checked;
+  int unsigned           eng_early_starts;
+  int unsigned           eng_mark_checked;
+  int unsigned           fills_ahead;
+  int unsigned           fence_held;
+
+  function automatic void ref_engine_push(int unsigned id, logic [63:0] hdr, word_t payload,
+                                          int beats);
+    eng_expect_t entry;
+    int unsigned eng;
+    eng           = spec_engine(hdr);
+    entry.cmd     = id;
+    entry.hdr     = hdr;
+    entry.payload = payload;
+    entry.beats   = 2'(beats);
+    eng_expect[eng].push_back(entry);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Reference model: framing and execution from the specification
@@ -390,17 +504,19 @@ module tb_cmd_dispatch;
   int unsigned            ref_drops;
 
   function automatic int unsigned ref_new_cpl(logic [63:0] hdr, logic [7:0] status, bit has_data,
-                                              word_t data, longint accept_cycle);
+                                              word_t data, longint accept_cycle,
+                                              bit via_engine = 1'b0);
     expect_cpl_t entry;
     int unsigned id;
-    id             = ref_next_id;
-    ref_next_id    = ref_next_id + 1;
-    entry.cmd      = id;
-    entry.opcode   = hdr[63:56];
-    entry.tag      = hdr[55:48];
-    entry.status   = status;
-    entry.has_data = has_data;
-    entry.data     = data;
+    id               = ref_next_id;
+    ref_next_id      = ref_next_id + 1;
+    entry.cmd        = id;
+    entry.opcode     = hdr[63:56];
+    entry.tag        = hdr[55:48];
+    entry.status     = status;
+    entry.has_data   = has_data;
+    entry.data       = data;
+    entry.via_engine = via_engine;
     exp_cpl.push_back(entry);
     cmd_fenced[id]       = hdr[47];
     cmd_writes[id]       = 1'b0;
@@ -447,6 +563,13 @@ module tb_cmd_dispatch;
     tbl = arg[36:32];
     row = arg[19:0];
 
+    // The engine's completion gives the status
+    if (spec_engine_op(opcode)) begin
+      id = ref_new_cpl(hdr, StOk, 0, '0, accept_cycle, 1'b1);
+      ref_engine_push(id, hdr, payload, spec_payload_beats(opcode));
+      return;
+    end
+
     if (opcode == 8'h01 || opcode == 8'h02) begin
       if (!spec_table_in_build(tbl)) status = StRange;
       else if (!spec_table_built(tbl)) status = StNotSupported;
@@ -458,8 +581,6 @@ module tb_cmd_dispatch;
       if (arg[9:0] >= VrfCount) status = StRange;
     end else if (opcode == 8'h22) begin
       if (arg[11:0] >= UnderlayGroups) status = StRange;
-    end else if (spec_engine_op(opcode)) begin
-      status = StNotSupported;
     end
 
     if (status == StOk && opcode == 8'h01) begin
@@ -507,6 +628,8 @@ module tb_cmd_dispatch;
   endfunction
 
   function automatic void ref_beat(logic [63:0] data, bit first, bit last);
+    bit close;
+    close = 1'b0;
     if (first) begin
       if (ref_open) void'(ref_new_cpl(ref_hdr, StMalformed, 0, '0, ref_hdr_cycle));
       ref_open      = 1'b1;
@@ -515,7 +638,7 @@ module tb_cmd_dispatch;
       ref_expect    = spec_payload_beats(data[63:56]);
       ref_payload.delete();
       if (last) begin
-        ref_close();
+        close = 1'b1;
       end else if (ref_expect == 0) begin
         void'(ref_new_cpl(ref_hdr, StMalformed, 0, '0, ref_hdr_cycle));
         ref_open = 1'b0;
@@ -523,16 +646,19 @@ module tb_cmd_dispatch;
     end else if (!ref_open) begin
       ref_drops++;
     end else if (ref_expect < 0) begin
-      if (last) ref_close();
+      close = last;
     end else begin
       ref_payload.push_back(data);
       if (last) begin
-        ref_close();
+        close = 1'b1;
       end else if (ref_payload.size() == ref_expect) begin
         void'(ref_new_cpl(ref_hdr, StMalformed, 0, '0, ref_hdr_cycle));
         ref_open = 1'b0;
       end
     end
+    // Closed in one place, because the simulator copies the whole reference
+    // model into every call
+    if (close) ref_close();
   endfunction
 
   always @(posedge clk) begin
@@ -582,6 +708,7 @@ module tb_cmd_dispatch;
                front.cmd, cpl_done, front.cmd);
       end
       fence_checked++;
+      if (cycle - cmd_accept_cycle[front.cmd] > 100) fence_held++;
     end else if (cpl_done < front.cmd) begin
       early_starts++;
     end
@@ -616,6 +743,8 @@ module tb_cmd_dispatch;
     if (rst_n) begin
       bit any_request;
       any_request = down_wr.valid;
+      // Loops, not a copy of the checks for every table
+      /*verilator unroll_disable*/
       for (int tbl = 0; tbl < TableCount; tbl++) begin
         if (!raw_port_exists(tbl) && raw_req[tbl] != '0) begin
           $fatal(1, "raw request on table %0d, which has no raw port", tbl);
@@ -626,6 +755,7 @@ module tb_cmd_dispatch;
         if (raw_req[tbl].valid || eng_req[tbl].valid) any_request = 1'b1;
       end
       if (any_request && !front_seen) access_start();
+      /*verilator unroll_disable*/
       for (int tbl = 0; tbl < TableCount; tbl++) begin
         if (raw_gnt[tbl]) begin
           access_done(0, 0, tbl, raw_req[tbl]);
@@ -640,6 +770,173 @@ module tb_cmd_dispatch;
       if (down_wr.valid) access_done(1, 0, 0, '0);
       if (perr != '0) $fatal(1, "perr_o is not zero");
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Engine models
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned EngStatusCount = 6;
+  localparam logic [7:0] EngStatuses[EngStatusCount] = '{
+      StOk,
+      StRange,
+      StParity,
+      StNoSpace,
+      StNotFound,
+      StExists
+  };
+
+  function automatic bit engine_fill_seen(int unsigned id);
+    if (fill_done.exists(id)) return 1'b1;
+    for (int eng = 0; eng < EngineCount; eng++) begin
+      if (eng_cpl_valid[eng] && eng_cpl_ready[eng] && eng_flight[eng].size() != 0 &&
+          eng_flight[eng][0].cmd == id) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Status and mark of the head command, with a mark ahead of or behind the
+  // retirement count; marks ahead stay within the admitted lookups so that
+  // they pass once the pipeline drains
+  function automatic gbl_eng_cpl_t engine_offer(int unsigned eng);
+    gbl_eng_cpl_t    cpl;
+    int unsigned     id;
+    longint unsigned target;
+    longint unsigned behind;
+    id = eng_flight[eng][0].cmd;
+    if ($urandom_range(99) < eng_ok_pct) cpl.status = StOk;
+    else cpl.status = gbl_status_e'(EngStatuses[$urandom_range(1, EngStatusCount-1)]);
+    cpl.info       = $urandom | 32'h1;
+    cpl.mark_valid = $urandom_range(99) < eng_mark_pct;
+    if ($urandom_range(1)) begin
+      target = ret_total + longint'($urandom_range(32'(adm_total - ret_total)));
+    end else begin
+      behind = longint'($urandom_range(eng_behind_max));
+      target = (behind > ret_total) ? 0 : ret_total - behind;
+    end
+    cpl.mark            = cpl.mark_valid ? target[DrainCountWidth-1:0] : DrainCountWidth'($urandom);
+    fill_status[id]     = cpl.status;
+    fill_mark_valid[id] = cpl.mark_valid;
+    fill_mark_total[id] = target;
+    return cpl;
+  endfunction
+
+  // Completion taken by the dispatcher; counts an engine finishing before an
+  // earlier command of another engine
+  function automatic void engine_fill(int unsigned eng);
+    eng_flight_t head;
+    head = eng_flight[eng].pop_front();
+    fill_done[head.cmd] = 1'b1;
+    if ($test$plusargs("TRACE")) begin
+      $display("%0d engine %0d completes cmd %0d status %h mark %0d %0d", cycle, eng, head.cmd,
+               fill_status[head.cmd], fill_mark_valid[head.cmd], fill_mark_total[head.cmd]);
+    end
+    foreach (exp_cpl[idx]) begin
+      if (exp_cpl[idx].cmd >= head.cmd) break;
+      if (exp_cpl[idx].via_engine && !fill_done.exists(exp_cpl[idx].cmd)) begin
+        fills_ahead++;
+        break;
+      end
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_cmd_ready <= '0;
+      eng_cpl_valid <= '0;
+      eng_cpl       <= '0;
+    end else begin
+      // The engine loops stay unrolled: kept as loops, they draw their random
+      // numbers in another order, which changes the stimulus of every test
+      for (int eng = 0; eng < EngineCount; eng++) begin
+        bit fired;
+        fired = eng_cpl_valid[eng] && eng_cpl_ready[eng];
+        if (fired) engine_fill(eng);
+        if (fired || !eng_cpl_valid[eng]) begin
+          if (eng_flight[eng].size() != 0 && !eng_hold_cpl[eng] &&
+              longint'(eng_flight[eng][0].due) <= cycle &&
+              $urandom_range(
+                  99
+              ) < eng_cpl_pct[eng]) begin
+            eng_cpl_valid[eng] <= 1'b1;
+            eng_cpl[eng]       <= engine_offer(eng);
+          end else begin
+            eng_cpl_valid[eng] <= 1'b0;
+            eng_cpl[eng]       <= gbl_eng_cpl_t'({$urandom, $urandom, $urandom});
+          end
+        end
+        eng_cmd_ready[eng] <= !eng_hold_cmd[eng] && ($urandom_range(99) < eng_ready_pct[eng]);
+      end
+    end
+  end
+
+  // Payload beats beyond the opcode's count carry nothing
+  function automatic bit payload_equal(gbl_eng_cmd_t cmd, logic [RawBeats-1:0][63:0] payload,
+                                       logic [1:0] beats);
+    for (int beat = 0; beat < 32'(beats); beat++) begin
+      if (cmd.payload[beat] != payload[beat]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Offers and hand-offs, checked against the routed commands
+  function automatic void engine_monitor();
+    for (int eng = 0; eng < EngineCount; eng++) begin
+      eng_expect_t front;
+      eng_flight_t flight;
+      if (!eng_cmd_valid[eng]) begin
+        if (eng_offer_seen[eng]) $fatal(1, "engine %0d command withdrawn before its ready", eng);
+        continue;
+      end
+      if (eng_expect[eng].size() == 0) begin
+        $fatal(1, "engine %0d offered command %h with none routed to it", eng, eng_cmd.hdr);
+      end
+      front = eng_expect[eng][0];
+      if (!eng_offer_seen[eng]) begin
+        eng_offer_seen[eng] = 1'b1;
+        eng_offer_cmd[eng]  = eng_cmd;
+        if (cmd_fenced[front.cmd]) begin
+          if (cpl_done != front.cmd) begin
+            $fatal(
+                1,
+                "fenced command %0d handed to engine %0d with %0d of its %0d earlier commands complete",
+                front.cmd, eng, cpl_done, front.cmd);
+          end
+          fence_checked++;
+          eng_fence_checked++;
+          if (cycle - cmd_accept_cycle[front.cmd] > 100) fence_held++;
+        end else if (cpl_done < front.cmd) begin
+          eng_early_starts++;
+        end
+      end else if (eng_cmd.hdr != eng_offer_cmd[eng].hdr || !payload_equal(
+              eng_cmd, eng_offer_cmd[eng].payload, front.beats
+          )) begin
+        $fatal(1, "engine %0d command changed while waiting for its ready", eng);
+      end
+      if (!eng_cmd_ready[eng]) continue;
+      if (eng_cmd.hdr != front.hdr) begin
+        $fatal(1, "engine %0d got header %h, expected %h (command %0d)", eng, eng_cmd.hdr,
+               front.hdr, front.cmd);
+      end
+      if (!payload_equal(eng_cmd, front.payload, front.beats)) begin
+        $fatal(1, "engine %0d got payload %h, expected %h in its first %0d beats (command %0d)",
+               eng, eng_cmd.payload, front.payload, front.beats, front.cmd);
+      end
+      void'(eng_expect[eng].pop_front());
+      if ($test$plusargs("TRACE")) $display("%0d engine %0d takes cmd %0d", cycle, eng, front.cmd);
+      eng_offer_seen[eng] = 1'b0;
+      eng_received[eng]++;
+      eng_op_received[32'(front.hdr[63:56])]++;
+      flight.cmd = front.cmd;
+      flight.due = 64'(cycle + longint'($urandom_range(eng_delay_min[eng], eng_delay_max[eng])));
+      eng_flight[eng].push_back(flight);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n && eng_cmd_valid != '0) $fatal(1, "engine command valid high in reset");
   end
 
   // ---------------------------------------------------------------------------
@@ -660,7 +957,12 @@ module tb_cmd_dispatch;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      engine_monitor();
       if (drop_beat) drops_seen++;
+      if (cpl_tvalid && $test$plusargs("TRACE")) begin
+        $display("%0d cpl beat %h first %0d last %0d ready %0d", cycle, cpl_tdata, cpl_tuser,
+                 cpl_tlast, cpl_tready);
+      end
 
       // Drain mark, checked when the header is first offered
       if (cpl_tvalid && cpl_tuser && !cpl_offered && cpl_beat == 0) begin
@@ -671,7 +973,18 @@ module tb_cmd_dispatch;
         if (exp_access.size() != 0 && exp_access[0].cmd <= head.cmd) begin
           $fatal(1, "command %0d completed before all of its accesses", head.cmd);
         end
-        if (cmd_writes[head.cmd]) begin
+        if (head.via_engine) begin
+          if (!engine_fill_seen(head.cmd)) begin
+            $fatal(1, "command %0d completed before its engine returned a completion", head.cmd);
+          end
+          if (fill_mark_valid[head.cmd]) begin
+            if (ret_total < fill_mark_total[head.cmd]) begin
+              $fatal(1, "command %0d completed with retire count %0d before its engine mark %0d",
+                     head.cmd, ret_total, fill_mark_total[head.cmd]);
+            end
+            eng_mark_checked++;
+          end
+        end else if (cmd_writes[head.cmd]) begin
           if (ret_total < cmd_mark[head.cmd]) begin
             $fatal(1, "command %0d completed with retire count %0d before its mark %0d", head.cmd,
                    ret_total, cmd_mark[head.cmd]);
@@ -693,6 +1006,13 @@ module tb_cmd_dispatch;
         if (cpl_beat == 0) begin
           if (!cpl_tuser) $fatal(1, "completion beat without cpl_tuser where a header belongs");
           cpl_current = exp_cpl.pop_front();
+          if (cpl_current.via_engine) begin
+            if (!engine_fill_seen(cpl_current.cmd)) begin
+              $fatal(1, "command %0d completed before its engine returned a completion",
+                     cpl_current.cmd);
+            end
+            cpl_current.status = fill_status[cpl_current.cmd];
+          end
           if (cpl_tdata != {cpl_current.opcode, cpl_current.tag, cpl_current.status, 8'h00, 32'h0})
           begin
             $fatal(1, "completion header %h, expected opcode %h tag %h status %h (command %0d)",
@@ -775,36 +1095,10 @@ module tb_cmd_dispatch;
     end
   end
 
-  // Returns once the beat is on the stream, so the next one can follow at once
-  task automatic send_beat(logic [63:0] data, bit first, bit last);
-    beat_t beat;
-    beat.data  = data;
-    beat.first = first;
-    beat.last  = last;
-    beat_queue.push_back(beat);
-    while (beat_queue.size() > 1) tick();
-  endtask
-
-  task automatic wait_sent();
-    while (beat_queue.size() != 0) tick();
-  endtask
-
   function automatic logic [63:0] make_hdr(logic [7:0] opcode, logic [7:0] tag, bit fence,
                                            logic [39:0] arg);
     return {opcode, tag, fence, 7'($urandom), arg};
   endfunction
-
-  // Header and payload; with beats other than the opcode's count the packet is malformed
-  task automatic send_cmd(logic [7:0] opcode, bit fence, logic [39:0] arg, int beats,
-                          word_t payload = '0);
-    logic [63:0] hdr;
-    hdr = make_hdr(opcode, 8'($urandom), fence, arg);
-    send_beat(hdr, 1'b1, beats == 0);
-    for (int beat = 0; beat < beats; beat++) begin
-      send_beat(beat < RawBeats ? payload[beat*64+:64] : {$urandom, $urandom}, 1'b0,
-                beat == beats - 1);
-    end
-  endtask
 
   function automatic logic [39:0] raw_arg(int unsigned tbl, int unsigned row, logic [1:0] mode);
     logic [39:0] arg;
@@ -815,35 +1109,6 @@ module tb_cmd_dispatch;
     return arg;
   endfunction
 
-  task automatic cmd_nop(bit fence = 0);
-    send_cmd(8'h00, fence, 40'($urandom), 0);
-  endtask
-
-  task automatic cmd_raw_read(int unsigned tbl, int unsigned row, bit fence = 0);
-    send_cmd(8'h01, fence, raw_arg(tbl, row, 2'($urandom)), 0);
-  endtask
-
-  task automatic cmd_raw_write(int unsigned tbl, int unsigned row, logic [1:0] mode, word_t word,
-                               bit fence = 0);
-    send_cmd(8'h02, fence, raw_arg(tbl, row, mode), 3, word);
-  endtask
-
-  task automatic cmd_nexthop(int unsigned index, bit fence = 0);
-    send_cmd(8'h03, fence, {24'($urandom), index[15:0]}, 1, random_word());
-  endtask
-
-  task automatic cmd_seed(int unsigned vrf, bit fence = 0);
-    send_cmd(8'h04, fence, {30'($urandom), vrf[9:0]}, 1, random_word());
-  endtask
-
-  task automatic cmd_down(int unsigned group, bit down, bit fence = 0);
-    logic [39:0] arg;
-    arg       = 40'($urandom);
-    arg[11:0] = group[11:0];
-    arg[16]   = down;
-    send_cmd(8'h22, fence, arg, 0);
-  endtask
-
   function automatic int unsigned random_row(int unsigned tbl);
     if (!spec_table_built(tbl)) return $urandom_range(15);
     return $urandom_range(spec_rows(tbl) - 1);
@@ -851,24 +1116,41 @@ module tb_cmd_dispatch;
 
   function automatic int unsigned random_built_table();
     int unsigned tbl;
-    do tbl = $urandom_range(20); while (!spec_table_built(tbl));
+    do tbl = $urandom_range(TableCount - 1); while (!spec_table_built(tbl));
     return tbl;
   endfunction
 
-  // A writing or reading command with valid arguments
-  task automatic cmd_random_valid(bit fence);
+  // Engine that owns a table, from the specification's command order rule:
+  // node banks and result memory to the route engine, host ways and the ternary
+  // table to the long-prefix unit, group, bucket, activity and member tables to
+  // the group engine; EngineCount for a table no engine owns
+  function automatic int unsigned spec_table_owner(int unsigned tbl);
+    if (tbl >= TblNode0 && tbl <= TblResult) return EngRoute;
+    if ((tbl >= TblHost0 && tbl < TblOvlMember) || tbl == TblTernary) return EngLong;
+    if ((tbl >= TblOvlGroup && tbl <= TblUndActivity) || tbl == TblOvlMember || tbl == TblUndMember)
+      return EngGroup;
+    return EngineCount;
+  endfunction
+
+  // A table whose raw access does not wait for the given engine
+  function automatic int unsigned random_table_not_of(int unsigned engine);
     int unsigned tbl;
-    tbl = random_built_table();
+    do tbl = random_built_table(); while (spec_table_owner(tbl) == engine);
+    return tbl;
+  endfunction
+
+  // Route lengths around the trie's IPv6 limit, or any length
+  function automatic logic [7:0] random_route_len();
     case ($urandom_range(
         5
     ))
-      0: cmd_raw_read(tbl, random_row(tbl), fence);
-      1, 2: cmd_raw_write(tbl, random_row(tbl), 2'($urandom_range(2)), random_word(), fence);
-      3: cmd_nexthop($urandom_range(NexthopCount - 1), fence);
-      4: cmd_seed($urandom_range(VrfCount - 1), fence);
-      default: cmd_down($urandom_range(UnderlayGroups - 1), $urandom_range(1), fence);
+      0: return 8'(V6AddrWidth);
+      1: return 8'(V6AddrWidth + 1);
+      2: return 8'd128;
+      3: return 8'(V4AddrWidth);
+      default: return 8'($urandom);
     endcase
-  endtask
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Reset, drain and result checks
@@ -893,89 +1175,362 @@ module tb_cmd_dispatch;
     cpl_offered = 1'b0;
     front_seen  = 1'b0;
     ref_payload.delete();
+    for (int eng = 0; eng < EngineCount; eng++) begin
+      eng_expect[eng].delete();
+      eng_flight[eng].delete();
+      eng_offer_seen[eng] = 1'b0;
+    end
+    fill_status.delete();
+    fill_mark_valid.delete();
+    fill_mark_total.delete();
+    fill_done.delete();
     // Initialization writes the empty word everywhere
     port_mem.delete();
     ref_mem.delete();
     mem_preloaded = 1'b0;
   endfunction
 
-  // Reset asserted between clock edges, as an asynchronous reset can be
+  // ---------------------------------------------------------------------------
+  // Commands and checks of the tests
+  // ---------------------------------------------------------------------------
+
+  // The simulator inlines a module task at every call, but compiles a class
+  // method once. The commands and checks that tests call hundreds of times
+  // are static tasks of this class, which run in the calling process, and the
+  // module tasks of the same names hand over to them.
+  class steps;
+
+    // Returns once the beat is on the stream, so the next one can follow at once
+    static task automatic send_beat(logic [63:0] data, bit first, bit last);
+      beat_t beat;
+      beat.data  = data;
+      beat.first = first;
+      beat.last  = last;
+      beat_queue.push_back(beat);
+      while (beat_queue.size() > 1) tick();
+    endtask
+
+    static task automatic wait_sent();
+      while (beat_queue.size() != 0) tick();
+    endtask
+
+    // Header and payload; with beats other than the opcode's count the packet is malformed
+    static task automatic send_cmd(logic [7:0] opcode, bit fence, logic [39:0] arg, int beats,
+                                   word_t payload = '0);
+      logic [63:0] hdr;
+      hdr = make_hdr(opcode, 8'($urandom), fence, arg);
+      send_beat(hdr, 1'b1, beats == 0);
+      for (int beat = 0; beat < beats; beat++) begin
+        send_beat(beat < RawBeats ? payload[beat*64+:64] : {$urandom, $urandom}, 1'b0,
+                  beat == beats - 1);
+      end
+    endtask
+
+    static task automatic cmd_nop(bit fence = 0);
+      send_cmd(8'h00, fence, 40'($urandom), 0);
+    endtask
+
+    static task automatic cmd_raw_read(int unsigned tbl, int unsigned row, bit fence = 0);
+      send_cmd(8'h01, fence, raw_arg(tbl, row, 2'($urandom)), 0);
+    endtask
+
+    static task automatic cmd_raw_write(int unsigned tbl, int unsigned row, logic [1:0] mode,
+                                        word_t word, bit fence = 0);
+      send_cmd(8'h02, fence, raw_arg(tbl, row, mode), 3, word);
+    endtask
+
+    static task automatic cmd_nexthop(int unsigned index, bit fence = 0);
+      send_cmd(8'h03, fence, {24'($urandom), index[15:0]}, 1, random_word());
+    endtask
+
+    static task automatic cmd_seed(int unsigned vrf, bit fence = 0);
+      send_cmd(8'h04, fence, {30'($urandom), vrf[9:0]}, 1, random_word());
+    endtask
+
+    static task automatic cmd_down(int unsigned group, bit down, bit fence = 0);
+      logic [39:0] arg;
+      arg       = 40'($urandom);
+      arg[11:0] = group[11:0];
+      arg[16]   = down;
+      send_cmd(8'h22, fence, arg, 0);
+    endtask
+
+    // A route or group command of the right length, sent to the given engine
+    // class: 0 route, 1 long-prefix, 2 group, 3 any
+    static task automatic cmd_engine(bit fence = 0, int unsigned target = 3);
+      logic [39:0] arg;
+      logic [ 7:0] opcode;
+      if (target == 3) target = $urandom_range(2);
+      arg = 40'({$urandom, $urandom});
+      if (target == 2) begin
+        do opcode = 8'(8'h20 + $urandom_range(6)); while (opcode == 8'h22);
+      end else begin
+        opcode     = 8'(8'h10 + $urandom_range(3));
+        arg[31:24] = random_route_len();
+        if (target == 1) begin
+          arg[16] = 1'b1;
+          if (32'(arg[31:24]) <= V6AddrWidth) arg[31:24] = 8'(V6AddrWidth + 1 + $urandom_range(3));
+        end else if (arg[16] && 32'(arg[31:24]) > V6AddrWidth) begin
+          arg[31:24] = 8'($urandom_range(V6AddrWidth));
+        end
+      end
+      send_cmd(opcode, fence, arg, spec_payload_beats(opcode), random_word());
+    endtask
+
+    // Engine timing: ready and completion rates, and the delay range
+    static task automatic engine_profile(int unsigned ready_pct, int unsigned cpl_pct,
+                                         int unsigned delay_min, int unsigned delay_max);
+      for (int eng = 0; eng < EngineCount; eng++) begin
+        eng_ready_pct[eng] = ready_pct;
+        eng_cpl_pct[eng]   = cpl_pct;
+        eng_delay_min[eng] = delay_min;
+        eng_delay_max[eng] = delay_max;
+      end
+    endtask
+
+    static task automatic engine_profile_random();
+      for (int eng = 0; eng < EngineCount; eng++) begin
+        eng_ready_pct[eng] = $urandom_range(5, 100);
+        eng_cpl_pct[eng] = $urandom_range(5, 100);
+        eng_delay_min[eng] = $urandom_range(1, 20);
+        eng_delay_max[eng] = eng_delay_min[eng] +
+            $urandom_range(($urandom_range(3) == 0) ? 400 : 40);
+      end
+      eng_ok_pct   = $urandom_range(100);
+      eng_mark_pct = $urandom_range(100);
+    endtask
+
+    // Any command: engine, raw, next hop, seed, group down or nop
+    static task automatic cmd_random_mixed(bit fence);
+      case ($urandom_range(
+          9
+      ))
+        0, 1, 2, 3: cmd_engine(fence);
+        4: cmd_nop(fence);
+        5: begin
+          int unsigned tbl;
+          tbl = random_built_table();
+          cmd_raw_read(tbl, random_row(tbl), fence);
+        end
+        default: cmd_random_valid(fence);
+      endcase
+    endtask
+
+    // A writing or reading command with valid arguments
+    static task automatic cmd_random_valid(bit fence);
+      int unsigned tbl;
+      tbl = random_built_table();
+      case ($urandom_range(
+          5
+      ))
+        0: cmd_raw_read(tbl, random_row(tbl), fence);
+        1, 2: cmd_raw_write(tbl, random_row(tbl), 2'($urandom_range(2)), random_word(), fence);
+        3: cmd_nexthop($urandom_range(NexthopCount - 1), fence);
+        4: cmd_seed($urandom_range(VrfCount - 1), fence);
+        default: cmd_down($urandom_range(UnderlayGroups - 1), $urandom_range(1), fence);
+      endcase
+    endtask
+
+    // Reset asserted between clock edges, as an asynchronous reset can be
+    static task automatic apply_reset(int unsigned low_clocks, int unsigned init_clocks);
+      #(ResetSkew);
+      rst_n      = 1'b0;
+      init_delay = init_clocks;
+      clear_state();
+      tick(low_clocks);
+      #(ResetSkew);
+      rst_n = 1'b1;
+    endtask
+
+    static task automatic wait_init();
+      while (!init_done) tick();
+    endtask
+
+    static task automatic wait_idle(int unsigned limit = 200000);
+      int unsigned waited;
+      waited = 0;
+      while (exp_cpl.size() != 0 || cpl_beat != 0 || beat_queue.size() != 0) begin
+        tick();
+        waited++;
+        if (waited > limit) begin
+          $fatal(1, "no progress: %0d completions and %0d accesses outstanding", exp_cpl.size(),
+                 exp_access.size());
+        end
+      end
+      tick(4);
+      if (exp_access.size() != 0)
+        $fatal(1, "%0d expected accesses never happened", exp_access.size());
+      for (int eng = 0; eng < EngineCount; eng++) begin
+        if (eng_expect[eng].size() != 0 || eng_flight[eng].size() != 0) begin
+          $fatal(1, "engine %0d still has %0d commands to receive and %0d to complete", eng,
+                 eng_expect[eng].size(), eng_flight[eng].size());
+        end
+      end
+    endtask
+
+    static task automatic check_drops();
+      if (drops_seen != ref_drops) begin
+        $fatal(1, "dropped beats: design pulsed %0d, expected %0d", drops_seen, ref_drops);
+      end
+    endtask
+
+    // Statuses of the completions received since the last call
+    static task automatic expect_statuses(string step, logic [7:0] expected[$]);
+      wait_idle();
+      if (step_statuses.size() != expected.size()) begin
+        $fatal(1, "%s: %0d completions, expected %0d", step, step_statuses.size(), expected.size());
+      end
+      foreach (expected[idx]) begin
+        if (step_statuses[idx] != expected[idx]) begin
+          $fatal(1, "%s: completion %0d has status %h, expected %h", step, idx, step_statuses[idx],
+                 expected[idx]);
+        end
+      end
+      step_statuses.delete();
+    endtask
+
+    // Beats dropped since the last call
+    static task automatic expect_drops(string step, int unsigned expected);
+      wait_idle();
+      check_drops();
+      if (drops_seen - drops_base != expected) begin
+        $fatal(1, "%s: %0d beats dropped, expected %0d", step, drops_seen - drops_base, expected);
+      end
+      drops_base = drops_seen;
+    endtask
+
+    static task automatic require_seen(logic [7:0] opcode, logic [7:0] status);
+      if (!status_seen.exists({opcode, status})) begin
+        $fatal(1, "no completion of opcode %h with status %h was seen", opcode, status);
+      end
+    endtask
+
+    static task automatic finish_test(string name);
+      wait_idle();
+      check_drops();
+      $display(
+          "%s: %0d completions, %0d accesses, %0d marks checked (wait %0d to %0d clocks), %0d dropped beats, %0d fence checks, %0d early starts, %0d overlapped write grants, longest markless completion %0d clocks",
+          name, cpl_done, access_count, mark_checked, mark_checked ? mark_wait_min : 0,
+          mark_wait_max, drops_seen, fence_checked, early_starts, overlap_grants,
+          plain_latency_max);
+      $display(
+          "%s: engines received %0d %0d %0d commands, %0d engine marks checked, %0d engine fence checks, %0d hand-offs before earlier completions, %0d completions ahead of another engine, %0d fences held over 100 clocks",
+          name, eng_received[0], eng_received[1], eng_received[2], eng_mark_checked,
+          eng_fence_checked, eng_early_starts, fills_ahead, fence_held);
+    endtask
+
+    // One packet, whole or damaged
+    static task automatic random_framing();
+      case ($urandom_range(
+          7
+      ))
+        0: send_beat({$urandom, $urandom}, 0, $urandom_range(1));
+        1: send_cmd(8'h02, 0, raw_arg(12, 9, 0), $urandom_range(2), random_word());
+        2: send_cmd(8'(8'h40 + $urandom_range(63)), $urandom_range(1), '0, $urandom_range(4));
+        3: begin
+          send_beat(make_hdr(8'h02, 8'($urandom), 0, raw_arg(12, 9, 0)), 1, 0);
+          for (int beat = 0; beat < $urandom_range(2); beat++)
+          send_beat({$urandom, $urandom}, 0, 0);
+        end
+        4: send_cmd(8'h03, 0, '0, 2 + $urandom_range(2), random_word());
+        default: cmd_random_valid($urandom_range(9) == 0);
+      endcase
+    endtask
+  endclass
+
+  task automatic send_beat(logic [63:0] data, bit first, bit last);
+    steps::send_beat(data, first, last);
+  endtask
+
+  task automatic wait_sent();
+    steps::wait_sent();
+  endtask
+
+  task automatic send_cmd(logic [7:0] opcode, bit fence, logic [39:0] arg, int beats,
+                          word_t payload = '0);
+    steps::send_cmd(opcode, fence, arg, beats, payload);
+  endtask
+
+  task automatic cmd_nop(bit fence = 0);
+    steps::cmd_nop(fence);
+  endtask
+
+  task automatic cmd_raw_read(int unsigned tbl, int unsigned row, bit fence = 0);
+    steps::cmd_raw_read(tbl, row, fence);
+  endtask
+
+  task automatic cmd_raw_write(int unsigned tbl, int unsigned row, logic [1:0] mode, word_t word,
+                               bit fence = 0);
+    steps::cmd_raw_write(tbl, row, mode, word, fence);
+  endtask
+
+  task automatic cmd_nexthop(int unsigned index, bit fence = 0);
+    steps::cmd_nexthop(index, fence);
+  endtask
+
+  task automatic cmd_seed(int unsigned vrf, bit fence = 0);
+    steps::cmd_seed(vrf, fence);
+  endtask
+
+  task automatic cmd_down(int unsigned group, bit down, bit fence = 0);
+    steps::cmd_down(group, down, fence);
+  endtask
+
+  task automatic cmd_engine(bit fence = 0, int unsigned target = 3);
+    steps::cmd_engine(fence, target);
+  endtask
+
+  task automatic engine_profile(int unsigned ready_pct, int unsigned cpl_pct,
+                                int unsigned delay_min, int unsigned delay_max);
+    steps::engine_profile(ready_pct, cpl_pct, delay_min, delay_max);
+  endtask
+
+  task automatic engine_profile_random();
+    steps::engine_profile_random();
+  endtask
+
+  task automatic cmd_random_mixed(bit fence);
+    steps::cmd_random_mixed(fence);
+  endtask
+
+  task automatic cmd_random_valid(bit fence);
+    steps::cmd_random_valid(fence);
+  endtask
+
   task automatic apply_reset(int unsigned low_clocks, int unsigned init_clocks);
-    #(ResetSkew);
-    rst_n      = 1'b0;
-    init_delay = init_clocks;
-    clear_state();
-    tick(low_clocks);
-    #(ResetSkew);
-    rst_n = 1'b1;
+    steps::apply_reset(low_clocks, init_clocks);
   endtask
 
   task automatic wait_init();
-    while (!init_done) tick();
+    steps::wait_init();
   endtask
 
   task automatic wait_idle(int unsigned limit = 200000);
-    int unsigned waited;
-    waited = 0;
-    while (exp_cpl.size() != 0 || cpl_beat != 0 || beat_queue.size() != 0) begin
-      tick();
-      waited++;
-      if (waited > limit) begin
-        $fatal(1, "no progress: %0d completions and %0d accesses outstanding", exp_cpl.size(),
-               exp_access.size());
-      end
-    end
-    tick(4);
-    if (exp_access.size() != 0)
-      $fatal(1, "%0d expected accesses never happened", exp_access.size());
+    steps::wait_idle(limit);
   endtask
 
   task automatic check_drops();
-    if (drops_seen != ref_drops) begin
-      $fatal(1, "dropped beats: design pulsed %0d, expected %0d", drops_seen, ref_drops);
-    end
+    steps::check_drops();
   endtask
 
-  // Statuses of the completions received since the last call
   task automatic expect_statuses(string step, logic [7:0] expected[$]);
-    wait_idle();
-    if (step_statuses.size() != expected.size()) begin
-      $fatal(1, "%s: %0d completions, expected %0d", step, step_statuses.size(), expected.size());
-    end
-    foreach (expected[idx]) begin
-      if (step_statuses[idx] != expected[idx]) begin
-        $fatal(1, "%s: completion %0d has status %h, expected %h", step, idx, step_statuses[idx],
-               expected[idx]);
-      end
-    end
-    step_statuses.delete();
+    steps::expect_statuses(step, expected);
   endtask
 
-  // Beats dropped since the last call
   task automatic expect_drops(string step, int unsigned expected);
-    wait_idle();
-    check_drops();
-    if (drops_seen - drops_base != expected) begin
-      $fatal(1, "%s: %0d beats dropped, expected %0d", step, drops_seen - drops_base, expected);
-    end
-    drops_base = drops_seen;
+    steps::expect_drops(step, expected);
   endtask
 
   task automatic require_seen(logic [7:0] opcode, logic [7:0] status);
-    if (!status_seen.exists({opcode, status})) begin
-      $fatal(1, "no completion of opcode %h with status %h was seen", opcode, status);
-    end
+    steps::require_seen(opcode, status);
   endtask
 
   task automatic finish_test(string name);
-    wait_idle();
-    check_drops();
-    $display(
-        "%s: %0d completions, %0d accesses, %0d marks checked (wait %0d to %0d clocks), %0d dropped beats, %0d fence checks, %0d early starts, %0d overlapped write grants, longest markless completion %0d clocks",
-        name, cpl_done, access_count, mark_checked, mark_checked ? mark_wait_min : 0,
-        mark_wait_max, drops_seen, fence_checked, early_starts, overlap_grants, plain_latency_max);
-    $display("TEST PASSED");
-    $finish;
+    steps::finish_test(name);
+  endtask
+
+  task automatic random_framing();
+    steps::random_framing();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -983,10 +1538,21 @@ module tb_cmd_dispatch;
   // ---------------------------------------------------------------------------
 
   task automatic test_opcodes();
-    key_pct       = 40;
-    grant_pct     = 50;
+    logic [7:0] route_lens[$];
+    route_lens = '{
+        8'd0,
+        8'(V4AddrWidth),
+        8'(V4AddrWidth + 1),
+        8'(V6AddrWidth),
+        8'(V6AddrWidth + 1),
+        8'd127,
+        8'd128,
+        8'd255
+    };
+    key_pct = 40;
+    grant_pct = 50;
     cpl_ready_pct = 70;
-    cmd_gap_pct   = 20;
+    cmd_gap_pct = 20;
 
     cmd_nop();
     cmd_nop(1);
@@ -1038,6 +1604,19 @@ module tb_cmd_dispatch;
       if (beats > 0) send_cmd(8'(op), 0, 40'($urandom), beats - 1, random_word());
     end
 
+    // Route lengths on both sides of the trie's IPv6 limit, in both families
+    for (int op = 8'h10; op <= 8'h13; op++) begin
+      foreach (route_lens[idx]) begin
+        for (int family = 0; family < 2; family++) begin
+          logic [39:0] arg;
+          arg        = 40'({$urandom, $urandom});
+          arg[16]    = 1'(family);
+          arg[31:24] = route_lens[idx];
+          send_cmd(8'(op), 0, arg, spec_payload_beats(8'(op)), random_word());
+        end
+      end
+    end
+
     // Local commands with the wrong length
     send_cmd(8'h00, 0, '0, 1);
     send_cmd(8'h01, 0, raw_arg(12, 0, 0), 1);
@@ -1062,8 +1641,13 @@ module tb_cmd_dispatch;
     for (int op = 1; op <= 2; op++) begin
       require_seen(8'(op), StOk);
       require_seen(8'(op), StRange);
-      require_seen(8'(op), StNotSupported);
       require_seen(8'(op), StMalformed);
+    end
+    // Every table of the build takes raw access, and engines answer their opcodes
+    foreach (status_seen[key]) begin
+      if (key[7:0] == StNotSupported) begin
+        $fatal(1, "opcode %h completed with status not supported", key[15:8]);
+      end
     end
     // An index field as wide as the table leaves no value out of range
     for (int op = 3; op <= 4; op++) begin
@@ -1077,8 +1661,11 @@ module tb_cmd_dispatch;
     if (UnderlayGroups < (1 << 12)) require_seen(8'h22, StRange);
     for (int op = 0; op < 256; op++) begin
       if (!spec_engine_op(8'(op))) continue;
-      require_seen(8'(op), StNotSupported);
+      if (!eng_op_received.exists(op)) $fatal(1, "no engine received opcode %h", op);
       require_seen(8'(op), StMalformed);
+    end
+    for (int eng = 0; eng < EngineCount; eng++) begin
+      if (eng_received[eng] == 0) $fatal(1, "engine %0d received no command", eng);
     end
     require_seen(8'hff, StBadOpcode);
     require_seen(8'h05, StBadOpcode);
@@ -1192,23 +1779,6 @@ module tb_cmd_dispatch;
     finish_test("framing");
   endtask
 
-  // One packet, whole or damaged
-  task automatic random_framing();
-    case ($urandom_range(
-        7
-    ))
-      0: send_beat({$urandom, $urandom}, 0, $urandom_range(1));
-      1: send_cmd(8'h02, 0, raw_arg(12, 9, 0), $urandom_range(2), random_word());
-      2: send_cmd(8'(8'h40 + $urandom_range(63)), $urandom_range(1), '0, $urandom_range(4));
-      3: begin
-        send_beat(make_hdr(8'h02, 8'($urandom), 0, raw_arg(12, 9, 0)), 1, 0);
-        for (int beat = 0; beat < $urandom_range(2); beat++) send_beat({$urandom, $urandom}, 0, 0);
-      end
-      4: send_cmd(8'h03, 0, '0, 2 + $urandom_range(2), random_word());
-      default: cmd_random_valid($urandom_range(9) == 0);
-    endcase
-  endtask
-
   task automatic test_reset_mid_packet();
     logic [63:0] fake_hdr;
     int unsigned rows;
@@ -1312,7 +1882,7 @@ module tb_cmd_dispatch;
     grant_pct     = 60;
     cpl_ready_pct = 80;
     cmd_gap_pct   = 10;
-    for (int unsigned tbl = 0; tbl <= 20; tbl++) begin
+    for (int unsigned tbl = 0; tbl < TableCount; tbl++) begin
       if (!spec_table_built(tbl)) continue;
       for (int idx = 0; idx < 4; idx++) begin
         for (int mode = 0; mode < 3; mode++) begin
@@ -1408,8 +1978,12 @@ module tb_cmd_dispatch;
     end
 
     // Writes of every kind, alone and in bursts, past two wraps of the counts
+    eng_mark_pct = 70;
     while (adm_total < 3 * (1 << DrainCountWidth)) begin
-      for (int burst = $urandom_range(1, 6); burst > 0; burst--) cmd_random_valid(0);
+      for (int burst = $urandom_range(1, 6); burst > 0; burst--) begin
+        if ($urandom_range(3) == 0) cmd_engine(0);
+        else cmd_random_valid(0);
+      end
       tick($urandom_range(80));
       if ($urandom_range(9) == 0) begin
         key_full_rate = 1'b0;
@@ -1419,6 +1993,7 @@ module tb_cmd_dispatch;
       end
     end
     if (mark_checked < 100) $fatal(1, "only %0d drain marks were checked", mark_checked);
+    if (eng_mark_checked < 50) $fatal(1, "only %0d engine marks were checked", eng_mark_checked);
     finish_test("drain");
   endtask
 
@@ -1526,8 +2101,10 @@ module tb_cmd_dispatch;
     finish_test("first_cycle");
   endtask
 
-  task automatic test_random(int unsigned count);
-    for (int idx = 0; idx < count; idx++) begin
+  int unsigned random_count;
+
+  task automatic test_random();
+    for (int idx = 0; idx < random_count; idx++) begin
       if (idx % 200 == 0) begin
         key_full_rate = $urandom_range(2) == 0;
         key_pct       = $urandom_range(100);
@@ -1535,9 +2112,10 @@ module tb_cmd_dispatch;
         grant_pct     = $urandom_range(10, 100);
         cpl_ready_pct = $urandom_range(10, 100);
         cmd_gap_pct   = $urandom_range(40);
+        engine_profile_random();
       end
       case ($urandom_range(
-          19
+          24
       ))
         0: random_framing();
         1: cmd_nop($urandom_range(1));
@@ -1547,11 +2125,218 @@ module tb_cmd_dispatch;
           cmd_raw_read(tbl, $urandom_range(1) ? $urandom_range(20'hfffff) : random_row(tbl));
         end
         3: send_cmd(8'(8'h10 + $urandom_range(3)), 0, '0, $urandom_range(3), random_word());
+        4, 5, 6, 7, 8: cmd_engine($urandom_range(9) == 0);
         default: cmd_random_valid($urandom_range(9) == 0);
       endcase
     end
     finish_test("random");
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Engine hand-off tests
+  // ---------------------------------------------------------------------------
+
+  function automatic int unsigned engines_holding();
+    int unsigned count;
+    count = 0;
+    for (int eng = 0; eng < EngineCount; eng++) begin
+      if (eng_flight[eng].size() != 0) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic test_engine_mix();
+    key_pct       = 50;
+    grant_pct     = 60;
+    cpl_ready_pct = 70;
+    cmd_gap_pct   = 10;
+    for (int idx = 0; idx < 1500; idx++) begin
+      if (idx % 150 == 0) begin
+        engine_profile_random();
+        grant_pct     = $urandom_range(20, 100);
+        cpl_ready_pct = $urandom_range(20, 100);
+      end
+      cmd_random_mixed($urandom_range(19) == 0);
+    end
+    wait_idle();
+    for (int eng = 0; eng < EngineCount; eng++) begin
+      if (eng_received[eng] < 50) begin
+        $fatal(1, "engine %0d received only %0d commands", eng, eng_received[eng]);
+      end
+    end
+    finish_test("engine_mix");
+  endtask
+
+  // Fenced commands of every kind behind engines that take hundreds of clocks
+  task automatic test_engine_fence();
+    key_full_rate = 1'b1;
+    grant_pct     = 70;
+    cpl_ready_pct = 80;
+    cmd_gap_pct   = 0;
+    engine_profile(80, 50, 150, 400);
+    for (int idx = 0; idx < 40; idx++) begin
+      for (int count = $urandom_range(1, 3); count > 0; count--) cmd_engine(0);
+      if ($urandom_range(1)) cmd_random_valid(0);
+      case ($urandom_range(
+          3
+      ))
+        0: cmd_random_valid(1);
+        1: cmd_engine(1);
+        2: cmd_raw_read(random_built_table(), 0, 1);
+        default: cmd_nop(1);
+      endcase
+    end
+    wait_idle();
+    if (eng_fence_checked < 5) begin
+      $fatal(1, "only %0d fenced engine commands were checked", eng_fence_checked);
+    end
+    if (fence_held < 10)
+      $fatal(1, "only %0d fenced commands waited behind slow engines", fence_held);
+    finish_test("engine_fence");
+  endtask
+
+  // One engine holds its completion while another finishes later commands
+  task automatic test_engine_order();
+    key_pct       = 40;
+    grant_pct     = 80;
+    cpl_ready_pct = 90;
+    cmd_gap_pct   = 0;
+    engine_profile(100, 100, 1, 5);
+    for (int round = 0; round < 30; round++) begin
+      int unsigned slow;
+      int unsigned fast;
+      int unsigned done;
+      int unsigned waited;
+      slow = $urandom_range(EngineCount - 1);
+      fast = $urandom_range(EngineCount - 2);
+      if (fast >= slow) fast++;
+      eng_hold_cpl[slow] = 1'b1;
+      done = cpl_done;
+      cmd_engine(0, slow);
+      if ($urandom_range(1)) cmd_raw_read(random_table_not_of(slow), 0);
+      cmd_engine(0, fast);
+      if ($urandom_range(1)) cmd_nexthop($urandom_range(NexthopCount - 1));
+      cmd_engine(0, fast);
+      wait_sent();
+      waited = 0;
+      while (eng_expect[fast].size() != 0 || eng_flight[fast].size() != 0) begin
+        tick();
+        waited++;
+        if (waited > 5000) begin
+          $fatal(1, "engine %0d got no later command while engine %0d held an earlier one", fast,
+                 slow);
+        end
+      end
+      tick(50);
+      if (cpl_done != done) begin
+        $fatal(1, "%0d completions sent while the first command was still in engine %0d",
+               cpl_done - done, slow);
+      end
+      eng_hold_cpl[slow] = 1'b0;
+      wait_idle();
+    end
+    if (fills_ahead < 30) begin
+      $fatal(1, "only %0d engine completions came ahead of an earlier command", fills_ahead);
+    end
+    finish_test("engine_order");
+  endtask
+
+  task automatic test_engine_backpressure();
+    longint released;
+    key_pct       = 60;
+    grant_pct     = 60;
+    cpl_ready_pct = 15;
+    cmd_gap_pct   = 0;
+    engine_profile(70, 70, 1, 40);
+    for (int idx = 0; idx < 300; idx++) cmd_random_mixed($urandom_range(19) == 0);
+    wait_idle();
+
+    // Engine completions held while more than half the count range retires
+    key_full_rate  = 1'b1;
+    cpl_hold       = 1'b1;
+    eng_mark_pct   = 100;
+    eng_behind_max = 50;
+    fork
+      begin
+        for (int idx = 0; idx < 12; idx++) begin
+          if (idx % 3 == 2) cmd_random_valid(0);
+          else cmd_engine(0);
+        end
+      end
+      begin
+        tick(40000);
+        cpl_ready_pct = 100;
+        cpl_hold      = 1'b0;
+        released      = cycle;
+      end
+    join
+    wait_idle();
+    if (cycle - released > 1000) begin
+      $fatal(1, "held completions took %0d clocks to leave after the stream opened",
+             cycle - released);
+    end
+    finish_test("engine_backpressure");
+  endtask
+
+  // Reset while engines hold commands, then normal traffic
+  task automatic test_engine_reset();
+    int unsigned pending_rounds;
+    key_pct        = 50;
+    grant_pct      = 60;
+    cpl_ready_pct  = 60;
+    cmd_gap_pct    = 0;
+    pending_rounds = 0;
+    for (int round = 0; round < 8; round++) begin
+      engine_profile(80, 60, 20, 300);
+      fork
+        begin
+          for (int idx = 0; idx < 80; idx++) cmd_random_mixed(0);
+        end
+        begin
+          int unsigned waited;
+          waited = 0;
+          while (engines_holding() < 2 && waited < 5000) begin
+            tick();
+            waited++;
+          end
+          tick($urandom_range(20));
+        end
+      join_any
+      disable fork;
+      beat_queue.delete();
+      if (engines_holding() != 0) pending_rounds++;
+      apply_reset(1 + $urandom_range(3), 5 + $urandom_range(20));
+      tick(2);
+      engine_profile(80, 80, 1, 30);
+      for (int idx = 0; idx < 30; idx++) cmd_random_mixed($urandom_range(9) == 0);
+      wait_idle();
+      step_statuses.delete();
+    end
+    if (pending_rounds < 6) begin
+      $fatal(1, "only %0d resets came with commands held in engines", pending_rounds);
+    end
+    finish_test("engine_reset");
+  endtask
+
+  `GBL_TB_TEST(opcodes)
+  `GBL_TB_TEST(framing)
+  `GBL_TB_TEST(reset_mid_packet)
+  `GBL_TB_TEST(raw_parity)
+  `GBL_TB_TEST(nexthop)
+  `GBL_TB_TEST(drain)
+  `GBL_TB_TEST(fence)
+  `GBL_TB_TEST(overlap)
+  `GBL_TB_TEST(backpressure)
+  `GBL_TB_TEST(first_cycle)
+  `GBL_TB_TEST(random)
+  `GBL_TB_TEST(engine_mix)
+  `GBL_TB_TEST(engine_fence)
+  `GBL_TB_TEST(engine_order)
+  `GBL_TB_TEST(engine_backpressure)
+  `GBL_TB_TEST(engine_reset)
+`ifdef GBL_TB_ONLY
+  `include "tb_only.svh"
+`endif
 
   // ---------------------------------------------------------------------------
   // Run
@@ -1564,11 +2349,9 @@ module tb_cmd_dispatch;
   end
 
   initial begin
-    string       test;
     int unsigned seed;
-    int unsigned count;
     cycle             = 0;
-    rst_n             = 1'b0;
+    rst_n             = 1'b1;
     init_delay        = 30;
     cmd_tvalid        = 1'b0;
     cmd_tdata         = '0;
@@ -1585,34 +2368,49 @@ module tb_cmd_dispatch;
     mark_wait_min     = 64'h7fff_ffff_ffff_ffff;
     mark_wait_max     = 0;
     plain_latency_max = 0;
-    if (!$value$plusargs("TEST=%s", test)) $fatal(1, "no +TEST=<name> given");
-    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
-    if (!$value$plusargs("COUNT=%d", count)) count = 2000;
+    engine_profile(60, 60, 1, 30);
+    for (int eng = 0; eng < EngineCount; eng++) begin
+      eng_hold_cmd[eng] = 1'b0;
+      eng_hold_cpl[eng] = 1'b0;
+      eng_received[eng] = 0;
+    end
+    eng_ok_pct        = 50;
+    eng_mark_pct      = 50;
+    eng_behind_max    = 2000;
+    eng_fence_checked = 0;
+    eng_early_starts  = 0;
+    eng_mark_checked  = 0;
+    fills_ahead       = 0;
+    fence_held        = 0;
+    if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "no +TEST=<name> given");
+    // Every test process takes its generator from the shared one at time
+    // zero. Seeding the shared one again here keeps the background draws the
+    // same whichever tests the build holds.
+    if ($value$plusargs("SEED=%d", seed) || $value$plusargs("verilator+seed+%d", seed))
+      void'($urandom(seed));
+    if (!$value$plusargs("SEED=%d", test_seed)) test_seed = 1;
+    if (!$value$plusargs("COUNT=%d", random_count)) random_count = 2000;
     void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
     check_spec_widths();
 
     clear_state();
     mem_preloaded = 1'b1;
     mem_salt      = $urandom;
+    // Reset falls before the first clock edge, so no output starts out of reset
+    #(ResetSkew);
+    rst_n = 1'b0;
     tick(3);
     #(ResetSkew);
     rst_n = 1'b1;
-    if (test != "first_cycle") wait_init();
+    if (test_name != "first_cycle") wait_init();
 
-    case (test)
-      "opcodes": test_opcodes();
-      "framing": test_framing();
-      "reset_mid_packet": test_reset_mid_packet();
-      "raw_parity": test_raw_parity();
-      "nexthop": test_nexthop();
-      "drain": test_drain();
-      "fence": test_fence();
-      "overlap": test_overlap();
-      "backpressure": test_backpressure();
-      "first_cycle": test_first_cycle();
-      "random": test_random(count);
-      default: $fatal(1, "unknown test %s", test);
-    endcase
+    test_go = 1'b1;
+    #1;
+    if (!test_claimed) $fatal(1, "unknown test %s", test_name);
+    wait (test_done);
+    $display("test ended at %0t after %0d clocks", $time, cycle);
+    $display("TEST PASSED");
+    $finish;
   end
 
 endmodule

@@ -18,6 +18,31 @@ module tb_init_scrub;
   int unsigned lookup_percent = 0;
   longint unsigned cycle = 0;
 
+  // Test selection
+  string test_name;
+  bit test_go = 1'b0;
+  bit test_claimed = 1'b0;
+  bit test_done = 1'b0;
+
+  // Each test runs in its own process, because the simulator inlines every
+  // task into the process that calls it
+  `define GBL_TB_RUN(NAME) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == `"NAME`") begin \
+      test_claimed = 1'b1; \
+      test_``NAME(); \
+      test_done = 1'b1; \
+    end \
+  end
+
+  // A build for a few tests names them in tb_only.svh and leaves the rest out
+`ifdef GBL_TB_ONLY
+  `define GBL_TB_TEST(NAME)
+`else
+  `define GBL_TB_TEST(NAME) `GBL_TB_RUN(NAME)
+`endif
+
   initial clk = 0;
   always #5 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -59,7 +84,7 @@ module tb_init_scrub;
       gbl_mnt_rsp_t [MntReqs-1:0] rsp;
       logic lk_req;
       logic [AddrBits-1:0] lk_addr;
-      logic sram_req, sram_we;
+      logic sram_req, sram_we, sram_fill;
       logic [AddrBits-1:0] sram_addr;
       logic [Width-1:0] sram_wdata, sram_rdata;
 
@@ -92,6 +117,7 @@ module tb_init_scrub;
           .mnt_rsp_o   (rsp),
           .sram_req_o  (sram_req),
           .sram_we_o   (sram_we),
+          .sram_fill_o (sram_fill),
           .sram_addr_o (sram_addr),
           .sram_wdata_o(sram_wdata),
           .sram_rdata_i(sram_rdata)
@@ -105,6 +131,7 @@ module tb_init_scrub;
           .rst_ni (rst_n),
           .req_i  (sram_req),
           .we_i   (sram_we),
+          .fill_i (sram_fill),
           .addr_i (sram_addr),
           .wdata_i(sram_wdata),
           .rdata_o(sram_rdata)
@@ -193,15 +220,10 @@ module tb_init_scrub;
     repeat (4) @(posedge clk);
   endtask
 
-  initial begin
+  task automatic test_all();
     longint unsigned start;
     int unsigned deepest;
     int unsigned grants_before;
-    raw_req = '0;
-    scrub_interval = 0;
-    rst_n = 0;
-    repeat (3) @(posedge clk);
-    #3 rst_n = 1;
 
     // Initialization with lookups stealing cycles, then a reset in the middle
     lookup_percent = 30;
@@ -212,6 +234,8 @@ module tb_init_scrub;
     lookup_percent = 0;
     start = cycle;
     deepest = 0;
+    // Loops, not a copy of the steps for every table
+    /*verilator unroll_disable*/
     for (int tbl = 0; tbl < TableCount; tbl++) begin
       if (gbl_table_rows(TableIdWidth'(tbl)) > deepest)
         deepest = gbl_table_rows(TableIdWidth'(tbl));
@@ -235,6 +259,7 @@ module tb_init_scrub;
     // Plant bad words and a good non-zero word
     scrub_interval = 0;
     repeat (10) @(posedge clk);
+    /*verilator unroll_disable*/
     for (int tbl = 0; tbl < TableCount; tbl++) begin
       int unsigned rows;
       rows = gbl_table_rows(TableIdWidth'(tbl));
@@ -293,13 +318,39 @@ module tb_init_scrub;
       $display("scrub: %0d reads in 420 idle clocks at interval %0d", grants - grants_before,
                interval);
     end
+  endtask
+
+  `GBL_TB_TEST(all)
+`ifdef GBL_TB_ONLY
+  `include "tb_only.svh"
+`endif
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
+    raw_req = '0;
+    scrub_interval = 0;
+    rst_n = 0;
+    repeat (3) @(posedge clk);
+    #3 rst_n = 1;
+
+    test_go = 1'b1;
+    #1;
+    if (!test_claimed) $fatal(1, "unknown test %s", test_name);
+    wait (test_done);
+    $display("test ended at %0t after %0d clocks", $time, cycle);
     $display("TEST PASSED");
     $finish;
   end
 
+  // Cycle watchdog; tests.list sets each test's limit from its length
+  longint unsigned watchdog_limit;
+
   initial begin
-    #(100_000_000);
-    $fatal(1, "watchdog");
+    if (!$value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_limit = 10_000_000;
+  end
+
+  always @(posedge clk) begin
+    if (cycle > watchdog_limit) $fatal(1, "watchdog: test still running after %0d clocks", cycle);
   end
 
 endmodule

@@ -17,6 +17,31 @@ module tb_key_hash;
   localparam longint unsigned HashClocks = 64'(HashLatency);
   localparam longint unsigned PerrEarliest = 2;
 
+  // Test selection
+  string test_name;
+  bit test_go = 1'b0;
+  bit test_claimed = 1'b0;
+  bit test_done = 1'b0;
+
+  // Each test runs in its own process, because the simulator inlines every
+  // task into the process that calls it
+  `define GBL_TB_RUN(NAME) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == `"NAME`") begin \
+      test_claimed = 1'b1; \
+      test_``NAME(); \
+      test_done = 1'b1; \
+    end \
+  end
+
+  // A build for a few tests names them in tb_only.svh and leaves the rest out
+`ifdef GBL_TB_ONLY
+  `define GBL_TB_TEST(NAME)
+`else
+  `define GBL_TB_TEST(NAME) `GBL_TB_RUN(NAME)
+`endif
+
   typedef logic [SeedWordWidth-1:0] seed_word_t;
 
   typedef struct {
@@ -565,9 +590,17 @@ module tb_key_hash;
     end
   endtask
 
+  `GBL_TB_TEST(vectors)
+  `GBL_TB_TEST(gaps)
+  `GBL_TB_TEST(seed_parity)
+  `GBL_TB_TEST(bad_vrf)
+  `GBL_TB_TEST(reset)
+`ifdef GBL_TB_ONLY
+  `include "tb_only.svh"
+`endif
+
   initial begin
-    string test;
-    if (!$value$plusargs("TEST=%s", test)) begin
+    if (!$value$plusargs("TEST=%s", test_name)) begin
       $fatal(1, "+TEST=<name> is required");
     end
     foreach (seed_rows[row]) begin
@@ -579,15 +612,11 @@ module tb_key_hash;
     load_vectors();
     reset_dut();
     write_all_seeds();
-    case (test)
-      "vectors":     test_vectors();
-      "gaps":        test_gaps();
-      "seed_parity": test_seed_parity();
-      "bad_vrf":     test_bad_vrf();
-      "reset":       test_reset();
-      default:       $fatal(1, "unknown test '%s'", test);
-    endcase
-    finish_test(test);
+    test_go = 1'b1;
+    #1;
+    if (!test_claimed) $fatal(1, "unknown test '%s'", test_name);
+    wait (test_done);
+    finish_test(test_name);
   end
 
 endmodule

@@ -6,10 +6,10 @@ import re
 import subprocess
 import sys
 
-ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
+ROOT = os.path.realpath(os.path.join(os.path.dirname(os.path.realpath(__file__)), "..", "..", ".."))
 SPEC = os.path.join(ROOT, "doc", "interface.rst")
 HEADER = os.path.join(ROOT, "include", "gbl_regs.h")
-BUILD = os.path.join(ROOT, "build", "regs")
+BUILD = os.path.join(os.getcwd(), "build", "regs")
 
 
 def macro_name(text):
@@ -49,6 +49,14 @@ def main():
                 checks.append((f"GBL_REG_REASON_COUNT({reason})", int(offset, 16) + 4 * reason,
                                f"REASON_COUNT[{reason}] offset"))
             checks.append(("GBL_COUNT_RESET", int(reset, 0), "counter reset"))
+            continue
+        if name.endswith("[p]"):
+            base = name[:-3]
+            for pool in range(3):
+                checks.append((f"GBL_REG_{base}({pool})", int(offset, 16) + 16 * pool,
+                               f"{name} offset, pool {pool}"))
+            checks.append(("GBL_POOL_STAT_RESET", int(reset, 0), f"{name} reset"))
+            offsets[base] = int(offset, 16)
             continue
         checks.append((f"GBL_REG_{name}", int(offset, 16), f"{name} offset"))
         if reset != "build":
@@ -142,7 +150,7 @@ def main():
             handle.write(f"  if ((unsigned long long)({expression}) != {value}ull) {{\n")
             handle.write(f'    printf("FAIL: {label}: %llx, spec {value:#x}\\n", '
                          f"(unsigned long long)({expression}));\n    failed++;\n  }}\n")
-        handle.write(f'  printf("%d passed, %d failed\\n", {len(checks)} - failed, failed);\n')
+        handle.write(f'  printf("register header: %d of the values match, %d differ\\n", {len(checks)} - failed, failed);\n')
         handle.write("  return failed != 0;\n}\n")
 
     subprocess.run(["gcc", "-std=c99", "-Wall", "-Werror", "-fsyntax-only", "-x", "c", HEADER],

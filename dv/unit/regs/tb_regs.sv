@@ -7,9 +7,33 @@ module tb_regs;
   import gbl_pkg::*;
 
   localparam time ClockPeriod = 3ns;
-  localparam longint unsigned WatchdogCycles = 2_000_000;
   localparam int unsigned Words = 2 ** (AxilAddrWidth - 2);
   localparam int unsigned Reasons = 8;
+
+  // Test selection
+  string test_name;
+  bit test_go = 1'b0;
+  bit test_claimed = 1'b0;
+  bit test_done = 1'b0;
+
+  // Each test runs in its own process, because the simulator inlines every
+  // task into the process that calls it
+  `define GBL_TB_RUN(NAME) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == `"NAME`") begin \
+      test_claimed = 1'b1; \
+      test_``NAME(); \
+      test_done = 1'b1; \
+    end \
+  end
+
+  // A build for a few tests names them in tb_only.svh and leaves the rest out
+`ifdef GBL_TB_ONLY
+  `define GBL_TB_TEST(NAME)
+`else
+  `define GBL_TB_TEST(NAME) `GBL_TB_RUN(NAME)
+`endif
 
   // Register offsets
   localparam logic [11:0] OffId = 12'h000;
@@ -116,41 +140,46 @@ module tb_regs;
   // Signals and DUT
   // ---------------------------------------------------------------------------
 
-  logic                            clk;
-  logic                            rst_n = 1'b1;  // so the first reset is an edge
-  logic                            awvalid;
-  logic                            awready;
-  logic        [AxilAddrWidth-1:0] awaddr;
-  logic        [              2:0] awprot;
-  logic                            wvalid;
-  logic                            wready;
-  logic        [AxilDataWidth-1:0] wdata;
-  logic        [              3:0] wstrb;
-  logic                            bvalid;
-  logic                            bready;
-  logic        [              1:0] bresp;
-  logic                            arvalid;
-  logic                            arready;
-  logic        [AxilAddrWidth-1:0] araddr;
-  logic        [              2:0] arprot;
-  logic                            rvalid;
-  logic                            rready;
-  logic        [AxilDataWidth-1:0] rdata;
-  logic        [              1:0] rresp;
-  logic                            init_done;
-  logic                            lk_admit;
-  logic                            res_fire;
-  gbl_result_t                     res_data;
-  logic                            cpl_fire;
-  logic                            cpl_first;
-  logic        [ CmdDataWidth-1:0] cpl_data;
-  logic                            drop_beat;
-  gbl_perr_t   [  PerrSources-1:0] perr;
-  logic                            miss_trap;
-  logic        [              7:0] miss_code;
-  logic        [             15:0] scrub_interval;
-  logic        [ ActTimeWidth-1:0] act_time;
-  logic                            irq;
+  logic                               clk;
+  logic                               rst_n = 1'b1;  // so the first reset is an edge
+  logic                               awvalid;
+  logic                               awready;
+  logic           [AxilAddrWidth-1:0] awaddr;
+  logic           [              2:0] awprot;
+  logic                               wvalid;
+  logic                               wready;
+  logic           [AxilDataWidth-1:0] wdata;
+  logic           [              3:0] wstrb;
+  logic                               bvalid;
+  logic                               bready;
+  logic           [              1:0] bresp;
+  logic                               arvalid;
+  logic                               arready;
+  logic           [AxilAddrWidth-1:0] araddr;
+  logic           [              2:0] arprot;
+  logic                               rvalid;
+  logic                               rready;
+  logic           [AxilDataWidth-1:0] rdata;
+  logic           [              1:0] rresp;
+  logic                               init_done;
+  logic                               lk_admit;
+  logic                               res_fire;
+  gbl_result_t                        res_data;
+  logic                               cpl_fire;
+  logic                               cpl_first;
+  logic           [ CmdDataWidth-1:0] cpl_data;
+  logic                               drop_beat;
+  gbl_perr_t      [  PerrSources-1:0] perr;
+  logic                               miss_trap;
+  logic           [              7:0] miss_code;
+  logic           [             15:0] scrub_interval;
+  logic           [ ActTimeWidth-1:0] act_time;
+  logic                               irq;
+  gbl_pool_stat_t [    PoolCount-1:0] pool_stat;
+  logic           [AxilDataWidth-1:0] route_leak;
+  logic           [AxilDataWidth-1:0] unbalanced;
+  logic           [ ActTimeWidth-1:0] idle_period;
+  logic           [AxilDataWidth-1:0] aging_interval;
 
   gbl_regs u_dut (
       .clk_i           (clk),
@@ -183,10 +212,15 @@ module tb_regs;
       .cpl_data_i      (cpl_data),
       .drop_beat_i     (drop_beat),
       .perr_i          (perr),
+      .pool_stat_i     (pool_stat),
+      .route_leak_i    (route_leak),
+      .unbalanced_i    (unbalanced),
       .miss_trap_o     (miss_trap),
       .miss_code_o     (miss_code),
       .scrub_interval_o(scrub_interval),
       .act_time_o      (act_time),
+      .idle_period_o   (idle_period),
+      .aging_interval_o(aging_interval),
       .irq_o           (irq)
   );
 
@@ -214,6 +248,7 @@ module tb_regs;
   bit                     ref_clear_enable;
 
   longint unsigned        cycle;
+  longint unsigned        watchdog_limit;
   bit                     log_totals;
   totals_t                totals_log       [longint unsigned];
 
@@ -249,6 +284,15 @@ module tb_regs;
       end
       default: $fatal(1, "unknown build %s", build_name);
     endcase
+
+    // Status inputs hold random values for the whole run
+    for (int p = 0; p < PoolCount; p++) begin
+      pool_stat[p].allocated = PoolStatWidth'($urandom);
+      pool_stat[p].free      = PoolStatWidth'($urandom);
+      pool_stat[p].leaked    = PoolStatWidth'($urandom);
+    end
+    route_leak = $urandom;
+    unbalanced = $urandom;
   endfunction
 
   function automatic void define_reg(input logic [11:0] offset, input reg_kind_e kind,
@@ -286,6 +330,13 @@ module tb_regs;
     define_reg(OffPerrLog, KindPerrLog, '0, '0);
     define_reg(OffPerrAddr, KindPerrAddr, '0, '0);
     foreach (CounterOffsets[c]) define_reg(CounterOffsets[c], KindCounter, '0, '0);
+    define_reg(12'h0B0, KindConst, unbalanced, '0);
+    define_reg(12'h0B4, KindConst, route_leak, '0);
+    for (int p = 0; p < PoolCount; p++) begin
+      define_reg(12'(12'h100 + 16 * p), KindConst, 32'(pool_stat[p].allocated), '0);
+      define_reg(12'(12'h104 + 16 * p), KindConst, 32'(pool_stat[p].free), '0);
+      define_reg(12'(12'h108 + 16 * p), KindConst, 32'(pool_stat[p].leaked), '0);
+    end
     ref_log = '0;
   endfunction
 
@@ -352,7 +403,9 @@ module tb_regs;
     forever begin
       @(posedge clk);
       cycle = cycle + 1;
-      if (cycle > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycle);
+      if (cycle > watchdog_limit) begin
+        $fatal(1, "watchdog: %s still running after %0d clocks", test_name, watchdog_limit);
+      end
 
       if (rst_n) begin
         // Independent AXI response rules
@@ -465,7 +518,7 @@ module tb_regs;
       @(negedge clk);
       check_quiet_outputs("reset");
     end
-    ref_reset();
+    reset_reference();
     @(posedge clk);
     #1 rst_n = 1'b1;
     @(negedge clk);
@@ -475,8 +528,8 @@ module tb_regs;
   // AXI4-Lite master. Every task starts and ends just after a negedge.
   // ---------------------------------------------------------------------------
 
-  task automatic send_aw(input logic [11:0] addr, input int unsigned delay,
-                         output longint unsigned edge_cycle);
+  task automatic execute_send_aw(input logic [11:0] addr, input int unsigned delay,
+                                 output longint unsigned edge_cycle);
     repeat (delay) @(negedge clk);
     awaddr  = addr;
     awprot  = 3'($urandom);
@@ -488,8 +541,8 @@ module tb_regs;
     awaddr  = 12'($urandom);
   endtask
 
-  task automatic send_w(input logic [31:0] data, input logic [3:0] strb, input int unsigned delay,
-                        output longint unsigned edge_cycle);
+  task automatic execute_send_w(input logic [31:0] data, input logic [3:0] strb,
+                                input int unsigned delay, output longint unsigned edge_cycle);
     repeat (delay) @(negedge clk);
     wdata  = data;
     wstrb  = strb;
@@ -503,8 +556,8 @@ module tb_regs;
   endtask
 
   // Wait for B; the reference takes the write when B is first seen
-  task automatic recv_b(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
-                        inout write_result_t result);
+  task automatic execute_recv_b(input logic [11:0] addr, input logic [31:0] data,
+                                input logic [3:0] strb, inout write_result_t result);
     logic [1:0] expected;
     bit early = ($urandom_range(2) == 0);
     int unsigned delay = random_delay();
@@ -527,43 +580,44 @@ module tb_regs;
     bready = 1'b0;
   endtask
 
-  task automatic axi_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
-                           input order_e order, output write_result_t result);
+  task automatic execute_axi_write(input logic [11:0] addr, input logic [31:0] data,
+                                   input logic [3:0] strb, input order_e order,
+                                   output write_result_t result);
     int unsigned aw_delay = random_delay();
     int unsigned w_delay = random_delay();
     longint unsigned aw_edge;
     longint unsigned w_edge;
     case (order)
       OrderAwFirst: begin
-        send_aw(addr, aw_delay, aw_edge);
-        send_w(data, strb, w_delay, w_edge);
+        execute_send_aw(addr, aw_delay, aw_edge);
+        execute_send_w(data, strb, w_delay, w_edge);
       end
       OrderWFirst: begin
-        send_w(data, strb, w_delay, w_edge);
-        send_aw(addr, aw_delay, aw_edge);
+        execute_send_w(data, strb, w_delay, w_edge);
+        execute_send_aw(addr, aw_delay, aw_edge);
       end
       OrderTogether: begin
         fork
-          send_aw(addr, 0, aw_edge);
-          send_w(data, strb, 0, w_edge);
+          execute_send_aw(addr, 0, aw_edge);
+          execute_send_w(data, strb, 0, w_edge);
         join
       end
       default: begin
         fork
-          send_aw(addr, aw_delay, aw_edge);
-          send_w(data, strb, w_delay, w_edge);
+          execute_send_aw(addr, aw_delay, aw_edge);
+          execute_send_w(data, strb, w_delay, w_edge);
         join
       end
     endcase
     result.aw_edge = aw_edge;
     result.w_edge  = w_edge;
-    recv_b(addr, data, strb, result);
+    execute_recv_b(addr, data, strb, result);
   endtask
 
-  task automatic write_reg(input logic [11:0] addr, input logic [31:0] data,
-                           input logic [3:0] strb = 4'hF);
+  task automatic execute_write_reg(input logic [11:0] addr, input logic [31:0] data,
+                                   input logic [3:0] strb = 4'hF);
     write_result_t result;
-    axi_write(addr, data, strb, order_e'($urandom_range(3)), result);
+    execute_axi_write(addr, data, strb, order_e'($urandom_range(3)), result);
   endtask
 
   task automatic axi_read(input logic [11:0] addr, output read_result_t result,
@@ -601,7 +655,7 @@ module tb_regs;
 
   // Read and compare with the reference; a write that overlaps the read may
   // or may not be seen
-  task automatic check_read(input logic [11:0] addr, output logic [31:0] data);
+  task automatic execute_check_read(input logic [11:0] addr, output logic [31:0] data);
     read_result_t result;
     axi_read(addr, result);
     data = result.data;
@@ -618,18 +672,12 @@ module tb_regs;
     end
   endtask
 
-  task automatic check_reg(input logic [11:0] addr);
+  task automatic execute_check_reg(input logic [11:0] addr);
     logic [31:0] data;
-    check_read(addr, data);
+    execute_check_read(addr, data);
   endtask
 
-  task automatic check_all_mapped();
-    for (int i = 0; i < Words; i++) begin
-      if (ref_kind[i] != KindUnmapped) check_reg(12'(i * 4));
-    end
-  endtask
-
-  task automatic check_outputs();
+  task automatic execute_check_outputs();
     logic [31:0] ctrl = ref_value[word(OffCtrl)];
     logic [31:0] status = ref_value[word(OffIntStatus)];
     logic [31:0] enable = ref_value[word(OffIntEnable)];
@@ -647,6 +695,18 @@ module tb_regs;
     end
     if (irq !== |(status & enable)) begin
       $fatal(1, "irq_o %b, status %h enable %h", irq, status, enable);
+    end
+    // The idle period saturates at the activity time's range
+    if (idle_period !== ((ref_value[word(
+            OffIdlePeriod
+        )][31:15] != '0) ? 15'h7FFF : ref_value[word(
+            OffIdlePeriod
+        )][14:0])) begin
+      $fatal(1, "idle_period_o %h, register %h", idle_period, ref_value[word(OffIdlePeriod)]);
+    end
+    if (aging_interval !== ref_value[word(OffAgingInterval)]) begin
+      $fatal(1, "aging_interval_o %h, register %h", aging_interval, ref_value[word(OffAgingInterval
+             )]);
     end
   endtask
 
@@ -675,8 +735,8 @@ module tb_regs;
   endfunction
 
   // Random events for a number of clocks, each held for one clock
-  task automatic drive_events(input int unsigned clocks, input int unsigned percent,
-                              input int unsigned perr_percent);
+  task automatic execute_drive_events(input int unsigned clocks, input int unsigned percent,
+                                      input int unsigned perr_percent);
     repeat (clocks) begin
       lk_admit  = ($urandom_range(99) < percent);
       res_fire  = ($urandom_range(99) < percent);
@@ -715,13 +775,6 @@ module tb_regs;
     quiet_events();
   endtask
 
-  task automatic check_counters();
-    foreach (CounterOffsets[c]) check_reg(CounterOffsets[c]);
-    check_reg(OffPerrLog);
-    check_reg(OffPerrAddr);
-    check_reg(OffIntStatus);
-  endtask
-
   // Counter preset through the hierarchy, one constant index per force
   logic [31:0] counter_preset    [CounterCount];
   bit          preset_now = 1'b0;
@@ -736,6 +789,155 @@ module tb_regs;
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Request server
+  // ---------------------------------------------------------------------------
+
+  // The simulator inlines every task into the process that calls it, so the
+  // bus transfers and checks that tests call many times run in this one
+  // process. A test hands one over and waits for it to finish; the hand-over
+  // takes no time. Transfers inside a fork call the execute_ tasks directly,
+  // because the server takes one request at a time and because the processes
+  // of this bench share one random generator, so the streams of a fork must
+  // keep their order of draws within a clock.
+  typedef enum int unsigned {
+    ReqRead,
+    ReqReadRaw,
+    ReqOutputs,
+    ReqEvents,
+    ReqAxiWrite,
+    ReqSendAw,
+    ReqSendW,
+    ReqRecvB,
+    ReqRefReset
+  } request_e;
+
+  request_e               req_kind;
+  logic            [11:0] req_addr;
+  logic            [11:0] req_list           [$];
+  logic            [31:0] req_data;
+  logic            [ 3:0] req_strb;
+  order_e                 req_order;
+  int unsigned            req_arg            [3];
+  longint unsigned        req_edge;
+  write_result_t          req_result;
+  bit                     req_pending = 1'b0;
+
+  task automatic request(request_e kind);
+    req_kind    = kind;
+    req_pending = 1'b1;
+    wait (!req_pending);
+  endtask
+
+  initial begin
+    forever begin
+      wait (req_pending);
+      case (req_kind)
+        ReqRead: foreach (req_list[k]) execute_check_read(req_list[k], req_data);
+        ReqReadRaw: execute_check_read_raw(req_addr, req_data);
+        ReqOutputs: execute_check_outputs();
+        ReqRefReset: ref_reset();
+        ReqEvents: execute_drive_events(req_arg[0], req_arg[1], req_arg[2]);
+        ReqAxiWrite: execute_axi_write(req_addr, req_data, req_strb, req_order, req_result);
+        ReqSendAw: execute_send_aw(req_addr, req_arg[0], req_edge);
+        ReqSendW: execute_send_w(req_data, req_strb, req_arg[0], req_edge);
+        default: execute_recv_b(req_addr, req_data, req_strb, req_result);
+      endcase
+      req_pending = 1'b0;
+    end
+  end
+
+  task automatic write_reg(input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hF);
+    write_result_t result;
+    axi_write(addr, data, strb, order_e'($urandom_range(3)), result);
+  endtask
+
+  task automatic check_reg(input logic [11:0] addr);
+    req_list = '{addr};
+    request(ReqRead);
+  endtask
+
+  task automatic check_read(input logic [11:0] addr, output logic [31:0] data);
+    req_list = '{addr};
+    request(ReqRead);
+    data = req_data;
+  endtask
+
+  task automatic check_read_raw(input logic [11:0] addr, output logic [31:0] data);
+    req_addr = addr;
+    request(ReqReadRaw);
+    data = req_data;
+  endtask
+
+  task automatic check_outputs();
+    request(ReqOutputs);
+  endtask
+
+  task automatic check_all_mapped();
+    req_list.delete();
+    for (int i = 0; i < Words; i++) begin
+      if (ref_kind[i] != KindUnmapped) req_list.push_back(12'(i * 4));
+    end
+    request(ReqRead);
+  endtask
+
+  task automatic check_counters();
+    req_list.delete();
+    foreach (CounterOffsets[c]) req_list.push_back(CounterOffsets[c]);
+    req_list.push_back(OffPerrLog);
+    req_list.push_back(OffPerrAddr);
+    req_list.push_back(OffIntStatus);
+    request(ReqRead);
+  endtask
+
+  task automatic reset_reference();
+    request(ReqRefReset);
+  endtask
+
+  task automatic drive_events(input int unsigned clocks, input int unsigned percent,
+                              input int unsigned perr_percent);
+    req_arg = '{clocks, percent, perr_percent};
+    request(ReqEvents);
+  endtask
+
+  task automatic axi_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                           input order_e order, output write_result_t result);
+    req_addr  = addr;
+    req_data  = data;
+    req_strb  = strb;
+    req_order = order;
+    request(ReqAxiWrite);
+    result = req_result;
+  endtask
+
+  task automatic send_aw(input logic [11:0] addr, input int unsigned delay,
+                         output longint unsigned edge_cycle);
+    req_addr   = addr;
+    req_arg[0] = delay;
+    request(ReqSendAw);
+    edge_cycle = req_edge;
+  endtask
+
+  task automatic send_w(input logic [31:0] data, input logic [3:0] strb, input int unsigned delay,
+                        output longint unsigned edge_cycle);
+    req_data   = data;
+    req_strb   = strb;
+    req_arg[0] = delay;
+    request(ReqSendW);
+    edge_cycle = req_edge;
+  endtask
+
+  task automatic recv_b(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                        inout write_result_t result);
+    req_addr   = addr;
+    req_data   = data;
+    req_strb   = strb;
+    req_result = result;
+    request(ReqRecvB);
+    result = req_result;
+  endtask
 
   // ---------------------------------------------------------------------------
   // Tests
@@ -847,8 +1049,8 @@ module tb_regs;
         awvalid = 1'b0;
       end
       begin
-        send_w(data_first, 4'hF, 0, w_edge);
-        recv_b(OffIdlePeriod, data_first, 4'hF, first);
+        execute_send_w(data_first, 4'hF, 0, w_edge);
+        execute_recv_b(OffIdlePeriod, data_first, 4'hF, first);
       end
     join
     send_w(data_second, 4'hF, 0, w_edge);
@@ -874,8 +1076,8 @@ module tb_regs;
         wvalid = 1'b0;
       end
       begin
-        send_aw(OffTimeTick, 0, aw_edge);
-        recv_b(OffTimeTick, data_first, 4'hF, first);
+        execute_send_aw(OffTimeTick, 0, aw_edge);
+        execute_recv_b(OffTimeTick, data_first, 4'hF, first);
       end
     join
     send_aw(OffScrubInterval, 0, aw_edge);
@@ -886,12 +1088,12 @@ module tb_regs;
     // A held B blocks the next response, not the next address and data
     fork
       begin
-        send_aw(OffIdlePeriod, 0, aw_edge);
-        send_aw(OffAgingInterval, 0, aw_edge);
+        execute_send_aw(OffIdlePeriod, 0, aw_edge);
+        execute_send_aw(OffAgingInterval, 0, aw_edge);
       end
       begin
-        send_w(32'h1111_1111, 4'hF, 0, w_edge);
-        send_w(32'h2222_2222, 4'hF, 0, w_edge);
+        execute_send_w(32'h1111_1111, 4'hF, 0, w_edge);
+        execute_send_w(32'h2222_2222, 4'hF, 0, w_edge);
       end
     join
     if (!bvalid) $fatal(1, "no B for the first write");
@@ -1008,11 +1210,11 @@ module tb_regs;
       totals_t final_totals;
       longint unsigned accepted;
       fork
-        drive_events(300, 70, 20);
+        execute_drive_events(300, 70, 20);
         begin
           repeat ($urandom_range(150, 20)) @(negedge clk);
-          axi_write(OffCtrl, 32'h8000_0000 | 32'($urandom_range(1)), 4'hF, order_e'($urandom_range(3
-                    )), result);
+          execute_axi_write(OffCtrl, 32'h8000_0000 | 32'($urandom_range(1)), 4'hF,
+                            order_e'($urandom_range(3)), result);
         end
       join
       settle();
@@ -1040,7 +1242,7 @@ module tb_regs;
     check_counters();
   endtask
 
-  task automatic check_read_raw(input logic [11:0] addr, output logic [31:0] data);
+  task automatic execute_check_read_raw(input logic [11:0] addr, output logic [31:0] data);
     read_result_t result;
     axi_read(addr, result);
     if (result.resp !== AxiRespOkay) $fatal(1, "read %h: rresp %b", addr, result.resp);
@@ -1106,7 +1308,7 @@ module tb_regs;
       fork
         begin
           repeat (4) @(negedge clk);
-          axi_write(OffIntStatus, 32'h1, 4'hF, OrderTogether, result);
+          execute_axi_write(OffIntStatus, 32'h1, 4'hF, OrderTogether, result);
         end
         begin
           repeat (offset + 4) @(negedge clk);
@@ -1194,7 +1396,7 @@ module tb_regs;
     rst_n = 1'b0;
     idle_master();
     repeat (3) @(negedge clk);
-    ref_reset();
+    reset_reference();
     @(posedge clk);
     #1;
     released = cycle;
@@ -1208,8 +1410,8 @@ module tb_regs;
     arvalid = 1'b1;
     @(negedge clk);
     fork
-      send_aw(OffScrubInterval, 0, result.aw_edge);
-      send_w(data, 4'hF, 0, result.w_edge);
+      execute_send_aw(OffScrubInterval, 0, result.aw_edge);
+      execute_send_w(data, 4'hF, 0, result.w_edge);
       axi_read(OffId, read_result, 0);
     join
     recv_b(OffScrubInterval, data, 4'hF, result);
@@ -1239,8 +1441,8 @@ module tb_regs;
 
       // Write with B held, a second address held, a read with R held
       fork
-        send_aw(OffIdlePeriod, 0, edge_cycle);
-        send_w(32'h1234_5678, 4'hF, 0, edge_cycle);
+        execute_send_aw(OffIdlePeriod, 0, edge_cycle);
+        execute_send_w(32'h1234_5678, 4'hF, 0, edge_cycle);
       join
       send_aw(OffAgingInterval, 0, edge_cycle);
       araddr  = OffVersion;
@@ -1271,7 +1473,7 @@ module tb_regs;
         @(negedge clk);
         check_quiet_outputs("reset");
       end
-      ref_reset();
+      reset_reference();
       @(posedge clk);
       #1 rst_n = 1'b1;
       @(negedge clk);
@@ -1302,10 +1504,10 @@ module tb_regs;
           1:       addr = OffIntStatus;
           default: addr = RwOffsets[$urandom_range(RwCount-1)];
         endcase
-        write_reg(addr | 12'($urandom_range(3)), $urandom, 4'($urandom));
+        execute_write_reg(addr | 12'($urandom_range(3)), $urandom, 4'($urandom));
       end
       repeat (1500) begin
-        check_reg(12'($urandom) & (($urandom_range(3) == 0) ? 12'hFFF : 12'h0FF));
+        execute_check_reg(12'($urandom) & (($urandom_range(3) == 0) ? 12'hFFF : 12'h0FF));
       end
     join
     settle();
@@ -1317,7 +1519,47 @@ module tb_regs;
   // Test selection
   // ---------------------------------------------------------------------------
 
-  string test_name;
+  // Clocks from time zero to the end of each test, as measured at the seeds
+  // of tests.list in every build (the longest run of a test, rounded up to a
+  // thousand)
+  function automatic longint unsigned test_clocks(string name);
+    case (name)
+      "reset_values": return 1_000;
+      "access": return 5_000;
+      "strobes": return 2_000;
+      "unmapped": return 14_000;
+      "handshake": return 4_000;
+      "counters": return 10_000;
+      "counter_wrap": return 1_000;
+      "clear_race": return 9_000;
+      "irq": return 2_000;
+      "time_tick": return 40_000;
+      "first_cycle": return 1_000;
+      "reset_mid": return 4_000;
+      "random": return 12_000;
+      default: return 40_000;
+    endcase
+  endfunction
+
+  // A test fails at three times its normal length, whatever it waits for
+  localparam int unsigned WatchdogMargin = 3;
+
+  `GBL_TB_TEST(reset_values)
+  `GBL_TB_TEST(access)
+  `GBL_TB_TEST(strobes)
+  `GBL_TB_TEST(unmapped)
+  `GBL_TB_TEST(handshake)
+  `GBL_TB_TEST(counters)
+  `GBL_TB_TEST(counter_wrap)
+  `GBL_TB_TEST(clear_race)
+  `GBL_TB_TEST(irq)
+  `GBL_TB_TEST(time_tick)
+  `GBL_TB_TEST(first_cycle)
+  `GBL_TB_TEST(reset_mid)
+  `GBL_TB_TEST(random)
+`ifdef GBL_TB_ONLY
+  `include "tb_only.svh"
+`endif
 
   initial begin
     cycle            = 0;
@@ -1328,28 +1570,19 @@ module tb_regs;
     ar_open          = 0;
     select_build();
     if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "+TEST=<name> is required");
+    if (!$value$plusargs("TIMEOUT_CYCLES=%d", watchdog_limit)) begin
+      watchdog_limit = WatchdogMargin * test_clocks(test_name);
+    end
     $display("tb_regs: build %s, test %s", build_name, test_name);
 
     reset_dut();
-    case (test_name)
-      "reset_values": test_reset_values();
-      "access":       test_access();
-      "strobes":      test_strobes();
-      "unmapped":     test_unmapped();
-      "handshake":    test_handshake();
-      "counters":     test_counters();
-      "counter_wrap": test_counter_wrap();
-      "clear_race":   test_clear_race();
-      "irq":          test_irq();
-      "time_tick":    test_time_tick();
-      "first_cycle":  test_first_cycle();
-      "reset_mid":    test_reset_mid();
-      "random":       test_random();
-      default:        $fatal(1, "unknown test %s", test_name);
-    endcase
+    test_go = 1'b1;
+    #1;
+    if (!test_claimed) $fatal(1, "unknown test %s", test_name);
+    wait (test_done);
 
     repeat (5) @(negedge clk);
-    $display("tb_regs: %0d clocks", cycle);
+    $display("tb_regs: %0d clocks, watchdog at %0d", cycle, watchdog_limit);
     $display("TEST PASSED");
     $finish;
   end

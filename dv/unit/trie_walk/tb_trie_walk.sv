@@ -11,6 +11,31 @@ module tb_trie_walk
   localparam int unsigned PerrLatency = 3;
   localparam int unsigned ReadLatency = 2;
 
+  // Test selection
+  string test_name;
+  bit test_go = 1'b0;
+  bit test_claimed = 1'b0;
+  bit test_done = 1'b0;
+
+  // Each test runs in its own process, because the simulator inlines every
+  // task into the process that calls it
+  `define GBL_TB_RUN(NAME) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == `"NAME`") begin \
+      test_claimed = 1'b1; \
+      test_``NAME(); \
+      test_done = 1'b1; \
+    end \
+  end
+
+  // A build for a few tests names them in tb_only.svh and leaves the rest out
+`ifdef GBL_TB_ONLY
+  `define GBL_TB_TEST(NAME)
+`else
+  `define GBL_TB_TEST(NAME) `GBL_TB_RUN(NAME)
+`endif
+
   logic                                       clk;
   logic                                       rst_n;
   logic                                       lk_valid;
@@ -50,6 +75,9 @@ module tb_trie_walk
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
+
+  longint unsigned clocks = 0;
+  always @(posedge clk) clocks <= clocks + 1;
 
   // ---------------------------------------------------------------------------
   // Monitor
@@ -165,7 +193,7 @@ module tb_trie_walk
   // Drivers
   // ---------------------------------------------------------------------------
 
-  task automatic lookup(int unsigned vrf, bit family, addr_t addr);
+  task automatic execute_lookup(int unsigned vrf, bit family, addr_t addr);
     tw_expect expected;
     expected = image.expect_lookup(vrf, family, addr);
     @(posedge clk);
@@ -176,7 +204,7 @@ module tb_trie_walk
     drive_expect <= expected;
   endtask
 
-  task automatic idle(int unsigned cycles);
+  task automatic execute_idle(int unsigned cycles);
     repeat (cycles) begin
       @(posedge clk);
       lk_valid <= 1'b0;
@@ -185,8 +213,8 @@ module tb_trie_walk
     end
   endtask
 
-  task automatic drain();
-    idle(WalkLatency + 4);
+  task automatic execute_drain();
+    execute_idle(WalkLatency + 4);
     if (history.num() != 0) $fatal(1, "%0d lookups never came out", history.num());
   endtask
 
@@ -211,7 +239,7 @@ module tb_trie_walk
     end
   endtask
 
-  task automatic write_row(int unsigned level, int unsigned row, row_t value);
+  task automatic execute_write_row(int unsigned level, int unsigned row, row_t value);
     row_t unused;
     mnt_access(level, MntRaw, 1'b1, row, value, unused);
     image.write_row(level, row, value);
@@ -244,7 +272,7 @@ module tb_trie_walk
     @(posedge clk);
   endtask
 
-  task automatic build_and_load();
+  task automatic execute_build_and_load();
     image.build();
     load_image();
     for (int level = 0; level < Levels; level++) begin
@@ -256,23 +284,102 @@ module tb_trie_walk
   endtask
 
   // Lookup near a random route, or a random address in a used VRF
-  task automatic random_lookup(int unsigned vrfs);
+  task automatic execute_random_lookup(int unsigned vrfs);
     int unsigned pick;
     pick = $urandom_range(99);
     if (pick < 60) begin
       tw_route route;
       route = image.any_route();
-      lookup(route.vrf, route.family, image.near_route(route));
+      execute_lookup(route.vrf, route.family, image.near_route(route));
     end else if (pick < 80) begin
       tw_route route;
       addr_t   addr;
       route = image.any_route();
       addr  = image.near_route(route);
       if (route.len > 0) addr[127-$urandom_range(route.len-1)] ^= 1'b1;
-      lookup(route.vrf, route.family, addr);
+      execute_lookup(route.vrf, route.family, addr);
     end else begin
-      lookup($urandom_range(vrfs), 1'($urandom()), random_addr());
+      execute_lookup($urandom_range(vrfs), 1'($urandom()), random_addr());
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Request server
+  // ---------------------------------------------------------------------------
+
+  // The simulator inlines every task into the process that calls it, so the
+  // lookups, idle clocks and row writes that tests call hundreds of times run
+  // in this one process. A test hands one over and waits for it to finish.
+  typedef enum int unsigned {
+    ReqLookup,
+    ReqRandomLookup,
+    ReqIdle,
+    ReqDrain,
+    ReqWriteRow,
+    ReqBuildAndLoad
+  } request_e;
+
+  request_e    req_kind;
+  int unsigned req_vrf;
+  bit          req_family;
+  addr_t       req_addr;
+  int unsigned req_count;
+  int unsigned req_level;
+  int unsigned req_row;
+  row_t        req_value;
+  bit          req_pending = 1'b0;
+
+  task automatic request(request_e kind);
+    req_kind    = kind;
+    req_pending = 1'b1;
+    wait (!req_pending);
+  endtask
+
+  initial begin
+    forever begin
+      wait (req_pending);
+      case (req_kind)
+        ReqLookup: execute_lookup(req_vrf, req_family, req_addr);
+        ReqRandomLookup: execute_random_lookup(req_count);
+        ReqIdle: execute_idle(req_count);
+        ReqDrain: execute_drain();
+        ReqWriteRow: execute_write_row(req_level, req_row, req_value);
+        default: execute_build_and_load();
+      endcase
+      req_pending = 1'b0;
+    end
+  end
+
+  task automatic lookup(int unsigned vrf, bit family, addr_t addr);
+    req_vrf    = vrf;
+    req_family = family;
+    req_addr   = addr;
+    request(ReqLookup);
+  endtask
+
+  task automatic random_lookup(int unsigned vrfs);
+    req_count = vrfs;
+    request(ReqRandomLookup);
+  endtask
+
+  task automatic idle(int unsigned cycles);
+    req_count = cycles;
+    request(ReqIdle);
+  endtask
+
+  task automatic drain();
+    request(ReqDrain);
+  endtask
+
+  task automatic write_row(int unsigned level, int unsigned row, row_t value);
+    req_level = level;
+    req_row   = row;
+    req_value = value;
+    request(ReqWriteRow);
+  endtask
+
+  task automatic build_and_load();
+    request(ReqBuildAndLoad);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -467,6 +574,8 @@ module tb_trie_walk
     // level above its parent, so the parent's children are all leaves. Level
     // 1 leaves need a root of their own, in VRF 1.
     main_addr = random_addr();
+    // A loop, not a copy of the address steps for every level and leaf
+    /*verilator unroll_disable*/
     for (int unsigned level = 1; level < V6Levels; level++) begin
       for (int unsigned leaf = 0; leaf < 3; leaf++) begin
         addr_t addr;
@@ -620,11 +729,13 @@ module tb_trie_walk
     lookups_done = 1'b0;
     fork
       begin
+        // The lookups stay in their own process, beside the maintenance
+        // streams, rather than going through the server
         fork
           begin
             for (int unsigned idx = 0; idx < lookups; idx++) begin
-              if (idx % 16 == 15) idle(1);
-              else random_lookup(4);
+              if (idx % 16 == 15) execute_idle(1);
+              else execute_random_lookup(4);
             end
             lookups_done = 1'b1;
           end
@@ -691,17 +802,29 @@ module tb_trie_walk
   // Main
   // ---------------------------------------------------------------------------
 
+  `GBL_TB_TEST(random)
+  `GBL_TB_TEST(default_route)
+  `GBL_TB_TEST(stride_multiple)
+  `GBL_TB_TEST(boundaries)
+  `GBL_TB_TEST(leaf_mix)
+  `GBL_TB_TEST(parity)
+  `GBL_TB_TEST(bad_vrf)
+  `GBL_TB_TEST(mnt_concurrent)
+  `GBL_TB_TEST(reset_mid)
+`ifdef GBL_TB_ONLY
+  `include "tb_only.svh"
+`endif
+
   initial begin
-    string       test;
     int unsigned seed;
     int unsigned watchdog;
     seed     = 1;
     watchdog = 2_000_000;
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("WATCHDOG=%d", watchdog));
-    if (!$value$plusargs("TEST=%s", test)) test = "random";
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     void'($urandom(seed));
-    $display("test %s, seed %0d, Stride %0d, Levels %0d", test, seed, Stride, Levels);
+    $display("test %s, seed %0d, Stride %0d, Levels %0d", test_name, seed, Stride, Levels);
 
     fork
       begin
@@ -723,24 +846,16 @@ module tb_trie_walk
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
-    rst_n = 1'b1;
-
-    case (test)
-      "random":          test_random();
-      "default_route":   test_default_route();
-      "stride_multiple": test_stride_multiple();
-      "boundaries":      test_boundaries();
-      "leaf_mix":        test_leaf_mix();
-      "parity":          test_parity();
-      "bad_vrf":         test_bad_vrf();
-      "mnt_concurrent":  test_mnt_concurrent();
-      "reset_mid":       test_reset_mid();
-      default:           $fatal(1, "unknown test %s", test);
-    endcase
+    rst_n   = 1'b1;
+    test_go = 1'b1;
+    #1;
+    if (!test_claimed) $fatal(1, "unknown test %s", test_name);
+    wait (test_done);
 
     require(checked > 0, "no lookup was checked");
     $display("%0d lookups checked: %0d hits, %0d misses, %0d parity, %0d bad VRF", checked, hits,
              misses, perr_results, bad_vrf_results);
+    $display("test ended at %0t after %0d clocks", $time, clocks);
     $display("TEST PASSED");
     $finish;
   end

@@ -15,7 +15,7 @@ package gbl_cfg_pkg;
   // Node bank rows per level, level 0 being the root table
   localparam int unsigned Levels = 11;
   localparam int unsigned NodeRows[Levels] = '{
-      2048, 8192, 16384, 32768, 131072, 65536, 16384, 32768, 32768, 8192, 8192
+      2048, 8192, 32768, 65536, 131072, 32768, 32768, 65536, 65536, 16384, 8192
   };
   localparam int unsigned NodePtrWidth = 18;
   localparam int unsigned ResultWords = 262144;

@@ -15,11 +15,11 @@ package gbl_cfg_pkg;
   // Node bank rows per level, level 0 being the root table
   localparam int unsigned Levels = 11;
   localparam int unsigned NodeRows[Levels] = '{
-      128, 1024, 2048, 4096, 8192, 4096, 1024, 2048, 2048, 1024, 1024
+      128, 1024, 4096, 8192, 8192, 2048, 2048, 4096, 4096, 1024, 1024
   };
-  localparam int unsigned NodePtrWidth = 14;
-  localparam int unsigned ResultWords = 16384;
-  localparam int unsigned ResultPtrWidth = 15;
+  localparam int unsigned NodePtrWidth = 15;
+  localparam int unsigned ResultWords = 32768;
+  localparam int unsigned ResultPtrWidth = 16;
 
   // Long-prefix unit
   localparam int unsigned HostSets = 512;

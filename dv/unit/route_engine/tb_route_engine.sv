@@ -1,0 +1,2327 @@
+// Unit testbench for gbl_route_engine, tests selected by +TEST=<name>
+module tb_route_engine;
+  import gbl_pkg::*;
+  import gbl_cfg_pkg::*;
+
+  localparam int unsigned Tables = Levels + 1;
+  localparam int unsigned TblRes = Levels;
+  localparam int unsigned RetireDelay = 54;
+  localparam int unsigned Budget = 666;
+
+  typedef bit [127:0] addr_t;
+  typedef bit [146:0] route_key_t;
+
+  // Test selection
+  string test_name;
+  int unsigned test_seed;
+  bit test_go = 1'b0;
+  bit test_claimed = 1'b0;
+  bit test_done = 1'b0;
+
+  // Each test runs in its own process, because the simulator inlines every
+  // task into the process that calls it. The test seeds its own generator,
+  // which would otherwise depend on which other tests the build holds.
+  `define GBL_TB_RUN(NAME) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == `"NAME`") begin \
+      process::self().srandom(test_seed); \
+      test_claimed = 1'b1; \
+      test_``NAME(); \
+      test_done = 1'b1; \
+    end \
+  end
+
+  // A build for a few tests names them in tb_only.svh and leaves the rest out
+`ifdef GBL_TB_ONLY
+  `define GBL_TB_TEST(NAME)
+`else
+  `define GBL_TB_TEST(NAME) `GBL_TB_RUN(NAME)
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Device under test and its tables
+  // ---------------------------------------------------------------------------
+
+  logic                                                   clk;
+  logic                                                   rst_n;
+  logic                                                   cmd_valid;
+  logic                                                   cmd_ready;
+  gbl_eng_cmd_t                                           cmd;
+  logic                                                   cpl_valid;
+  logic                                                   cpl_ready;
+  gbl_eng_cpl_t                                           cpl;
+  logic           [DrainCountWidth-1:0]                   admit_count;
+  logic           [DrainCountWidth-1:0]                   retire_count;
+  logic                                                   alloc_valid;
+  logic                                                   alloc_ready;
+  gbl_alloc_req_t                                         alloc_req;
+  logic                                                   alloc_done;
+  gbl_alloc_rsp_t                                         alloc_rsp;
+  logic                                                   free_valid;
+  logic                                                   free_ready;
+  gbl_free_t                                              free_req;
+  gbl_mnt_req_t   [           Levels:0]                   eng_req;
+  logic           [           Levels:0]                   eng_lock;
+  logic           [           Levels:0]                   eng_gnt;
+  gbl_mnt_rsp_t   [           Levels:0]                   eng_rsp;
+  gbl_perr_t                                              perr;
+  logic           [               31:0]                   leak_count;
+
+  gbl_mnt_req_t   [           Levels:0]                   init_req;
+  logic           [           Levels:0]                   init_gnt;
+  logic           [           Levels:0]                   busy;
+  logic           [           Levels:0]                   sram_write;
+  logic           [           Levels:0][MntAddrWidth-1:0] sram_addr;
+  logic           [           Levels:0][MntDataWidth-1:0] sram_wdata;
+
+  gbl_route_engine u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cmd_valid_i   (cmd_valid),
+      .cmd_ready_o   (cmd_ready),
+      .cmd_i         (cmd),
+      .cpl_valid_o   (cpl_valid),
+      .cpl_ready_i   (cpl_ready),
+      .cpl_o         (cpl),
+      .admit_count_i (admit_count),
+      .retire_count_i(retire_count),
+      .alloc_valid_o (alloc_valid),
+      .alloc_ready_i (alloc_ready),
+      .alloc_req_o   (alloc_req),
+      .alloc_done_i  (alloc_done),
+      .alloc_rsp_i   (alloc_rsp),
+      .free_valid_o  (free_valid),
+      .free_ready_i  (free_ready),
+      .free_o        (free_req),
+      .mnt_req_o     (eng_req),
+      .mnt_lock_o    (eng_lock),
+      .mnt_gnt_i     (eng_gnt),
+      .mnt_rsp_i     (eng_rsp),
+      .perr_o        (perr),
+      .leak_count_o  (leak_count)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int unsigned cycle = 0;
+  int unsigned slot = 0;
+  bit          busy_on = 1'b1;
+
+  always @(posedge clk) begin
+    cycle++;
+    slot = (slot + 1) % 16;
+  end
+
+  for (genvar tbl = 0; tbl < Tables; tbl++) begin : g_tbl
+    localparam int unsigned Depth = (tbl < Levels) ? NodeRows[(tbl<Levels)?tbl : 0] : ResultWords;
+    localparam int unsigned Width = (tbl < Levels) ? RowWidth : ResultWordWidth;
+    localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1;
+    localparam int unsigned Phase = (3 * tbl + 1) % 16;
+
+    gbl_mnt_req_t [ MntReqs-1:0] req;
+    logic         [ MntReqs-1:0] gnt;
+    gbl_mnt_rsp_t [ MntReqs-1:0] rsp;
+    logic                        sram_req;
+    logic                        sram_we;
+    logic         [AddrBits-1:0] addr;
+    logic         [   Width-1:0] wdata;
+    logic         [   Width-1:0] rdata;
+    logic                        lk_req;
+
+    // Lookups take 15 clocks in 16, and the one-in-16 slot differs per table
+    assign lk_req = busy_on && ((slot + Phase) % 16 != 0) && rst_n;
+    assign busy[tbl] = lk_req;
+
+    // Other requesters wait while the engine holds the table's lock
+    always_comb begin
+      req = '0;
+      req[MntEngine] = eng_req[tbl];
+      if (!eng_lock[tbl]) req[MntInit] = init_req[tbl];
+    end
+    assign eng_gnt[tbl]  = gnt[MntEngine];
+    assign eng_rsp[tbl]  = rsp[MntEngine];
+    assign init_gnt[tbl] = gnt[MntInit];
+
+    gbl_port_arbiter #(
+        .Depth(Depth),
+        .Width(Width)
+    ) u_arbiter (
+        .clk_i       (clk),
+        .rst_ni      (rst_n),
+        .lk_req_i    (lk_req),
+        .lk_we_i     (1'b0),
+        .lk_addr_i   (AddrBits'(cycle)),
+        .lk_wdata_i  ('0),
+        .mnt_req_i   (req),
+        .mnt_gnt_o   (gnt),
+        .mnt_rsp_o   (rsp),
+        .sram_req_o  (sram_req),
+        .sram_we_o   (sram_we),
+        .sram_addr_o (addr),
+        .sram_wdata_o(wdata),
+        .sram_rdata_i(rdata)
+    );
+
+    gbl_sram_sp #(
+        .Depth(Depth),
+        .Width(Width)
+    ) u_sram (
+        .clk_i  (clk),
+        .rst_ni (rst_n),
+        .req_i  (sram_req),
+        .we_i   (sram_we),
+        .addr_i (addr),
+        .wdata_i(wdata),
+        .rdata_o(rdata)
+    );
+
+    assign sram_write[tbl] = sram_req && sram_we;
+    assign sram_addr[tbl]  = MntAddrWidth'(addr);
+    assign sram_wdata[tbl] = MntDataWidth'(wdata);
+
+    initial begin
+      for (int row = 0; row < Depth; row++) u_sram.g_flop.mem[row] = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Memory image, kept from the writes the banks see
+  // ---------------------------------------------------------------------------
+
+  bit [MntDataWidth-1:0] mirror[longint unsigned];
+
+  function automatic longint unsigned mem_key(int unsigned tbl, int unsigned addr);
+    return (longint'(tbl) << 32) | longint'(addr);
+  endfunction
+
+  function automatic bit [MntDataWidth-1:0] mem_read(int unsigned tbl, int unsigned addr);
+    if (mirror.exists(mem_key(tbl, addr))) return mirror[mem_key(tbl, addr)];
+    return '0;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int tbl = 0; tbl < Tables; tbl++) begin
+      if (sram_write[tbl] === 1'b1) mirror[mem_key(tbl, sram_addr[tbl])] = sram_wdata[tbl];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drain counts: every busy clock admits a lookup that retires 54 clocks later
+  // ---------------------------------------------------------------------------
+
+  logic            [DrainCountWidth-1:0] admit_history      [RetireDelay];
+
+  // The same counts without wrap, to place a mark exactly
+  longint unsigned                       admit_total;
+  longint unsigned                       admit_total_history[RetireDelay];
+  longint unsigned                       retire_total;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admit_count <= '0;
+      admit_total <= 0;
+      for (int idx = 0; idx < RetireDelay; idx++) begin
+        admit_history[idx] <= '0;
+        admit_total_history[idx] <= 0;
+      end
+    end else begin
+      admit_count <= admit_count + DrainCountWidth'(busy[0]);
+      admit_total <= admit_total + longint'(busy[0]);
+      admit_history[0] <= admit_count;
+      admit_total_history[0] <= admit_total;
+      for (int idx = 1; idx < RetireDelay; idx++) begin
+        admit_history[idx] <= admit_history[idx-1];
+        admit_total_history[idx] <= admit_total_history[idx-1];
+      end
+    end
+  end
+
+  assign retire_count = admit_history[RetireDelay-1];
+  assign retire_total = admit_total_history[RetireDelay-1];
+
+  // ---------------------------------------------------------------------------
+  // Behavioural allocator, written from the allocator's specification: a binary
+  // buddy per pool with blocks of 2^k units aligned to 2^k, merged with their
+  // buddy when both are free, and the last unit of every pool never handed out.
+  // Freed blocks wait in limbo until their mark has passed.
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned Orders = 32;
+
+  typedef struct {
+    int unsigned pool;
+    int unsigned base;
+    int unsigned order;
+    bit [DrainCountWidth-1:0] mark;
+  } limbo_t;
+
+  bit free_set[PoolCount][Orders][int unsigned];  // free blocks by order
+  int unsigned free_units[PoolCount];
+  longint unsigned parked[PoolCount][$];  // order << 32 | base, set aside by a test
+  limbo_t limbo[$];
+  int unsigned allocated[PoolCount][int unsigned];  // base -> order
+  int unsigned alloc_pending[$];  // order << 8 | pool, per accepted request
+  int unsigned alloc_percent = 90;
+  int unsigned free_percent = 90;
+  int unsigned alloc_count = 0;
+  int unsigned free_count = 0;
+  int unsigned free_now_count = 0;
+  int unsigned refusals = 0;
+
+  function automatic int unsigned pool_top_order(int unsigned pool);
+    int unsigned order;
+    order = 0;
+    while ((1 << (order + 1)) <= gbl_pool_units(pool)) order++;
+    return order;
+  endfunction
+
+  function automatic void buddy_insert(int unsigned pool, int unsigned base, int unsigned order);
+    free_set[pool][order][base] = 1'b1;
+    free_units[pool] += 1 << order;
+  endfunction
+
+  function automatic void buddy_remove(int unsigned pool, int unsigned base, int unsigned order);
+    free_set[pool][order].delete(base);
+    free_units[pool] -= 1 << order;
+  endfunction
+
+  // A free block merges with its buddy for as long as the buddy is free too
+  function automatic void release_block(int unsigned pool, int unsigned base, int unsigned order);
+    while (order < pool_top_order(
+        pool
+    ) && free_set[pool][order].exists(
+        base ^ (1 << order)
+    )) begin
+      buddy_remove(pool, base ^ (1 << order), order);
+      base  = base & ~(1 << order);
+      order = order + 1;
+    end
+    buddy_insert(pool, base, order);
+  endfunction
+
+  function automatic void alloc_reset();
+    for (int pool = 0; pool < PoolCount; pool++) begin
+      int unsigned base;
+      int unsigned usable;
+      for (int order = 0; order < Orders; order++) free_set[pool][order].delete();
+      free_units[pool] = 0;
+      parked[pool].delete();
+      allocated[pool].delete();
+      // Largest aligned blocks below the reserved last unit
+      usable = gbl_pool_units(pool) - 1;
+      base   = 0;
+      while (base < usable) begin
+        int unsigned order;
+        order = 0;
+        while (base % (1 << (order + 1)) == 0 && base + (1 << (order + 1)) <= usable) order++;
+        buddy_insert(pool, base, order);
+        base += 1 << order;
+      end
+    end
+    limbo.delete();
+    alloc_pending.delete();
+  endfunction
+
+  // Returns 1 with a base, 0 when no free block is large enough. The lowest
+  // block of the smallest order that fits is split down to the order asked.
+  function automatic bit alloc_take(int unsigned pool, int unsigned order,
+                                    output int unsigned base);
+    for (int unsigned from = order; from < Orders; from ++) begin
+      if (free_set[pool][from].num() != 0) begin
+        void'(free_set[pool][from].first(base));
+        buddy_remove(pool, base, from);
+        for (int unsigned split = from; split > order; split--) begin
+          buddy_insert(pool, base + (1 << (split - 1)), split - 1);
+        end
+        allocated[pool][base] = order;
+        return 1'b1;
+      end
+    end
+    base = 0;
+    return 1'b0;
+  endfunction
+
+  // A test empties a pool by setting its free blocks aside, and returns them
+  function automatic void pool_park(int unsigned pool);
+    for (int unsigned order = 0; order < Orders; order++) begin
+      foreach (free_set[pool][order][base]) parked[pool].push_back((longint'(order) << 32) | base);
+      free_set[pool][order].delete();
+    end
+    free_units[pool] = 0;
+  endfunction
+
+  function automatic void pool_unpark(int unsigned pool);
+    foreach (parked[pool][idx]) begin
+      release_block(pool, 32'(parked[pool][idx]), 32'(parked[pool][idx] >> 32));
+    end
+    parked[pool].delete();
+  endfunction
+
+  function automatic bit limbo_has(int unsigned pool);
+    foreach (limbo[idx]) if (limbo[idx].pool == pool) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Fewest free units in any pool, limbo not counted
+  function automatic int unsigned free_units_min();
+    int unsigned least;
+    least = free_units[0];
+    for (int pool = 1; pool < PoolCount; pool++)
+    if (free_units[pool] < least) least = free_units[pool];
+    return least;
+  endfunction
+
+  initial begin
+    alloc_reset();
+    alloc_ready = 1'b0;
+    free_ready  = 1'b0;
+    alloc_done  = 1'b0;
+    alloc_rsp   = '0;
+  end
+
+  // Requests are answered in order; one that finds nothing waits for limbo
+  always @(posedge clk) begin
+    alloc_done <= 1'b0;
+    if (rst_n) begin
+      if (alloc_valid && alloc_ready) begin
+        alloc_pending.push_back((32'(alloc_req.order) << 8) | 32'(alloc_req.pool));
+      end
+      if (free_valid && free_ready) begin
+        int unsigned pool;
+        int unsigned base;
+        int unsigned order;
+        pool  = free_req.pool;
+        base  = free_req.base;
+        order = free_req.order;
+        if (!allocated[pool].exists(base) || allocated[pool][base] != order) begin
+          $fatal(1, "cycle %0d: free of pool %0d base %0d order %0d that is not allocated", cycle,
+                 pool, base, order);
+        end
+        allocated[pool].delete(base);
+        free_count++;
+        if (free_req.now) begin
+          free_now_count++;
+          release_block(pool, base, order);
+        end else begin
+          limbo.push_back('{pool, base, order, free_req.mark});
+        end
+      end
+      for (int idx = limbo.size() - 1; idx >= 0; idx--) begin
+        if (gbl_mark_passed(retire_count, limbo[idx].mark)) begin
+          release_block(limbo[idx].pool, limbo[idx].base, limbo[idx].order);
+          limbo.delete(idx);
+        end
+      end
+      if (alloc_pending.size() != 0 && $urandom_range(99, 0) < alloc_percent) begin
+        int unsigned pool;
+        int unsigned order;
+        int unsigned base;
+        pool  = alloc_pending[0] & 8'hff;
+        order = alloc_pending[0] >> 8;
+        if (alloc_take(pool, order, base)) begin
+          alloc_done     <= 1'b1;
+          alloc_rsp.ok   <= 1'b1;
+          alloc_rsp.base <= PoolAddrWidth'(base);
+          void'(alloc_pending.pop_front());
+          alloc_count++;
+        end else if (!limbo_has(pool)) begin
+          refusals++;
+          $display("ALLOC cycle %0d: pool %0d order %0d refused, %0d units free", cycle, pool,
+                   order, free_units[pool]);
+          alloc_done     <= 1'b1;
+          alloc_rsp.ok   <= 1'b0;
+          alloc_rsp.base <= '0;
+          void'(alloc_pending.pop_front());
+        end
+      end
+    end
+    alloc_ready <= rst_n && $urandom_range(99, 0) < alloc_percent;
+    free_ready  <= rst_n && $urandom_range(99, 0) < free_percent;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference routes, with an undo log for lookups that span commands
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int unsigned seq;
+    bit          present;
+    gbl_fwd_t    fwd;
+  } undo_t;
+
+  gbl_fwd_t    routes         [route_key_t];
+  undo_t       undo_log       [route_key_t] [$];
+  int unsigned issued_seq = 0;
+  int unsigned done_seq = 0;
+
+  function automatic int unsigned family_width(bit family);
+    return family ? V6AddrWidth : V4AddrWidth;
+  endfunction
+
+  function automatic int unsigned family_levels(bit family);
+    return family ? V6Levels : V4Levels;
+  endfunction
+
+  function automatic int unsigned family_pad(bit family);
+    return family ? V6Pad : V4Pad;
+  endfunction
+
+  function automatic addr_t prefix_mask(int unsigned len);
+    addr_t ones;
+    ones = '1;
+    if (len == 0) return '0;
+    return ~(ones >> len);
+  endfunction
+
+  function automatic route_key_t route_key(int unsigned vrf, bit family, int unsigned len,
+                                           addr_t addr);
+    return {10'(vrf), family, 8'(len), addr & prefix_mask(len)};
+  endfunction
+
+  function automatic void ref_set(route_key_t key, bit present, gbl_fwd_t fwd);
+    undo_t entry;
+    entry.seq     = issued_seq;
+    entry.present = routes.exists(key);
+    entry.fwd     = entry.present ? routes[key] : '0;
+    undo_log[key].push_back(entry);
+    if (present) routes[key] = fwd;
+    else if (routes.exists(key)) routes.delete(key);
+  endfunction
+
+  // Route value as it stood before command seq
+  function automatic bit ref_at(route_key_t key, int unsigned seq, output gbl_fwd_t fwd);
+    if (undo_log.exists(key)) begin
+      foreach (undo_log[key][idx]) begin
+        if (undo_log[key][idx].seq >= seq) begin
+          fwd = undo_log[key][idx].fwd;
+          return undo_log[key][idx].present;
+        end
+      end
+    end
+    if (routes.exists(key)) begin
+      fwd = routes[key];
+      return 1'b1;
+    end
+    fwd = '0;
+    return 1'b0;
+  endfunction
+
+  function automatic void ref_lpm(int unsigned vrf, bit family, addr_t addr, int unsigned seq,
+                                  output bit hit, output int unsigned len, output gbl_fwd_t fwd);
+    hit = 1'b0;
+    len = 0;
+    fwd = '0;
+    for (int cand = family_width(family); cand >= 0; cand--) begin
+      if (ref_at(route_key(vrf, family, cand, addr), seq, fwd)) begin
+        hit = 1'b1;
+        len = cand;
+        return;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tree-bitmap lookup over the memory image, as the interface specification gives it
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    bit          perr;
+    bit          hit;
+    int unsigned len;
+    gbl_fwd_t    fwd;
+  } look_t;
+
+  function automatic int unsigned key_chunk(bit family, addr_t addr, int unsigned level);
+    int unsigned value;
+    int unsigned pad;
+    pad   = family_pad(family);
+    value = 0;
+    for (int unsigned idx = 0; idx < Stride; idx++) begin
+      int unsigned position;
+      position = level * Stride + idx;
+      value    = (value << 1) | ((position < pad) ? 0 : 32'(addr[127-(position-pad)]));
+    end
+    return value;
+  endfunction
+
+  function automatic int unsigned count_below(bit [255:0] bits, int unsigned pos);
+    int unsigned count;
+    count = 0;
+    for (int unsigned idx = 0; idx < pos; idx++) count += bits[idx];
+    return count;
+  endfunction
+
+  // One level of the walk; returns 1 to go on to the child at (row, half, leaf)
+  function automatic bit look_level(bit family, addr_t addr, int unsigned level,
+                                    inout int unsigned row, inout bit half, inout bit leaf,
+                                    inout look_t res, inout bit [255:0] best_bits,
+                                    inout int unsigned best_base, inout int unsigned best_pos);
+    bit          [MntDataWidth-1:0] word;
+    bit          [   HalfWidth-1:0] half_word;
+    gbl_node_t                      node;
+    gbl_leaf_t                      leaf_word;
+    bit                             last;
+    int unsigned                    chunk;
+    int unsigned                    internal_bits;
+    bit          [           255:0] bits;
+    word  = mem_read(level, row);
+    last  = level == family_levels(family) - 1;
+    chunk = key_chunk(family, addr, level);
+    if (leaf) begin
+      half_word = half ? word[2*HalfWidth-1:HalfWidth] : word[HalfWidth-1:0];
+      if (^half_word) begin
+        res.perr = 1'b1;
+        return 1'b0;
+      end
+      leaf_word            = gbl_leaf_t'(half_word[LeafWidth-1:0]);
+      node                 = '0;
+      node.internal_bitmap = leaf_word.internal_bitmap;
+      node.result_base     = leaf_word.result_base;
+    end else begin
+      if (^word[RowWidth-1:0]) begin
+        res.perr = 1'b1;
+        return 1'b0;
+      end
+      node = gbl_node_t'(word[NodeWidth-1:0]);
+    end
+    bits = '0;
+    bits[InternalBits-1:0] = node.internal_bitmap;
+    if (last && !leaf) bits[InternalBits+:ChildBits] = node.child_bitmap;
+    for (int unsigned len = 0; len < Stride; len++) begin
+      int unsigned pos;
+      pos = (1 << len) - 1 + (chunk >> (Stride - len));
+      if (node.internal_bitmap[pos]) begin
+        res.hit   = 1'b1;
+        res.len   = level * Stride + len - family_pad(family);
+        best_bits = bits;
+        best_base = node.result_base;
+        best_pos  = pos;
+      end
+    end
+    if (last && !leaf && node.child_bitmap[chunk]) begin
+      res.hit   = 1'b1;
+      res.len   = family_width(family);
+      best_bits = bits;
+      best_base = node.result_base;
+      best_pos  = InternalBits + chunk;
+    end
+    if (leaf || last || !node.child_bitmap[chunk]) return 1'b0;
+    internal_bits = count_below(256'(node.child_bitmap), chunk);
+    if (node.child_leaf) begin
+      row  = (node.child_base + internal_bits) >> 1;
+      half = (node.child_base + internal_bits) & 1;
+      leaf = 1'b1;
+    end else begin
+      row  = (node.child_base >> 1) + internal_bits;
+      half = 1'b0;
+      leaf = 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void look_result(inout look_t res, bit [255:0] best_bits,
+                                      int unsigned best_base, int unsigned best_pos);
+    int unsigned                          entry;
+    bit                [MntDataWidth-1:0] word;
+    gbl_result_entry_t                    value;
+    if (!res.hit || res.perr) return;
+    entry = best_base + count_below(best_bits, best_pos);
+    word  = mem_read(TblRes, entry >> 1);
+    if (^word[ResultWordWidth-1:0]) begin
+      res.perr = 1'b1;
+      return;
+    end
+    value   = gbl_result_entry_t'(word[(entry&1)*ResultEntryWidth+:ResultEntryWidth]);
+    res.fwd = value.fwd;
+  endfunction
+
+  function automatic look_t look(int unsigned vrf, bit family, addr_t addr);
+    look_t               res;
+    int unsigned         row;
+    bit                  half;
+    bit                  leaf;
+    bit          [255:0] best_bits;
+    int unsigned         best_base;
+    int unsigned         best_pos;
+    res       = '{default: 0};
+    row       = (family ? VrfCount : 0) + vrf;
+    half      = 1'b0;
+    leaf      = 1'b0;
+    best_bits = '0;
+    best_base = 0;
+    best_pos  = 0;
+    for (int unsigned level = 0; level < family_levels(family); level++) begin
+      if (!look_level(family, addr, level, row, half, leaf, res, best_bits, best_base, best_pos))
+        break;
+    end
+    if (res.perr) return res;
+    look_result(res, best_bits, best_base, best_pos);
+    return res;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  int unsigned compares = 0;
+  int unsigned perr_looks = 0;
+  bit          allow_perr = 1'b0;
+
+  function automatic void compare_look(int unsigned vrf, bit family, addr_t addr, look_t got);
+    bit          hit;
+    int unsigned len;
+    gbl_fwd_t    fwd;
+    ref_lpm(vrf, family, addr, issued_seq, hit, len, fwd);
+    compares++;
+    if (got.perr) begin
+      perr_looks++;
+      if (!allow_perr)
+        $fatal(1, "vrf %0d family %0d addr %032h: lookup reads bad parity", vrf, family, addr);
+      return;
+    end
+    if (got.hit != hit || (hit && (got.len != len || got.fwd != fwd))) begin
+      $fatal(1, "vrf %0d family %0d %032h: got hit %0d len %0d fwd %05h, expected %0d %0d %05h",
+             vrf, family, addr, got.hit, got.len, got.fwd, hit, len, fwd);
+    end
+  endfunction
+
+  function automatic void compare_addr(int unsigned vrf, bit family, addr_t addr);
+    compare_look(vrf, family, addr, look(vrf, family, addr));
+  endfunction
+
+  function automatic addr_t random_addr();
+    return {$urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
+
+  // Addresses inside, beside and beyond one prefix
+  function automatic void check_around(int unsigned vrf, bit family, int unsigned len, addr_t addr);
+    addr_t       base;
+    addr_t       noise;
+    int unsigned width;
+    addr_t       probes[$];
+    width = family_width(family);
+    base  = addr & prefix_mask(len);
+    noise = random_addr() & ~prefix_mask(len);
+    probes.push_back(base);
+    probes.push_back(base | noise);
+    probes.push_back(base | (~prefix_mask(len) & prefix_mask(width)));
+    if (len > 0) begin
+      addr_t flip;
+      flip = base;
+      flip[128-len] = !flip[128-len];
+      probes.push_back(flip);
+      probes.push_back(flip | noise);
+    end
+    probes.push_back(random_addr());
+
+    // One call site, because the simulator copies the whole lookup model into
+    // every call
+    foreach (probes[idx]) compare_addr(vrf, family, probes[idx]);
+  endfunction
+
+  // Every route of a table, plus random addresses
+  function automatic void check_all(int unsigned samples);
+    route_key_t keys[$];
+    foreach (routes[key]) keys.push_back(key);
+    keys.shuffle();
+    foreach (keys[idx]) begin
+      if (idx >= samples) break;
+      check_around(keys[idx][146:137], keys[idx][136], keys[idx][135:128], keys[idx][127:0]);
+    end
+  endfunction
+
+  // Reachable blocks must be exactly the allocated ones, apart from leaked subtrees
+  int unsigned reach[PoolCount][int unsigned];
+  int unsigned leaked[PoolCount][int unsigned];
+  int unsigned nodes_seen = 0;
+
+  function automatic int unsigned order_of(int unsigned unit_count);
+    int unsigned order;
+    order = 0;
+    while ((1 << order) < unit_count) order++;
+    return order;
+  endfunction
+
+  function automatic void mark_block(int unsigned pool, int unsigned base, int unsigned unit_count,
+                                     string what);
+    int unsigned order;
+    order = order_of(unit_count);
+    if (base % (1 << order) != 0)
+      $fatal(1, "%s: block %0d of pool %0d not aligned", what, base, pool);
+    if (!allocated[pool].exists(base) || allocated[pool][base] != order) begin
+      $fatal(1, "%s: live block pool %0d base %0d order %0d is not allocated", what, pool, base,
+             order);
+    end
+    if (reach[pool].exists(base))
+      $fatal(1, "%s: block pool %0d base %0d reached twice", what, pool, base);
+    reach[pool][base] = order;
+  endfunction
+
+  function automatic void walk_node(bit family, int unsigned level, int unsigned row, bit half,
+                                    bit leaf, bit into_leak, string where);
+    bit          [MntDataWidth-1:0] word;
+    gbl_node_t                      node;
+    int unsigned                    entries;
+    int unsigned                    children;
+    bit                             last;
+    word = mem_read(level, row);
+    last = level == family_levels(family) - 1;
+    nodes_seen++;
+    if (leaf) begin
+      bit [HalfWidth-1:0] half_word;
+      gbl_leaf_t leaf_word;
+      half_word = half ? word[2*HalfWidth-1:HalfWidth] : word[HalfWidth-1:0];
+      if (^half_word && !allow_perr) $fatal(1, "%s: leaf with bad parity", where);
+      leaf_word = gbl_leaf_t'(half_word[LeafWidth-1:0]);
+      node = '0;
+      node.internal_bitmap = leaf_word.internal_bitmap;
+      node.result_base = leaf_word.result_base;
+    end else begin
+      if (^word[RowWidth-1:0] && !allow_perr) $fatal(1, "%s: node with bad parity", where);
+      node = gbl_node_t'(word[NodeWidth-1:0]);
+    end
+    entries = $countones(node.internal_bitmap) +
+        ((last && !leaf) ? $countones(node.child_bitmap) : 0);
+    children = (last || leaf) ? 0 : $countones(node.child_bitmap);
+    if (node.result_base[0]) $fatal(1, "%s: odd result base %0d", where, node.result_base);
+    if (entries == 0 && node.result_base != 0) $fatal(1, "%s: result base without results", where);
+    if (children == 0 && node.child_base != 0) $fatal(1, "%s: child base without children", where);
+    if (level > 0 && !leaf && entries == 0 && children == 0 && !into_leak) begin
+      $fatal(1, "%s: empty node left in the trie", where);
+    end
+    if (entries != 0) begin
+      if (into_leak) leaked[PoolResult][node.result_base>>1] = order_of((entries + 1) / 2);
+      else mark_block(PoolResult, node.result_base >> 1, (entries + 1) / 2, where);
+    end
+    if (children != 0) begin
+      int unsigned idx;
+      if (into_leak) begin
+        leaked[level][node.child_base] = order_of(children * (node.child_leaf ? 1 : 2));
+      end else begin
+        mark_block(level, node.child_base, children * (node.child_leaf ? 1 : 2), where);
+      end
+      if (!node.child_leaf && node.child_base[0]) $fatal(1, "%s: odd full-node array", where);
+      idx = 0;
+      for (int unsigned chunk = 0; chunk < ChildBits; chunk++) begin
+        if (node.child_bitmap[chunk]) begin
+          if (node.child_leaf) begin
+            walk_node(family, level + 1, (node.child_base + idx) >> 1, (node.child_base + idx) & 1,
+                      1'b1, into_leak, $sformatf("%s/%0d", where, chunk));
+          end else begin
+            walk_node(family, level + 1, (node.child_base >> 1) + idx, 1'b0, 1'b0, into_leak,
+                      $sformatf("%s/%0d", where, chunk));
+          end
+          idx++;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void check_structure();
+    for (int pool = 0; pool < PoolCount; pool++) reach[pool].delete();
+    nodes_seen = 0;
+    for (int unsigned family = 0; family < 2; family++) begin
+      for (int unsigned vrf = 0; vrf < VrfCount; vrf++) begin
+        walk_node(family, 0, family * VrfCount + vrf, 1'b0, 1'b0, 1'b0, $sformatf(
+                  "vrf %0d family %0d", vrf, family));
+      end
+    end
+    for (int pool = 0; pool < PoolCount; pool++) begin
+      foreach (allocated[pool][base]) begin
+        if (!reach[pool].exists(base) && !leaked[pool].exists(base)) begin
+          $fatal(1, "pool %0d block %0d order %0d is allocated but neither live nor leaked", pool,
+                 base, allocated[pool][base]);
+        end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Commands
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    gbl_opcode_e     op;
+    int unsigned     vrf;
+    bit              family;
+    int unsigned     len;
+    addr_t           addr;
+    gbl_fwd_t        fwd;
+    gbl_status_e     expect_status;
+    int unsigned     seq;
+    int unsigned     start;
+    longint unsigned admit_at;
+    int unsigned     leak;
+  } cmd_t;
+
+  cmd_t        pending              [$];
+  int unsigned completions = 0;
+  int unsigned cmd_cycles_total = 0;
+  int unsigned leak_expect = 0;
+  int unsigned cpl_percent = 100;
+  bit          check_status = 1'b1;
+  gbl_status_e last_status;
+  bit          last_mark_valid;
+
+  function automatic bit route_present(int unsigned vrf, bit family, int unsigned len, addr_t addr);
+    return routes.exists(route_key(vrf, family, len, addr));
+  endfunction
+
+  // Expected status and reference update, applied in issue order
+  function automatic gbl_status_e expect_cmd(ref cmd_t c);
+    route_key_t key;
+    bit         under;
+    if (c.vrf >= VrfCount || c.len > family_width(c.family)) return StRange;
+    if ((c.op == OpRouteAdd || c.op == OpRouteModify) && c.fwd.type_sel == FwdSpecial
+        && c.fwd.index[14:8] != 0)
+      return StRange;
+    key = route_key(c.vrf, c.family, c.len, c.addr);
+    case (c.op)
+      OpRouteAdd: begin
+        if (routes.exists(key)) return StExists;
+        ref_set(key, 1'b1, c.fwd);
+      end
+      OpRouteDelete: begin
+        if (!routes.exists(key)) return StNotFound;
+        ref_set(key, 1'b0, '0);
+      end
+      OpRouteModify: begin
+        if (!routes.exists(key)) return StNotFound;
+        ref_set(key, 1'b1, c.fwd);
+      end
+      default: begin
+        route_key_t doomed[$];
+        foreach (routes[other]) begin
+          if (other[146:137] == c.vrf && other[136] == c.family && other[135:128] >= c.len
+              && ((other[127:0] ^ c.addr) & prefix_mask(
+                  c.len
+              )) == '0) begin
+            doomed.push_back(other);
+          end
+        end
+        if (doomed.size() == 0) return StNotFound;
+        foreach (doomed[idx]) ref_set(doomed[idx], 1'b0, '0);
+      end
+    endcase
+    return StOk;
+  endfunction
+
+  function automatic gbl_eng_cmd_t pack_cmd(cmd_t c);
+    gbl_eng_cmd_t packed_cmd;
+    addr_t        wire_addr;
+    addr_t        noise;
+    packed_cmd = '0;
+    noise = random_addr() & ~prefix_mask(c.len);
+    wire_addr = (c.addr & prefix_mask(c.len)) | noise;
+    if (!c.family) wire_addr = {noise[127:32], wire_addr[127:96]};
+    packed_cmd.hdr.opcode = c.op;
+    packed_cmd.hdr.tag = 8'(c.seq);
+    packed_cmd.hdr.arg[RouteArgVrfLsb+:VrfWidth] = VrfWidth'(c.vrf);
+    packed_cmd.hdr.arg[RouteArgFamilyBit] = c.family;
+    packed_cmd.hdr.arg[RouteArgLenLsb+:8] = 8'(c.len);
+    packed_cmd.payload[0] = wire_addr[127:64];
+    packed_cmd.payload[1] = wire_addr[63:0];
+    packed_cmd.payload[2] = {$urandom(), 14'($urandom()), 18'(c.fwd)};
+    if ($urandom_range(1, 0)) packed_cmd.payload[2][63:18] = '0;
+    return packed_cmd;
+  endfunction
+
+  // Prune leaks the subtrees under the children it detaches; note their blocks
+  function automatic void note_prune_leak(cmd_t c);
+    int unsigned key_len;
+    int unsigned target;
+    int unsigned inner;
+    int unsigned at;
+    int unsigned row;
+    bit          half;
+    bit          leaf;
+    int unsigned levels;
+    levels  = family_levels(c.family);
+    key_len = c.len + family_pad(c.family);
+    if (key_len == levels * Stride) return;
+    target = key_len / Stride;
+    inner  = key_len % Stride;
+    at     = (inner == 0 && target > 0) ? target - 1 : target;
+    if (inner == 0 && target > 0) inner = Stride;
+    row  = (c.family ? VrfCount : 0) + c.vrf;
+    half = 1'b0;
+    leaf = 1'b0;
+    for (int unsigned level = 0; level <= at; level++) begin
+      bit [MntDataWidth-1:0] word;
+      gbl_node_t node;
+      int unsigned chunk;
+      int unsigned idx;
+      if (leaf) return;
+      word  = mem_read(level, row);
+      node  = gbl_node_t'(word[NodeWidth-1:0]);
+      chunk = key_chunk(c.family, c.addr, level);
+      if (level == at) begin
+        if (level == levels - 1) return;
+        idx = 0;
+        for (int unsigned child = 0; child < ChildBits; child++) begin
+          if (node.child_bitmap[child]) begin
+            if (((child ^ chunk) >> (Stride - inner)) == 0) begin
+              leak_expect++;
+              if (node.child_leaf) begin
+                walk_node(c.family, level + 1, (node.child_base + idx) >> 1,
+                          (node.child_base + idx) & 1, 1'b1, 1'b1, "leak");
+              end else begin
+                walk_node(c.family, level + 1, (node.child_base >> 1) + idx, 1'b0, 1'b0, 1'b1,
+                          "leak");
+              end
+            end
+            idx++;
+          end
+        end
+        return;
+      end
+      if (level == levels - 1 || !node.child_bitmap[chunk]) return;
+      idx = count_below(256'(node.child_bitmap), chunk);
+      if (node.child_leaf) begin
+        half = (node.child_base + idx) & 1;
+        row  = (node.child_base + idx) >> 1;
+        leaf = 1'b1;
+      end else begin
+        row = (node.child_base >> 1) + idx;
+      end
+    end
+  endfunction
+
+  cmd_t cmd_queue[$];
+
+  // Reference update and expected status in issue order; the driver sends it
+  function automatic void issue(cmd_t c);
+    c.seq  = issued_seq;
+    c.leak = leak_expect;
+    if (c.op == OpRoutePrune) note_prune_leak(c);
+    c.leak = leak_expect - c.leak;
+    c.expect_status = expect_cmd(c);
+    issued_seq++;
+    c.start = cycle;
+    c.admit_at = admit_total;
+    pending.push_back(c);
+    cmd_queue.push_back(c);
+  endfunction
+
+
+  // ---------------------------------------------------------------------------
+  // Model calls from the tests run here, so that the simulator builds them once
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    SrvIssue,
+    SrvAround,
+    SrvAll,
+    SrvStructure
+  } srv_e;
+
+  srv_e        srv_kind;
+  cmd_t        srv_cmd;
+  addr_t       srv_addr;
+  int unsigned srv_count;
+  bit          srv_busy = 1'b0;
+
+  always @(posedge clk) begin
+    if (srv_busy) begin
+      case (srv_kind)
+        SrvIssue: issue(srv_cmd);
+        SrvAround: check_around(srv_cmd.vrf, srv_cmd.family, srv_cmd.len, srv_addr);
+        SrvAll: check_all(srv_count);
+        default: check_structure();
+      endcase
+      srv_busy = 1'b0;
+    end
+  end
+
+  task automatic serve(srv_e kind, cmd_t c, addr_t addr, int unsigned count);
+    srv_kind  = kind;
+    srv_cmd   = c;
+    srv_addr  = addr;
+    srv_count = count;
+    srv_busy  = 1'b1;
+    while (srv_busy) @(posedge clk);
+  endtask
+
+  task automatic model_issue(cmd_t c);
+    serve(SrvIssue, c, '0, 0);
+  endtask
+
+  task automatic model_around(int unsigned vrf, bit family, int unsigned len, addr_t addr);
+    cmd_t c;
+    c.vrf    = vrf;
+    c.family = family;
+    c.len    = len;
+    serve(SrvAround, c, addr, 0);
+  endtask
+
+  task automatic model_all(int unsigned count);
+    cmd_t c;
+    serve(SrvAll, c, '0, count);
+  endtask
+
+  task automatic model_structure();
+    cmd_t c;
+    serve(SrvStructure, c, '0, 0);
+  endtask
+
+  task automatic execute_send(cmd_t c);
+    model_issue(c);
+    while (cmd_queue.size() > 1) @(posedge clk);
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (cmd_valid && cmd_ready) begin
+        cmd_valid <= 1'b0;
+        void'(cmd_queue.pop_front());
+      end else if (!cmd_valid && cmd_queue.size() != 0 && rst_n) begin
+        cmd_valid <= 1'b1;
+        cmd       <= pack_cmd(cmd_queue[0]);
+      end
+    end
+  end
+
+  int unsigned refusals_seen = 0;
+
+  // Takes back the reference changes of the last command issued
+  function automatic void ref_undo(int unsigned seq);
+    foreach (undo_log[key]) begin
+      int unsigned last;
+      last = undo_log[key].size() - 1;
+      if (undo_log[key].size() != 0 && undo_log[key][last].seq == seq) begin
+        if (undo_log[key][last].present) routes[key] = undo_log[key][last].fwd;
+        else if (routes.exists(key)) routes.delete(key);
+        void'(undo_log[key].pop_back());
+      end
+    end
+  endfunction
+
+  // The mark of a command that commits is the admission count at its commit,
+  // which lies between the command's issue and now. It must be valid until
+  // retirements reach it and dropped after, with one clock of lag either way.
+  function automatic void check_mark(cmd_t c, logic mark_valid, logic [DrainCountWidth-1:0] mark);
+    longint unsigned mark_total;
+    mark_total = admit_total - longint'(DrainCountWidth'(admit_count - mark));
+    if (admit_total - c.admit_at >= (64'd1 << DrainCountWidth)) return;
+    if (mark_total < c.admit_at) begin
+      $fatal(1, "cycle %0d: command %0d mark %0d lies before the command was issued", cycle, c.seq,
+             mark);
+    end
+    if (mark_valid !== 1'b0 && retire_total > mark_total + 1) begin
+      $fatal(1, "cycle %0d: command %0d mark %0d is still valid %0d retirements after it passed",
+             cycle, c.seq, mark, retire_total - mark_total);
+    end
+    if (mark_valid !== 1'b1 && retire_total + 1 < mark_total) begin
+      $fatal(1, "cycle %0d: command %0d mark %0d dropped %0d retirements before it passed", cycle,
+             c.seq, mark, mark_total - retire_total);
+    end
+  endfunction
+
+  // Completions, in command order
+  always @(posedge clk) begin
+    if (rst_n && cpl_valid && cpl_ready) begin
+      cmd_t c;
+      if (pending.size() == 0) $fatal(1, "cycle %0d: completion without a command", cycle);
+      c = pending.pop_front();
+      completions++;
+      done_seq = c.seq + 1;
+      cmd_cycles_total += cycle - c.start;
+      last_status = cpl.status;
+      last_mark_valid = cpl.mark_valid;
+      // A command whose allocation the allocator refused must fail with no
+      // space and change nothing, so the reference forgets it
+      if (refusals != refusals_seen) begin
+        refusals_seen = refusals;
+        if (c.expect_status == StOk) begin
+          if (pending.size() != 0) begin
+            $fatal(1, "cycle %0d: command %0d ran out of space with later commands issued", cycle,
+                   c.seq);
+          end
+          c.expect_status = StNoSpace;
+          ref_undo(c.seq);
+          leak_expect -= c.leak;
+        end
+      end
+      if (check_status && cpl.status != c.expect_status) begin
+        $fatal(
+            1,
+            "cycle %0d: command %0d (op %s vrf %0d family %0d /%0d %032h) status %s, expected %s",
+            cycle, c.seq, c.op.name(), c.vrf, c.family, c.len, c.addr, cpl.status.name(),
+            c.expect_status.name());
+      end
+      if (cpl.mark_valid !== 1'b0 && cpl.status != StOk) begin
+        $fatal(1, "cycle %0d: command %0d mark_valid %b with status %s", cycle, c.seq,
+               cpl.mark_valid, cpl.status.name());
+      end
+      if (cpl.status == StOk) check_mark(c, cpl.mark_valid, cpl.mark);
+    end
+    cpl_ready <= $urandom_range(99, 0) < cpl_percent;
+  end
+
+  task automatic execute_wait_idle();
+    int unsigned limit;
+    limit = cycle + 200000;
+    while (pending.size() != 0) begin
+      @(posedge clk);
+      if (cycle > limit)
+        $fatal(1, "cycle %0d: %0d commands never completed", cycle, pending.size());
+    end
+    @(posedge clk);
+  endtask
+
+  function automatic cmd_t make_cmd(gbl_opcode_e op, int unsigned vrf, bit family, int unsigned len,
+                                    addr_t addr, gbl_fwd_t fwd);
+    cmd_t c;
+    c.op = op;
+    c.vrf = vrf;
+    c.family = family;
+    c.len = len;
+    c.addr = addr & prefix_mask(len);
+    c.fwd = fwd;
+    return c;
+  endfunction
+
+  task automatic execute_run(gbl_opcode_e op, int unsigned vrf, bit family, int unsigned len,
+                             addr_t addr, gbl_fwd_t fwd);
+    model_issue(make_cmd(op, vrf, family, len, addr, fwd));
+    execute_wait_idle();
+    model_around(vrf, family, len, addr);
+  endtask
+
+  function automatic gbl_fwd_t random_fwd();
+    gbl_fwd_t fwd;
+    fwd = gbl_fwd_t'($urandom());
+    if (fwd.type_sel == FwdSpecial) fwd.index[14:8] = '0;
+    return fwd;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Lookups across commits: one word per level at the clocks a lookup reads
+  // ---------------------------------------------------------------------------
+
+  int unsigned walkers = 0;
+  int unsigned walker_checks = 0;
+  bit          walkers_on = 1'b0;
+  int unsigned walker_vrf = 0;
+  bit          walker_family = 1'b0;
+
+  task automatic walker(int unsigned vrf, bit family, addr_t addr);
+    look_t               res;
+    int unsigned         row;
+    bit                  half;
+    bit                  leaf;
+    bit          [255:0] best_bits;
+    int unsigned         best_base;
+    int unsigned         best_pos;
+    int unsigned         first;
+    int unsigned         last;
+    bit                  matched;
+    first = done_seq;
+    res = '{default: 0};
+    row = (family ? VrfCount : 0) + vrf;
+    half = 1'b0;
+    leaf = 1'b0;
+    best_bits = '0;
+    best_base = 0;
+    best_pos = 0;
+    for (int unsigned level = 0; level < Levels; level++) begin
+      if (level < family_levels(family) && !res.perr) begin
+        if (!look_level(
+                family, addr, level, row, half, leaf, res, best_bits, best_base, best_pos
+            )) begin
+          level = family_levels(family);
+        end
+      end
+      repeat (LevelClocks) @(posedge clk);
+    end
+    repeat (2) @(posedge clk);
+    look_result(res, best_bits, best_base, best_pos);
+    last = issued_seq;
+    if (res.perr) return;
+    matched = 1'b0;
+    for (int unsigned seq = first; seq <= last && !matched; seq++) begin
+      bit          hit;
+      int unsigned len;
+      gbl_fwd_t    fwd;
+      ref_lpm(vrf, family, addr, seq, hit, len, fwd);
+      if (hit == res.hit && (!hit || (len == res.len && fwd == res.fwd))) matched = 1'b1;
+    end
+    walker_checks++;
+    if (!matched) begin
+      $fatal(1, "cycle %0d: vrf %0d %032h across commands %0d..%0d: hit %0d len %0d fwd %05h",
+             cycle, vrf, addr, first, last, res.hit, res.len, res.fwd);
+    end
+  endtask
+
+  addr_t walker_addrs[$];
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (walkers_on && rst_n && walker_addrs.size() != 0 && cycle % 3 == 0) begin
+        addr_t addr;
+        addr = walker_addrs[$urandom_range(walker_addrs.size()-1, 0)];
+        if ($urandom_range(1, 0)) addr = addr ^ (random_addr() >> $urandom_range(64, 8));
+        walkers++;
+        fork
+          walker(walker_vrf, walker_family, addr);
+        join_none
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Parity reports and pokes
+  // ---------------------------------------------------------------------------
+
+  gbl_perr_t perr_seen[$];
+
+  always @(posedge clk) begin
+    if (rst_n && perr.valid) perr_seen.push_back(perr);
+  end
+
+  task automatic execute_poke(int unsigned tbl, int unsigned addr, bit [MntDataWidth-1:0] data);
+    init_req[tbl].valid <= 1'b1;
+    init_req[tbl].we    <= 1'b1;
+    init_req[tbl].addr  <= MntAddrWidth'(addr);
+    init_req[tbl].wdata <= data;
+    do @(posedge clk); while (!init_gnt[tbl]);
+    init_req[tbl] <= '0;
+    @(posedge clk);
+  endtask
+
+  // Location of the node that holds a prefix, or 0 if the path ends first
+  function automatic bit locate(int unsigned vrf, bit family, addr_t addr, int unsigned level_want,
+                                output int unsigned row, output bit half, output bit leaf);
+    row  = (family ? VrfCount : 0) + vrf;
+    half = 1'b0;
+    leaf = 1'b0;
+    for (int unsigned level = 0; level < level_want; level++) begin
+      bit [MntDataWidth-1:0] word;
+      gbl_node_t node;
+      int unsigned chunk;
+      int unsigned idx;
+      if (leaf) return 1'b0;
+      word  = mem_read(level, row);
+      node  = gbl_node_t'(word[NodeWidth-1:0]);
+      chunk = key_chunk(family, addr, level);
+      if (!node.child_bitmap[chunk]) return 1'b0;
+      idx = count_below(256'(node.child_bitmap), chunk);
+      if (node.child_leaf) begin
+        half = (node.child_base + idx) & 1;
+        row  = (node.child_base + idx) >> 1;
+        leaf = 1'b1;
+      end else begin
+        row = (node.child_base >> 1) + idx;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Flips the parity of a node or leaf in place
+  task automatic execute_corrupt(int unsigned level, int unsigned row, bit half, bit leaf);
+    bit [MntDataWidth-1:0] word;
+    word = mem_read(level, row);
+    if (leaf) word[(half+1)*HalfWidth-1] = !word[(half+1)*HalfWidth-1];
+    else word[RowWidth-1] = !word[RowWidth-1];
+    execute_poke(level, row, word);
+  endtask
+
+  function automatic int unsigned level_of(bit family, int unsigned len);
+    int unsigned key_len;
+    key_len = len + family_pad(family);
+    if (key_len == family_levels(family) * Stride) return family_levels(family) - 1;
+    return key_len / Stride;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Request server
+  // ---------------------------------------------------------------------------
+
+  // The simulator inlines every task into the process that calls it, so the
+  // commands, checks and model steps that tests call many times run in this
+  // one process. A test hands one over and waits for it to finish. The hand-over
+  // takes no time, so every command and check keeps its clock.
+  typedef enum int unsigned {
+    ReqRun,
+    ReqSend,
+    ReqIssue,
+    ReqWaitIdle,
+    ReqAround,
+    ReqAll,
+    ReqStructure,
+    ReqAddrCheck,
+    ReqLook,
+    ReqLocate,
+    ReqForm,
+    ReqPoke,
+    ReqCorrupt,
+    ReqRandom
+  } request_e;
+
+  request_e                       req_kind;
+  cmd_t                           req_cmd;
+  addr_t                          req_addr;
+  int unsigned                    req_arg            [3];
+  bit          [MntDataWidth-1:0] req_data;
+  string                          req_text;
+  look_t                          req_look;
+  bit                             req_found;
+  bit                             req_half;
+  bit                             req_leaf;
+  int unsigned                    req_row;
+  string                          req_state;
+  bit                             req_pending = 1'b0;
+
+  task automatic request(request_e kind);
+    req_kind    = kind;
+    req_pending = 1'b1;
+    wait (!req_pending);
+  endtask
+
+  initial begin
+    process server;
+    server = process::self();
+    forever begin
+      wait (req_pending);
+      case (req_kind)
+        ReqRun: begin
+          execute_run(req_cmd.op, req_cmd.vrf, req_cmd.family, req_cmd.len, req_addr, req_cmd.fwd);
+        end
+        ReqSend: execute_send(req_cmd);
+        ReqIssue: model_issue(req_cmd);
+        ReqWaitIdle: execute_wait_idle();
+        ReqAround: model_around(req_cmd.vrf, req_cmd.family, req_cmd.len, req_addr);
+        ReqAll: model_all(req_arg[0]);
+        ReqStructure: model_structure();
+        ReqLook, ReqAddrCheck: begin
+          req_look = look(req_cmd.vrf, req_cmd.family, req_addr);
+          if (req_kind == ReqAddrCheck)
+            compare_look(req_cmd.vrf, req_cmd.family, req_addr, req_look);
+        end
+        ReqLocate, ReqForm: begin
+          req_found = locate(req_cmd.vrf, req_cmd.family, req_addr, req_arg[0], req_row, req_half,
+                             req_leaf);
+          if (req_kind == ReqForm)
+            check_form(req_found, req_leaf, req_arg[0], req_arg[1] != 0, req_text);
+        end
+        ReqPoke: execute_poke(req_arg[0], req_arg[1], req_data);
+        ReqCorrupt: execute_corrupt(req_arg[0], req_arg[1], req_arg[2][0], req_arg[2][1]);
+        default: begin
+          server.set_randstate(req_state);
+          execute_random(req_arg[0], req_arg[1], req_arg[2] != 0);
+          req_state = server.get_randstate();
+        end
+      endcase
+      req_pending = 1'b0;
+    end
+  end
+
+  task automatic run(gbl_opcode_e op, int unsigned vrf, bit family, int unsigned len, addr_t addr,
+                     gbl_fwd_t fwd = '0);
+    req_cmd.op     = op;
+    req_cmd.vrf    = vrf;
+    req_cmd.family = family;
+    req_cmd.len    = len;
+    req_cmd.fwd    = fwd;
+    req_addr       = addr;
+    request(ReqRun);
+  endtask
+
+  task automatic send(cmd_t c);
+    req_cmd = c;
+    request(ReqSend);
+  endtask
+
+  task automatic srv_issue(cmd_t c);
+    req_cmd = c;
+    request(ReqIssue);
+  endtask
+
+  task automatic wait_idle();
+    request(ReqWaitIdle);
+  endtask
+
+  task automatic chk_around(int unsigned vrf, bit family, int unsigned len, addr_t addr);
+    req_cmd.vrf    = vrf;
+    req_cmd.family = family;
+    req_cmd.len    = len;
+    req_addr       = addr;
+    request(ReqAround);
+  endtask
+
+  task automatic chk_all(int unsigned count);
+    req_arg[0] = count;
+    request(ReqAll);
+  endtask
+
+  task automatic chk_structure();
+    request(ReqStructure);
+  endtask
+
+  task automatic check_addr(int unsigned vrf, bit family, addr_t addr);
+    req_cmd.vrf    = vrf;
+    req_cmd.family = family;
+    req_addr       = addr;
+    request(ReqAddrCheck);
+  endtask
+
+  task automatic lookup(int unsigned vrf, bit family, addr_t addr, output look_t res);
+    req_cmd.vrf    = vrf;
+    req_cmd.family = family;
+    req_addr       = addr;
+    request(ReqLook);
+    res = req_look;
+  endtask
+
+  task automatic find_node(int unsigned vrf, bit family, addr_t addr, int unsigned level,
+                           output bit found, output int unsigned row, output bit half,
+                           output bit leaf);
+    req_cmd.vrf    = vrf;
+    req_cmd.family = family;
+    req_addr       = addr;
+    req_arg[0]     = level;
+    request(ReqLocate);
+    found = req_found;
+    row   = req_row;
+    half  = req_half;
+    leaf  = req_leaf;
+  endtask
+
+  task automatic expect_form(int unsigned vrf, bit family, addr_t addr, int unsigned level,
+                             bit leaf_want, string what);
+    req_cmd.vrf    = vrf;
+    req_cmd.family = family;
+    req_addr       = addr;
+    req_arg[0]     = level;
+    req_arg[1]     = leaf_want;
+    req_text       = what;
+    request(ReqForm);
+  endtask
+
+  task automatic poke(int unsigned tbl, int unsigned addr, bit [MntDataWidth-1:0] data);
+    req_arg[0] = tbl;
+    req_arg[1] = addr;
+    req_data   = data;
+    request(ReqPoke);
+  endtask
+
+  task automatic corrupt(int unsigned level, int unsigned row, bit half, bit leaf);
+    req_arg = '{level, row, {leaf, half}};
+    request(ReqCorrupt);
+  endtask
+
+  // Every process draws from its own generator. The random mix is the one
+  // request that draws random numbers in the server, and it draws them from
+  // the caller's generator, which it hands back after.
+  task automatic random_commands(int unsigned count, int unsigned vrfs, bit measure);
+    process caller;
+    caller    = process::self();
+    req_arg   = '{count, vrfs, measure};
+    req_state = caller.get_randstate();
+    request(ReqRandom);
+    caller.set_randstate(req_state);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  function automatic addr_t family_addr(bit family, addr_t addr);
+    return addr & prefix_mask(family_width(family));
+  endfunction
+
+  task automatic finish_checks();
+    wait_idle();
+    repeat (80) @(posedge clk);
+    chk_all(400);
+    chk_structure();
+    if (leak_count != leak_expect) begin
+      $fatal(1, "leak count %0d, expected %0d", leak_count, leak_expect);
+    end
+  endtask
+
+  task automatic test_default_route();
+    gbl_fwd_t fwd;
+    for (int family = 0; family < 2; family++) begin
+      fwd = random_fwd();
+      run(OpRouteAdd, 3, family, 0, random_addr(), fwd);
+      chk_all(10);
+      run(OpRouteAdd, 3, family, 0, random_addr(), fwd);
+      run(OpRouteModify, 3, family, 0, random_addr(), random_fwd());
+      run(OpRouteDelete, 3, family, 0, random_addr());
+      run(OpRouteDelete, 3, family, 0, random_addr());
+      chk_structure();
+      run(OpRouteAdd, 3, family, 0, random_addr(), fwd);
+    end
+  endtask
+
+  // Add and delete of one prefix on consecutive commands, without waiting between them
+  task automatic test_add_delete();
+    for (int round = 0; round < 40; round++) begin
+      cmd_t  c;
+      bit    family;
+      addr_t addr;
+      family = $urandom_range(1, 0);
+      addr = random_addr();
+      c.vrf = $urandom_range(VrfCount - 1, 0);
+      c.family = family;
+      c.len = $urandom_range(family_width(family), 0);
+      c.addr = addr & prefix_mask(c.len);
+      c.fwd = random_fwd();
+      c.op = OpRouteAdd;
+      send(c);
+      c.op = OpRouteDelete;
+      send(c);
+      if (round % 3 == 0) begin
+        c.op = OpRouteAdd;
+        send(c);
+      end
+      wait_idle();
+      chk_around(c.vrf, family, c.len, addr);
+    end
+    chk_structure();
+  endtask
+
+  // Every length, nested on one address, then removed in random order
+  task automatic test_lengths();
+    for (int family = 0; family < 2; family++) begin
+      addr_t       addr;
+      int unsigned order[$];
+      addr = random_addr();
+      for (int len = 0; len <= family_width(family); len++) begin
+        run(OpRouteAdd, 1, family, len, addr, random_fwd());
+        order.push_back(len);
+      end
+      chk_all(200);
+      chk_structure();
+      order.shuffle();
+      foreach (order[idx]) begin
+        if (idx % 2 == 0) run(OpRouteModify, 1, family, order[idx], addr, random_fwd());
+        run(OpRouteDelete, 1, family, order[idx], addr);
+      end
+      chk_structure();
+    end
+  endtask
+
+  // Node boundaries of the right-aligned layout and stride multiples, with siblings
+  task automatic test_boundaries();
+    int unsigned rounds;
+    for (int family = 0; family < 2; family++) begin
+      int unsigned lens[$];
+      for (int unsigned level = 0; level <= family_levels(family); level++) begin
+        int signed len;
+        len = level * Stride - family_pad(family);
+        if (len >= 0 && len <= family_width(family)) lens.push_back(len);
+        if (len - 1 >= 0 && len - 1 <= family_width(family)) lens.push_back(len - 1);
+        if (len + 1 >= 0 && len + 1 <= family_width(family)) lens.push_back(len + 1);
+      end
+      for (int unsigned mult = 0; mult <= family_width(family); mult += Stride)
+      lens.push_back(mult);
+      if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 3;
+      for (int round = 0; round < rounds; round++) begin
+        addr_t addr;
+        addr = random_addr();
+        foreach (lens[idx]) begin
+          addr_t sibling;
+          sibling = addr;
+          if (lens[idx] > 0) sibling[128-lens[idx]] = !sibling[128-lens[idx]];
+          if (!route_present(2, family, lens[idx], addr)) begin
+            run(OpRouteAdd, 2, family, lens[idx], addr, random_fwd());
+          end
+          if (!route_present(2, family, lens[idx], sibling)) begin
+            run(OpRouteAdd, 2, family, lens[idx], sibling, random_fwd());
+          end
+        end
+      end
+      chk_all(300);
+      chk_structure();
+      begin
+        route_key_t keys[$];
+        foreach (routes[key]) if (key[136] == family) keys.push_back(key);
+        keys.shuffle();
+        foreach (keys[idx])
+        run(OpRouteDelete, keys[idx][146:137], family, keys[idx][135:128], keys[idx][127:0]);
+      end
+      chk_structure();
+    end
+  endtask
+
+  // Leaves that gain children, on an inner level and on the last level
+  task automatic test_leaf_convert();
+    addr_t addr;
+    int unsigned width;
+    for (int family = 0; family < 2; family++) begin
+      width = family_width(family);
+      addr  = random_addr();
+      for (int sib = 0; sib < 5; sib++) begin
+        addr_t other;
+        other = addr;
+        other[127-(width-10)-:3] = 3'(sib);
+        run(OpRouteAdd, 4, family, width - 8, other, random_fwd());
+      end
+      chk_structure();
+      run(OpRouteAdd, 4, family, width - 3, addr, random_fwd());
+      chk_structure();
+      run(OpRouteAdd, 4, family, width - 5, addr ^ (128'd1 << (127 - (width - 6))), random_fwd());
+      run(OpRouteAdd, 4, family, width, addr, random_fwd());
+      run(OpRouteAdd, 4, family, width, addr ^ (128'd1 << (128 - width)), random_fwd());
+      chk_all(100);
+      chk_structure();
+      run(OpRouteDelete, 4, family, width - 3, addr);
+      run(OpRouteDelete, 4, family, width, addr);
+      chk_structure();
+    end
+  endtask
+
+  // Length of a prefix that ends at inner length j of a node on the given level
+  function automatic int unsigned length_at(bit family, int unsigned level, int unsigned inner);
+    return level * Stride + inner - family_pad(family);
+  endfunction
+
+  // Fails unless the node that holds a prefix's path on a level is stored as
+  // the given form
+  function automatic void check_form(bit found, bit leaf, int unsigned level, bit leaf_want,
+                                     string what);
+    if (!found) $fatal(1, "%s: no node on level %0d", what, level);
+    if (leaf != leaf_want)
+      $fatal(1, "%s: node on level %0d is a %s", what, level, leaf ? "leaf" : "full node");
+  endfunction
+
+  // A node that keeps prefixes and loses its last child goes back to a leaf:
+  // an ancestor whose only child empties, a last-level node that loses its
+  // last full-length route, and a node whose children are pruned
+  task automatic test_leaf_revert();
+    for (int family = 0; family < 2; family++) begin
+      int unsigned last;
+      addr_t addr;
+      addr_t other;
+      last = family_levels(family) - 1;
+
+      // Ancestor: the node below empties and is unlinked
+      addr = random_addr();
+      run(OpRouteAdd, 12, family, length_at(family, last - 1, Stride - 2), addr, random_fwd());
+      run(OpRouteAdd, 12, family, length_at(family, last, Stride - 2), addr, random_fwd());
+      expect_form(12, family, addr, last - 1, 1'b0, "ancestor with a child");
+      run(OpRouteDelete, 12, family, length_at(family, last, Stride - 2), addr);
+      expect_form(12, family, addr, last - 1, 1'b1, "ancestor after the delete");
+      chk_structure();
+      run(OpRouteAdd, 12, family, length_at(family, last, Stride - 2), addr, random_fwd());
+      expect_form(12, family, addr, last - 1, 1'b0, "ancestor with its child again");
+      chk_structure();
+
+      // Last level: the last full-length route goes
+      addr = random_addr();
+      run(OpRouteAdd, 13, family, length_at(family, last, Stride - 2), addr, random_fwd());
+      run(OpRouteAdd, 13, family, family_width(family), addr, random_fwd());
+      expect_form(13, family, addr, last, 1'b0, "last-level node with a full-length route");
+      run(OpRouteDelete, 13, family, family_width(family), addr);
+      expect_form(13, family, addr, last, 1'b1, "last-level node after the delete");
+      chk_structure();
+
+      // Prune of every child under a node that keeps a shorter prefix
+      addr = random_addr();
+      run(OpRouteAdd, 14, family, length_at(family, last - 1, 1), addr, random_fwd());
+      run(OpRouteAdd, 14, family, length_at(family, last, Stride - 2), addr, random_fwd());
+      run(OpRoutePrune, 14, family, length_at(family, last - 1, Stride - 1), addr);
+      expect_form(14, family, addr, last - 1, 1'b1, "node after its children are pruned");
+      chk_structure();
+
+      // A node with siblings keeps the array's form; only the trie's contents are checked
+      addr = random_addr();
+      other = addr;
+      other[127-length_at(family, last-2, 0)] = !other[127-length_at(family, last-2, 0)];
+      run(OpRouteAdd, 15, family, length_at(family, last - 1, Stride - 2), addr, random_fwd());
+      run(OpRouteAdd, 15, family, length_at(family, last, Stride - 2), addr, random_fwd());
+      run(OpRouteAdd, 15, family, length_at(family, last - 1, Stride - 2), other, random_fwd());
+      run(OpRouteDelete, 15, family, length_at(family, last, Stride - 2), addr);
+      chk_structure();
+      for (int vrf = 12; vrf <= 15; vrf++) begin
+        route_key_t keys[$];
+        foreach (routes[key]) if (key[146:137] == vrf && key[136] == family) keys.push_back(key);
+        foreach (keys[idx]) run(OpRouteDelete, vrf, family, keys[idx][135:128], keys[idx][127:0]);
+      end
+      chk_structure();
+    end
+  endtask
+
+  // A lone deep route, then its delete empties every node back to the root
+  task automatic test_collapse();
+    for (int family = 0; family < 2; family++) begin
+      addr_t addr;
+      addr = random_addr();
+      run(OpRouteAdd, 5, family, family_width(family), addr, random_fwd());
+      run(OpRouteAdd, 5, family, 9, addr, random_fwd());
+      chk_structure();
+      run(OpRouteDelete, 5, family, family_width(family), addr);
+      chk_structure();
+      run(OpRouteDelete, 5, family, 9, addr);
+      chk_structure();
+      for (int pool = 0; pool < PoolCount; pool++) begin
+        if (allocated[pool].num() != 0)
+          $fatal(1, "pool %0d still holds %0d blocks", pool, allocated[pool].num());
+      end
+      if (mem_read(0, (family ? VrfCount : 0) + 5) != '0) $fatal(1, "root entry not empty");
+    end
+  endtask
+
+  task automatic test_modify();
+    addr_t addrs[$];
+    for (int idx = 0; idx < 30; idx++) begin
+      addr_t addr;
+      int unsigned len;
+      addr = random_addr();
+      len  = $urandom_range(32, 0);
+      addrs.push_back(addr);
+      run(OpRouteAdd, 6, 0, len, addr, random_fwd());
+      run(OpRouteModify, 6, 0, len, addr, random_fwd());
+      run(OpRouteModify, 6, 0, len, addr, random_fwd());
+      run(OpRouteModify, 6, 0, (len + 1) % 33, addr, random_fwd());
+    end
+    chk_all(200);
+    chk_structure();
+  endtask
+
+  // A pool that runs dry fails the add and changes nothing
+  task automatic test_exhaust();
+    int unsigned failures;
+    failures = 0;
+    for (int idx = 0; idx < 40; idx++) run(OpRouteAdd, 7, 0, 24, random_addr(), random_fwd());
+    for (int round = 0; round < 3; round++) begin
+      int unsigned pool;
+      pool = (round == 0) ? PoolResult : (round == 1) ? 3 : 4;
+      pool_park(pool);
+      for (int idx = 0; idx < 20; idx++) begin
+        addr_t addr;
+        int unsigned len;
+        addr = random_addr();
+        len  = $urandom_range(32, 17);
+        begin
+          cmd_t c;
+          int unsigned prior_seq;
+          c.op = OpRouteAdd;
+          c.vrf = 7;
+          c.family = 0;
+          c.len = len;
+          c.addr = addr & prefix_mask(len);
+          c.fwd = random_fwd();
+          check_status = 1'b0;
+          prior_seq = issued_seq;
+          send(c);
+          wait_idle();
+          check_status = 1'b1;
+          if (last_status == StNoSpace) begin
+            failures++;
+          end else if (last_status != StOk) begin
+            $fatal(1, "add under exhaustion gave %s", last_status.name());
+          end
+          chk_around(7, 0, len, addr);
+        end
+      end
+      chk_structure();
+      pool_unpark(pool);
+    end
+    if (failures == 0) $fatal(1, "no add ran out of space");
+    $display("EXHAUST %0d adds failed with no space, %0d blocks freed at once", failures,
+             free_now_count);
+    if (free_now_count == 0) $fatal(1, "no block was returned by a failed add");
+  endtask
+
+  // Bad parity in the node being changed aborts; in a copied sibling it is kept
+  task automatic test_parity();
+    addr_t                          addr;
+    bit                             found;
+    int unsigned                    row;
+    bit                             half;
+    bit                             leaf;
+    int unsigned                    level;
+    bit          [MntDataWidth-1:0] prior_word;
+    gbl_fwd_t                       saved;
+    addr = random_addr();
+    for (int sib = 0; sib < 6; sib++) begin
+      addr_t other;
+      other = addr;
+      other[127-14-:3] = 3'(sib);
+      run(OpRouteAdd, 8, 0, 24, other, random_fwd());
+    end
+    run(OpRouteAdd, 8, 0, 22, addr, random_fwd());
+
+    // Node being replaced
+    level = level_of(0, 24);
+    find_node(8, 0, addr, level, found, row, half, leaf);
+    if (!found) $fatal(1, "route node not found");
+    corrupt(level, row, half, leaf);
+    prior_word = mem_read(level, row);
+    perr_seen.delete();
+    begin
+      cmd_t c;
+      c.op = OpRouteDelete;
+      c.vrf = 8;
+      c.family = 0;
+      c.len = 24;
+      c.addr = addr & prefix_mask(24);
+      saved = routes[route_key(8, 0, 24, addr)];
+      check_status = 1'b0;
+      send(c);
+      wait_idle();
+      check_status = 1'b1;
+      routes[route_key(8, 0, 24, addr)] = saved;
+    end
+    if (last_status != StParity) $fatal(1, "delete through a bad node gave %s", last_status.name());
+    if (perr_seen.size() != 1 || perr_seen[0].table_id != TblNode0 + level
+        || perr_seen[0].addr != row) begin
+      $fatal(1, "parity report %0d reports, first table %0d row %0d, expected table %0d row %0d",
+             perr_seen.size(), perr_seen.size() ? perr_seen[0].table_id : 0,
+             perr_seen.size() ? perr_seen[0].addr : 0, TblNode0 + level, row);
+    end
+    if (mem_read(level, row) != prior_word) $fatal(1, "failed delete changed the bad row");
+    allow_perr = 1'b1;
+    begin
+      look_t got;
+      lookup(8, 0, addr, got);
+      if (!got.perr) $fatal(1, "lookup through the bad node did not trap");
+    end
+
+    // Copied sibling: a new sibling is added beside the bad one
+    begin
+      addr_t other;
+      look_t got;
+      other = addr;
+      other[127-14-:3] = 3'd7;
+      run(OpRouteAdd, 8, 0, 24, other, random_fwd());
+      if (last_status != StOk) $fatal(1, "add beside a bad sibling gave %s", last_status.name());
+      lookup(8, 0, addr, got);
+      if (!got.perr) $fatal(1, "copied bad sibling lost its bad parity");
+      other[127-14-:3] = 3'd3;
+      check_addr(8, 0, other);
+    end
+
+    // Modify of an entry in a bad result word
+    begin
+      addr_t other;
+      int unsigned entry_row;
+      bit [MntDataWidth-1:0] word;
+      other = random_addr();
+      run(OpRouteAdd, 9, 0, 16, other, random_fwd());
+      find_node(9, 0, other, level_of(0, 16), found, row, half, leaf);
+      if (!found) $fatal(1, "node not found");
+      word = mem_read(level_of(0, 16), row);
+      if (leaf) word = word >> (half * HalfWidth);
+      begin
+        gbl_leaf_t leaf_word;
+        gbl_node_t node_word;
+        leaf_word = gbl_leaf_t'(word[LeafWidth-1:0]);
+        node_word = gbl_node_t'(word[NodeWidth-1:0]);
+        entry_row = (leaf ? leaf_word.result_base : node_word.result_base) >> 1;
+      end
+      word = mem_read(TblRes, entry_row);
+      word[ResultWordWidth-1] = !word[ResultWordWidth-1];
+      poke(TblRes, entry_row, word);
+      perr_seen.delete();
+      check_status = 1'b0;
+      begin
+        cmd_t c;
+        c.op = OpRouteModify;
+        c.vrf = 9;
+        c.family = 0;
+        c.len = 16;
+        c.addr = other & prefix_mask(16);
+        c.fwd = random_fwd();
+        saved = routes[route_key(9, 0, 16, other)];
+        send(c);
+      end
+      wait_idle();
+      check_status = 1'b1;
+      routes[route_key(9, 0, 16, other)] = saved;
+      if (last_status != StParity)
+        $fatal(1, "modify of a bad result word gave %s", last_status.name());
+      if (perr_seen.size() != 1 || perr_seen[0].table_id != TblResult
+          || perr_seen[0].addr != entry_row) begin
+        $fatal(1, "modify parity report wrong");
+      end
+      if (mem_read(TblRes, entry_row) != word) $fatal(1, "failed modify wrote the word");
+    end
+  endtask
+
+  // Prune detaches the subtree under a prefix
+  task automatic test_prune();
+    for (int family = 0; family < 2; family++) begin
+      addr_t addr;
+      int unsigned width;
+      width = family_width(family);
+      addr  = random_addr();
+      for (int idx = 0; idx < 30; idx++) begin
+        addr_t other;
+        int unsigned len;
+        other = addr ^ (random_addr() >> 12);
+        len   = $urandom_range(width, 10);
+        if (!route_present(10, family, len, other))
+          run(OpRouteAdd, 10, family, len, other, random_fwd());
+      end
+      run(OpRouteAdd, 10, family, 8, addr ^ (128'd1 << 120), random_fwd());
+      run(OpRoutePrune, 10, family, 16, addr);
+      run(OpRoutePrune, 10, family, 14 - family_pad(family) + Stride, addr);
+      run(OpRoutePrune, 10, family, 12, addr);
+      run(OpRoutePrune, 10, family, 12, addr);
+      run(OpRoutePrune, 10, family, width, random_addr());
+      chk_all(100);
+      chk_structure();
+      run(OpRoutePrune, 10, family, 0, addr);
+      chk_structure();
+    end
+    $display("PRUNE leak count %0d", leak_count);
+  endtask
+
+  // Commands on a VRF with no routes, and out-of-range fields
+  task automatic test_empty_vrf();
+    gbl_fwd_t bad;
+    run(OpRouteDelete, 11, 0, 24, random_addr());
+    run(OpRouteModify, 11, 1, 48, random_addr(), random_fwd());
+    run(OpRoutePrune, 11, 0, 8, random_addr());
+    run(OpRouteAdd, VrfCount, 0, 24, random_addr(), random_fwd());
+    run(OpRouteAdd, 11, 0, 33, random_addr(), random_fwd());
+    if (V6AddrWidth < 64) run(OpRouteAdd, 11, 1, V6AddrWidth + 1, random_addr(), random_fwd());
+    bad = random_fwd();
+    bad.type_sel = FwdSpecial;
+    bad.index[10] = 1'b1;
+    run(OpRouteAdd, 11, 0, 24, random_addr(), bad);
+    run(OpRouteAdd, 11, 1, 20, random_addr(), random_fwd());
+    run(OpRouteDelete, 12, 1, 0, random_addr());
+    chk_structure();
+  endtask
+
+  localparam int unsigned LowUnits = 1024;
+
+  // Random add, delete, modify and prune mixes, commands sent back to back
+  task automatic execute_random(int unsigned count, int unsigned vrfs, bit measure);
+    addr_t       anchors       [$];
+    route_key_t  live          [$];
+    int unsigned start;
+    int unsigned updates;
+    real         per_update;
+    int unsigned prune_percent;
+    int unsigned check_every;
+    if (!$value$plusargs("PRUNE=%d", prune_percent)) prune_percent = 1;
+    if (!$value$plusargs("CHECK=%d", check_every)) check_every = 200;
+    for (int idx = 0; idx < 24; idx++) anchors.push_back(random_addr());
+    walker_vrf = 0;
+    walker_family = 0;
+    walkers_on = 1'b1;
+    start = cycle;
+    updates = 0;
+    for (int idx = 0; idx < count; idx++) begin
+      cmd_t c;
+      int unsigned pick;
+      c.vrf = ($urandom_range(99, 0) < 70) ? 0 : $urandom_range(vrfs - 1, 0);
+      c.family = ($urandom_range(99, 0) < 75) ? 1'b0 : 1'b1;
+      pick = $urandom_range(99, 0);
+      if (pick < 55 || routes.num() == 0) begin
+        c.op = OpRouteAdd;
+        c.addr = anchors[$urandom_range(anchors.size()-1, 0)] ^
+            (random_addr() >> $urandom_range(40, 4));
+        case ($urandom_range(
+            9, 0
+        ))
+          0: c.len = $urandom_range(family_width(c.family), 0);
+          1, 2: c.len = $urandom_range(family_width(c.family), family_width(c.family) - 8);
+          default:
+          c.len = $urandom_range(family_width(c.family) * 7 / 8, family_width(c.family) / 2);
+        endcase
+        c.fwd = random_fwd();
+      end else begin
+        route_key_t  keys  [$];
+        route_key_t  key;
+        int unsigned guard;
+        guard = 0;
+        foreach (routes[each]) begin
+          keys.push_back(each);
+          guard++;
+          if (guard > 64 && $urandom_range(3, 0) == 0) break;
+        end
+        key = keys[$urandom_range(keys.size()-1, 0)];
+        c.vrf = key[146:137];
+        c.family = key[136];
+        c.len = key[135:128];
+        c.addr = key[127:0];
+        c.fwd = random_fwd();
+        if (pick < 80) c.op = OpRouteDelete;
+        else if (pick < 100 - prune_percent) c.op = OpRouteModify;
+        else begin
+          c.op  = OpRoutePrune;
+          c.len = (c.len > 4) ? c.len - 4 : c.len;
+        end
+      end
+      c.addr = c.addr & prefix_mask(c.len);
+      if (c.vrf == 0 && c.family == 0) walker_addrs.push_back(c.addr);
+      if (walker_addrs.size() > 64) void'(walker_addrs.pop_front());
+      // The leak a prune leaves is read from the tables, so they must be current.
+      // Near exhaustion commands go one at a time, so that one that runs out of
+      // space is the last one issued and the reference can take it back.
+      if (c.op == OpRoutePrune || free_units_min() < LowUnits) execute_wait_idle();
+      execute_send(c);
+      updates++;
+      if (idx % check_every == check_every - 1 && !measure) begin
+        execute_wait_idle();
+        model_all(60);
+        model_structure();
+      end
+    end
+    execute_wait_idle();
+    per_update = real'(cycle - start) / real'(updates);
+    walkers_on = 1'b0;
+    repeat (60) @(posedge clk);
+    $display(
+        "ROUTE_UPDATES %0d commands, %0d routes, %0.1f clocks per update (budget %0d), busy %0d/16",
+        updates, routes.num(), per_update, Budget, busy_on ? 15 : 0);
+    $display("WALKERS %0d lookups across commits checked", walker_checks);
+    $display("NO_SPACE %0d allocations refused", refusals);
+    if (measure && per_update > real'(Budget)) begin
+      $fatal(1, "%0.1f clocks per update is over the %0d-clock budget", per_update, Budget);
+    end
+  endtask
+
+  // Reset in mid-command, then a command in the first cycle after reset
+  task automatic test_reset_mid();
+    for (int idx = 0; idx < 20; idx++)
+      run(OpRouteAdd, 13, 0, $urandom_range(32, 8), random_addr(), random_fwd());
+    for (int round = 0; round < 4; round++) begin
+      cmd_t c;
+      c.op = OpRouteAdd;
+      c.vrf = 13;
+      c.family = 0;
+      c.len = 28;
+      c.addr = random_addr() & prefix_mask(28);
+      c.fwd = random_fwd();
+      srv_issue(c);
+      repeat ($urandom_range(120, 2)) @(posedge clk);
+      rst_n <= 1'b0;
+      @(posedge clk);
+      cmd_queue.delete();
+      pending.delete();
+      cmd_valid <= 1'b0;
+      repeat (3) @(posedge clk);
+      // A command waits at the port as reset ends
+      srv_issue(make_cmd(OpRouteDelete, 14, 0, 24, random_addr(), '0));
+      rst_n <= 1'b1;
+      wait_idle();
+      // The block starts over from empty tables after a reset
+      busy_on = 1'b0;
+      foreach (mirror[key]) begin
+        if (mirror[key] != '0) poke(key >> 32, key & 32'hffff_ffff, '0);
+      end
+      alloc_reset();
+      routes.delete();
+      undo_log.delete();
+      pending.delete();
+      for (int pool = 0; pool < PoolCount; pool++) leaked[pool].delete();
+      leak_expect = leak_count;
+      busy_on = 1'b1;
+      run(OpRouteAdd, 13, 0, 20, random_addr(), random_fwd());
+      chk_structure();
+    end
+  endtask
+
+  // Lookups at full rate for more than half the count range of admissions
+  // while a commit's drain mark is held: first with the engine idle, then with
+  // the commit's completion held back. The lookups stop before the next step,
+  // so a mark that reads as ahead again would never pass.
+  task automatic test_mark_wrap();
+    localparam longint unsigned Stretch = (64'd1 << (DrainCountWidth - 1)) + 64'd1200;
+    addr_t           addr_first;
+    addr_t           addr_second;
+    addr_t           addr_third;
+    longint unsigned from;
+    int unsigned     limit;
+    addr_first  = random_addr();
+    addr_second = addr_first ^ (128'd1 << 110);
+    addr_third  = addr_first ^ (128'd1 << 104);
+    run(OpRouteAdd, 3, 0, 24, addr_first, random_fwd());
+    from = admit_total;
+    while (admit_total - from < Stretch) @(posedge clk);
+    busy_on = 1'b0;
+    repeat (RetireDelay + 8) @(posedge clk);
+    $display("MARK_WRAP %0d admissions after the first commit, then idle", admit_total - from);
+    srv_issue(make_cmd(OpRouteAdd, 3, 0, 20, addr_second, random_fwd()));
+    limit = cycle + 20000;
+    while (pending.size() != 0) begin
+      @(posedge clk);
+      if (cycle > limit) $fatal(1, "cycle %0d: add after the idle stretch never completed", cycle);
+    end
+    chk_around(3, 0, 20, addr_second);
+
+    // The next commit's completion waits through the same stretch
+    busy_on = 1'b1;
+    cpl_percent = 0;
+    srv_issue(make_cmd(OpRouteAdd, 3, 0, 28, addr_third, random_fwd()));
+    while (cpl_valid !== 1'b1) @(posedge clk);
+    from = admit_total;
+    while (admit_total - from < Stretch) @(posedge clk);
+    busy_on = 1'b0;
+    repeat (RetireDelay + 8) @(posedge clk);
+    cpl_percent = 100;
+    limit = cycle + 20000;
+    while (pending.size() != 0) begin
+      @(posedge clk);
+      if (cycle > limit) $fatal(1, "cycle %0d: held completion never went out", cycle);
+    end
+    chk_around(3, 0, 28, addr_third);
+
+    // Commands go on with lookups off and then on again
+    run(OpRouteDelete, 3, 0, 24, addr_first);
+    busy_on = 1'b1;
+    run(OpRouteDelete, 3, 0, 20, addr_second);
+    run(OpRouteModify, 3, 0, 28, addr_third, random_fwd());
+    chk_structure();
+  endtask
+
+  // Every lookup across back-to-back commits sees the old or the new match
+  task automatic test_atomic();
+    random_commands(600, 2, 1'b0);
+    if (walker_checks < 1000)
+      $fatal(1, "only %0d lookups were checked across commits", walker_checks);
+  endtask
+
+  int unsigned random_count;
+  int unsigned random_vrfs;
+
+  task automatic test_random();
+    random_commands(random_count, random_vrfs, 1'b0);
+  endtask
+
+  task automatic test_rate();
+    random_commands(random_count, random_vrfs, 1'b1);
+  endtask
+
+  `GBL_TB_TEST(default_route)
+  `GBL_TB_TEST(add_delete)
+  `GBL_TB_TEST(lengths)
+  `GBL_TB_TEST(boundaries)
+  `GBL_TB_TEST(leaf_convert)
+  `GBL_TB_TEST(collapse)
+  `GBL_TB_TEST(leaf_revert)
+  `GBL_TB_TEST(modify)
+  `GBL_TB_TEST(exhaust)
+  `GBL_TB_TEST(parity)
+  `GBL_TB_TEST(prune)
+  `GBL_TB_TEST(empty_vrf)
+  `GBL_TB_TEST(reset_mid)
+  `GBL_TB_TEST(atomic)
+  `GBL_TB_TEST(mark_wrap)
+  `GBL_TB_TEST(random)
+  `GBL_TB_TEST(rate)
+`ifdef GBL_TB_ONLY
+  `include "tb_only.svh"
+`endif
+
+  initial begin
+    int unsigned seed;
+    cmd_valid = 1'b0;
+    cmd       = '0;
+    cpl_ready = 1'b1;
+    init_req  = '0;
+    if (!$value$plusargs("SEED=%d", test_seed)) test_seed = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("COUNT=%d", random_count)) random_count = 2000;
+    if (!$value$plusargs("VRFS=%d", random_vrfs)) random_vrfs = 4;
+    // Every test process takes its generator from the shared one at time
+    // zero. Seeding the shared one again here keeps the background draws the
+    // same whichever tests the build holds.
+    if ($value$plusargs("verilator+seed+%d", seed)) void'($urandom(seed));
+    if ($test$plusargs("IDLE")) busy_on = 1'b0;
+    if ($test$plusargs("STALL")) begin
+      alloc_percent = 40;
+      free_percent  = 40;
+      cpl_percent   = 50;
+    end
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    test_go = 1'b1;
+    #1;
+    if (!test_claimed) $fatal(1, "unknown test %s", test_name);
+    wait (test_done);
+    finish_checks();
+    $display("CHECKS %0d lookups compared, %0d commands completed, %0d allocations, %0d frees",
+             compares, completions, alloc_count, free_count);
+    $display("TEST LENGTH %0d clocks, watchdog at %0d", cycle, watchdog_limit);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Watchdog
+  // ---------------------------------------------------------------------------
+
+  // Clocks from time zero to the end of each test at the seeds and plusargs of
+  // tests.list, the longest run of a test in a build rounded up to a thousand.
+  // Random and rate give their clocks per command, the longest of any build
+  // rounded up to ten. A test without a figure for the large or formal build
+  // gets its small figure or the longest figure of the build, whichever is
+  // larger.
+  localparam int unsigned CommandClocks = 120;
+
+  function automatic int unsigned small_clocks(string name);
+    case (name)
+      "default_route": return 1_000;
+      "add_delete": return 9_000;
+      "lengths": return 38_000;
+      "boundaries": return 127_000;
+      "leaf_convert": return 4_000;
+      "collapse": return 1_000;
+      "leaf_revert": return 6_000;
+      "modify": return 13_000;
+      "exhaust": return 17_000;
+      "parity": return 2_000;
+      "prune": return 11_000;
+      "empty_vrf": return 1_000;
+      "reset_mid": return 5_000;
+      "atomic": return 68_000;
+      "mark_wrap": return 74_000;
+      default: return 127_000;
+    endcase
+  endfunction
+
+  function automatic int unsigned test_clocks(string name);
+    int unsigned longest;
+    if (name == "random" || name == "rate") return CommandClocks * random_count;
+    if (VrfCount > 64) begin
+      case (name)
+        "lengths": return 38_000;
+        "boundaries": return 126_000;
+        "parity": return 2_000;
+        "mark_wrap": return 74_000;
+        "leaf_revert": return 6_000;
+        default: longest = 126_000;
+      endcase
+    end else if (VrfCount < 64) begin
+      case (name)
+        "lengths": return 10_000;
+        "boundaries": return 45_000;
+        default: longest = 45_000;
+      endcase
+    end else begin
+      return small_clocks(name);
+    end
+    return (small_clocks(name) > longest) ? small_clocks(name) : longest;
+  endfunction
+
+  // A test fails at three times its normal length, whatever it waits for
+  localparam int unsigned WatchdogMargin = 3;
+
+  int unsigned watchdog_limit;
+
+  initial begin
+    wait (test_go);
+    if (!$value$plusargs("TIMEOUT=%d", watchdog_limit)) begin
+      watchdog_limit = WatchdogMargin * test_clocks(test_name);
+    end
+    while (cycle < watchdog_limit) @(posedge clk);
+    $fatal(1, "watchdog: %s still running after %0d clocks", test_name, watchdog_limit);
+  end
+
+endmodule

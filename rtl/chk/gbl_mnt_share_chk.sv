@@ -1,0 +1,62 @@
+// Assertions for gbl_mnt_share
+module gbl_mnt_share_chk
+  import gbl_pkg::*;
+(
+    input logic               clk_i,
+    input logic               rst_ni,
+    input gbl_mnt_req_t [1:0] req_i,
+    input logic         [1:0] lock_i,
+    input logic         [1:0] gnt_o,
+    input gbl_mnt_rsp_t [1:0] rsp_o,
+    input gbl_mnt_req_t       req_o,
+    input logic               gnt_i,
+    input gbl_mnt_rsp_t       rsp_i,
+    input logic               held_q,
+    input logic               holder_q
+);
+
+  // Grants and read data go to one requester at a time
+  a_one_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(gnt_o[0] && gnt_o[1]))
+  else $error("both requesters granted");
+
+  a_one_rsp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rsp_o[0].rvalid && rsp_o[1].rvalid))
+  else $error("read data returned to both requesters");
+
+  a_rsp_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_i.rvalid |-> (rsp_o[0].rvalid || rsp_o[1].rvalid))
+  else $error("read data dropped");
+
+  for (genvar side = 0; side < 2; side++) begin : g_side
+    a_grant_requested :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_o[side] |-> req_i[side].valid)
+    else $error("requester %0d granted without a request", side);
+
+    // Requester rules
+    a_request_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (req_i[side].valid && !gnt_o[side]) |=> (req_i[side] == $past(
+        req_i[side]
+    )))
+    else $error("requester %0d changed its request before the grant", side);
+
+    a_lock_alone :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (held_q && (holder_q != side)) |-> !gnt_o[side])
+    else $error("requester %0d granted while the other holds the lock", side);
+  end
+
+  // The lock holder gets its request through unchanged
+  a_holder_passes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (held_q && req_i[holder_q].valid) |-> (req_o == req_i[holder_q]))
+  else $error("lock holder's request not passed on");
+
+  logic unused_lock;
+  assign unused_lock = ^lock_i;
+
+endmodule
+
+bind gbl_mnt_share gbl_mnt_share_chk u_chk (.*);

@@ -1,0 +1,147 @@
+// Assertions for gbl_route_engine
+module gbl_route_engine_chk
+  import gbl_pkg::*;
+  import gbl_cfg_pkg::*;
+(
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input logic                                 cmd_valid_i,
+    input logic                                 cmd_ready_o,
+    input logic                                 cpl_valid_o,
+    input logic                                 cpl_ready_i,
+    input gbl_eng_cpl_t                         cpl_o,
+    input logic           [DrainCountWidth-1:0] retire_count_i,
+    input logic                                 alloc_valid_o,
+    input logic                                 alloc_ready_i,
+    input gbl_alloc_req_t                       alloc_req_o,
+    input logic                                 free_valid_o,
+    input logic                                 free_ready_i,
+    input gbl_free_t                            free_o,
+    input gbl_mnt_req_t   [           Levels:0] mnt_req_o,
+    input logic           [           Levels:0] mnt_lock_o,
+    input logic           [           Levels:0] mnt_gnt_i,
+    input gbl_mnt_rsp_t   [           Levels:0] mnt_rsp_i,
+    input logic                                 commit_gnt,
+    input logic                                 mark_live,
+    input logic           [DrainCountWidth-1:0] mark
+);
+
+  logic [7:0] open_q;
+
+  // Commands accepted and not yet completed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else begin
+      open_q <= open_q + 8'(cmd_valid_i && cmd_ready_o) - 8'(cpl_valid_o && cpl_ready_i);
+    end
+  end
+
+  // Completions: only the mark's valid bit may change while one waits, and
+  // only by falling once the mark has passed
+  a_cpl_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(
+      cpl_o.status
+  ) && $stable(
+      cpl_o.info
+  ) && $stable(
+      cpl_o.mark
+  ) && (!cpl_o.mark_valid || $past(
+      cpl_o.mark_valid
+  )));
+
+  a_cpl_mark_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_valid_o && cpl_o.mark_valid |-> mark_live && cpl_o.mark == mark);
+
+  a_cpl_one_per_command :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_o |-> open_q != '0);
+
+  a_cpl_open_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_q <= 8'd2);
+
+  a_cpl_mark :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_valid_o && cpl_o.mark_valid |-> cpl_o.status == StOk);
+
+  // Allocator handshakes
+  a_alloc_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_valid_o && !alloc_ready_i |=> alloc_valid_o && $stable(
+      alloc_req_o
+  ));
+
+  a_alloc_pool :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_valid_o |-> 32'(alloc_req_o.pool) < PoolCount);
+
+  a_free_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    free_valid_o && !free_ready_i |=> free_valid_o && $stable(
+      free_o
+  ));
+
+  a_free_pool :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    free_valid_o |-> 32'(free_o.pool) < PoolCount);
+
+  // A commit starts only after the previous commit's mark has passed
+  a_commit_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_gnt |-> !mark_live || gbl_mark_passed(
+      retire_count_i, mark
+  ));
+
+  // A held mark is dropped the clock after it passes, so it can never read as
+  // ahead again once the counts wrap
+  a_mark_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mark_live && gbl_mark_passed(
+      retire_count_i, mark
+  ) && !commit_gnt |=> !mark_live);
+
+  // A free's mark is the last commit's, and a new limbo free carries a live one
+  a_free_mark :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    free_valid_o && !free_o.now |-> free_o.mark == mark);
+
+  a_free_mark_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid_o && !free_o.now && !$past(
+      free_valid_o && !free_ready_i
+  ) |-> mark_live);
+
+  // Table requests and the lock around a read-modify-write
+  for (genvar tbl = 0; tbl <= Levels; tbl++) begin : g_table
+    a_req_hold :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mnt_req_o[tbl].valid && !mnt_gnt_i[tbl] |=> mnt_req_o[tbl].valid && $stable(
+        mnt_req_o[tbl]
+    ));
+
+    a_lock_rises_with_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+        mnt_lock_o[tbl]
+    ) |-> mnt_req_o[tbl].valid && !mnt_req_o[tbl].we);
+
+    a_lock_falls_after_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+        mnt_lock_o[tbl]
+    ) |-> $past(
+        mnt_gnt_i[tbl] && mnt_req_o[tbl].we
+    ) || $past(
+        mnt_rsp_i[tbl].rvalid
+    ));
+
+    a_lock_one_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mnt_lock_o[tbl] && mnt_gnt_i[tbl] && mnt_req_o[tbl].we |=> !mnt_lock_o[tbl]);
+  end
+
+endmodule
+
+bind gbl_route_engine gbl_route_engine_chk u_route_engine_chk (
+    .*,
+    .commit_gnt(u_update.commit_gnt),
+    .mark_live (u_update.mark_live_q),
+    .mark      (u_update.mark_q)
+);

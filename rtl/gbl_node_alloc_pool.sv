@@ -1,0 +1,709 @@
+// One binary buddy pool of the node allocator
+//
+// We keep one doubly linked free list per order, threaded through the first
+// unit of every free block in the pool's own table, with the heads and block
+// counts in flops. One operation runs at a time on the table (the initial list
+// build, an allocation, or a free with its buddy merges), and its accesses are
+// issued back to back wherever they do not depend on a read.
+// A list head may carry a stale prev link, because the head is known from the
+// flops; every other member's prev link is exact. The table requests and the
+// record checks are formed in gbl_node_alloc_port, and the usage counters and
+// the bad record report are kept in gbl_node_alloc_report.
+module gbl_node_alloc_pool
+  import gbl_pkg::*;
+  import gbl_cfg_pkg::*;
+  import gbl_node_alloc_pkg::*;
+#(
+    parameter int unsigned Pool = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_done_i,
+    output logic built_o,
+    input logic alloc_valid_i,
+    output logic alloc_ready_o,
+    input logic [OrderWidth-1:0] alloc_order_i,
+    output logic rsp_valid_o,
+    output gbl_alloc_rsp_t rsp_o,
+    input logic rsp_ack_i,
+    input logic free_valid_i,
+    output logic free_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [PoolAddrWidth-1:0] free_base_i,  // bits above the pool's size are zero
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [OrderWidth-1:0] free_order_i,
+    input logic limbo_pending_i,
+    output gbl_mnt_req_t mnt_req_o,
+    output logic mnt_lock_o,
+    input logic mnt_gnt_i,
+    input gbl_mnt_rsp_t mnt_rsp_i,
+    output logic perr_valid_o,
+    output logic [MntAddrWidth-1:0] perr_addr_o,
+    input logic perr_ack_i,
+    output gbl_pool_stat_t stat_o
+);
+
+  localparam bit IsResult = (Pool == PoolResult);
+  localparam int unsigned Units = gbl_pool_units(Pool);
+  localparam int unsigned UnitBits = $clog2(Units);
+  localparam int unsigned LinkWidth = IsResult ? FwdWidth : PoolAddrWidth;
+  localparam int unsigned StepWidth = 2;
+  localparam int unsigned OrderIdxWidth = (UnitBits > 1) ? $clog2(UnitBits) : 1;
+
+  typedef logic [MntDataWidth-1:0] word_t;
+  typedef logic [UnitBits-1:0] unit_t;
+  typedef logic [OrderWidth-1:0] order_t;
+  typedef logic [LinkWidth-1:0] link_t;
+  typedef gbl_alloc_stat_step_t stat_step_t;
+
+  localparam unit_t ReservedUnit = '1;
+  localparam link_t NullLink = '1;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+
+  function automatic unit_t order_mask(input order_t order);
+    return unit_t'((UnitBits + 1)'(1) << order) - unit_t'(1);
+  endfunction
+
+  function automatic logic [MntAddrWidth-1:0] row_of(input unit_t unit);
+    return IsResult ? MntAddrWidth'(unit) : MntAddrWidth'(unit >> 1);
+  endfunction
+
+  // Orders above the top list never reach here. The clamp only keeps the list
+  // reads inside their arrays, whose length is not a power of two.
+  function automatic logic [OrderIdxWidth-1:0] order_idx(input order_t order);
+    return (32'(order) < UnitBits) ? OrderIdxWidth'(order) : OrderIdxWidth'(UnitBits - 1);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+
+  gbl_alloc_seq_e                    state_q;
+  gbl_alloc_seq_e                    state_d;
+  logic                              built_q;
+  logic                              built_d;
+  unit_t                             head_q          [UnitBits];
+  unit_t                             head_d          [UnitBits];
+  unit_t                             count_q         [UnitBits];
+  unit_t                             count_d         [UnitBits];
+  logic           [    UnitBits-1:0] list_valid_q;
+  logic           [    UnitBits-1:0] list_valid_d;
+  logic           [    UnitBits-1:0] stray_q;
+  unit_t                             op_base_q;
+  unit_t                             op_base_d;
+  order_t                            op_order_q;
+  order_t                            op_order_d;
+  order_t                            op_target_q;
+  order_t                            op_target_d;
+  order_t                            split_order_q;
+  order_t                            split_order_d;
+  logic                              split_clear_q;
+  logic                              split_clear_d;
+  logic           [   StepWidth-1:0] step_q;
+  logic           [   StepWidth-1:0] step_d;
+  logic           [             1:0] rd_issued_q;
+  logic           [             1:0] rd_issued_d;
+  word_t                             keep_row_q;
+  word_t                             keep_row_d;
+  logic                              keep_row_load;
+  unit_t                             prev_q;
+  unit_t                             prev_d;
+  logic                              next_valid_q;
+  logic                              next_valid_d;
+  unit_t                             next_q;
+  unit_t                             next_d;
+  logic                              lock_q;
+  logic                              lock_d;
+  logic                              prefer_free_q;
+  logic                              prefer_free_d;
+
+  logic                              alloc_busy_q;
+  order_t                            alloc_order_q;
+  logic                              rsp_valid_q;
+  logic                              rsp_valid_d;
+  logic                              rsp_ok_q;
+  logic                              rsp_ok_d;
+  unit_t                             rsp_base_q;
+  unit_t                             rsp_base_d;
+
+  logic                              free_valid_q;
+  logic                              free_take;
+  unit_t                             free_base_q;
+  order_t                            free_order_q;
+
+  logic                              perr_valid;
+  logic                              perr_raise;
+  logic           [MntAddrWidth-1:0] perr_row;
+  stat_step_t                        stat_step_d;
+  stat_step_t                        stat_step_idle;
+
+  // ---------------------------------------------------------------------------
+  // Operation values
+  // ---------------------------------------------------------------------------
+
+  unit_t                             order_bit;
+  unit_t                             buddy;
+  logic                              buddy_reserved;
+  unit_t                             build_base;
+  unit_t                             split_unit;
+  order_t                            split_lowest;
+  unit_t                             head_of_order;
+  logic                              list_of_order;
+  unit_t                             count_of_order;
+  logic                              rd_done;
+  logic                              check_go;
+  logic                              check_settled_q;
+  logic           [    UnitBits-1:0] search_hits;
+  logic                              search_found;
+  order_t                            search_order;
+  logic                              alloc_live;
+
+  assign order_bit      = order_mask(op_order_q) + unit_t'(1);
+  assign buddy          = op_base_q ^ order_bit;
+  assign buddy_reserved = (buddy | order_mask(op_order_q)) == ReservedUnit;
+  assign build_base     = unit_t'({UnitBits{1'b1}} << (split_order_q + order_t'(1)));
+  assign split_unit     = op_base_q | (order_mask(split_order_q) + unit_t'(1));
+  assign split_lowest   = (!IsResult && (op_target_q == '0)) ? order_t'(1) : op_target_q;
+  assign head_of_order  = head_q[order_idx(op_order_q)];
+  assign list_of_order  = list_valid_q[order_idx(op_order_q)];
+  assign count_of_order = count_q[order_idx(op_order_q)];
+  assign check_go       = rd_done && check_settled_q && !perr_valid;
+  assign alloc_live     = alloc_busy_q && !rsp_valid_q;
+
+  // Smallest listed order at or above the request
+  always_comb begin
+    search_hits  = '0;
+    search_order = '0;
+    for (int order = 0; order < UnitBits; order++) begin
+      search_hits[order] = list_valid_q[order] && (order_t'(order) >= alloc_order_q);
+    end
+    for (int order = UnitBits - 1; order >= 0; order--) begin
+      if (search_hits[order]) search_order = order_t'(order);
+    end
+  end
+
+  assign search_found = search_hits != '0;
+
+  // ---------------------------------------------------------------------------
+  // Table requests and record checks
+  // ---------------------------------------------------------------------------
+
+  gbl_mnt_req_t     req;
+  logic             req_valid_q;
+  word_t            rd_first;
+  logic             req_lock;
+  logic             req_last;
+  logic             req_grant;
+  logic             req_we;
+  unit_t            first_prev;
+  link_t            first_next;
+  gbl_alloc_check_t check;
+
+  gbl_node_alloc_port #(
+      .Pool(Pool)
+  ) u_port (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .state_i         (state_q),
+      .req_valid_i     (req_valid_q),
+      .step_i          (step_q),
+      .op_base_i       (op_base_q),
+      .op_order_i      (op_order_q),
+      .op_target_i     (op_target_q),
+      .op_mask_i       (order_mask(op_order_q)),
+      .buddy_i         (buddy),
+      .build_base_i    (build_base),
+      .split_unit_i    (split_unit),
+      .split_order_i   (split_order_q),
+      .split_clear_i   (split_clear_q),
+      .prev_i          (prev_q),
+      .next_valid_i    (next_valid_q),
+      .next_i          (next_q),
+      .head_i          (head_of_order),
+      .list_i          (list_of_order),
+      .stray_i         (stray_q[order_idx(op_order_q)]),
+      .count_i         (count_of_order),
+      .keep_row_i      (keep_row_q),
+      .mnt_rsp_i       (mnt_rsp_i),
+      .rd_issued_i     (rd_issued_q),
+      .rd_issued_next_i(rd_issued_d),
+      .rd_done_o       (rd_done),
+      .rd_first_o      (rd_first),
+      .mnt_req_o       (req),
+      .req_lock_o      (req_lock),
+      .req_last_o      (req_last),
+      .first_prev_o    (first_prev),
+      .first_next_o    (first_next),
+      .check_o         (check)
+  );
+
+  // The request valid leaves from a flop, because the share's grant to the
+  // engine waits on it. The initial build asks once the tables are clear.
+  function automatic logic state_requests(input gbl_alloc_seq_e state);
+    return state inside {SeqPopRead, SeqSplit, SeqBuddyRead, SeqUnlinkRead, SeqUnlinkWrite,
+        SeqInsertRead, SeqInsertWrite};
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else begin
+      req_valid_q <= state_requests(state_d) || ((state_d == SeqBuild) && init_done_i);
+    end
+  end
+
+  assign req_we    = req.we;
+  assign req_grant = req.valid && mnt_gnt_i;
+  assign mnt_req_o = req;
+
+  // Held from a locked read until the write that ends the operation is granted
+  assign mnt_lock_o = lock_q || (req.valid && !req.we && req_lock);
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+
+  // Entry into a free step at the current block and order
+  function automatic gbl_alloc_seq_e free_step_state(input logic reserved, input logic listed);
+    if (!reserved) return SeqBuddyRead;
+    return listed ? SeqInsertRead : SeqInsertWrite;
+  endfunction
+
+  // Counter step when the sequencer takes none: only the free slot may count
+  assign stat_step_idle = '{
+          kind: StatHold,
+          order: op_order_q,
+          blocks: PoolAddrWidth'(1),
+          granted: 1'b0,
+          grant_order: op_target_q,
+          returned: free_valid_i && free_ready_o,
+          return_order: free_order_i
+      };
+
+  always_comb begin
+    state_d       = state_q;
+    built_d       = built_q;
+    head_d        = head_q;
+    count_d       = count_q;
+    list_valid_d  = list_valid_q;
+    op_base_d     = op_base_q;
+    op_order_d    = op_order_q;
+    op_target_d   = op_target_q;
+    split_order_d = split_order_q;
+    split_clear_d = split_clear_q;
+    step_d        = step_q;
+    rd_issued_d   = rd_issued_q;
+    keep_row_d    = '0;
+    keep_row_load = 1'b0;
+    prev_d        = prev_q;
+    next_valid_d  = next_valid_q;
+    next_d        = next_q;
+    lock_d        = lock_q;
+    prefer_free_d = prefer_free_q;
+    rsp_valid_d   = rsp_valid_q;
+    rsp_ok_d      = rsp_ok_q;
+    rsp_base_d    = rsp_base_q;
+    stat_step_d   = stat_step_idle;
+    free_take     = 1'b0;
+    perr_raise    = 1'b0;
+    perr_row      = '0;
+
+    if (req_grant) begin
+      step_d = step_q + StepWidth'(1);
+      if (!req_we) rd_issued_d = rd_issued_q + 2'd1;
+      if (!req_we && req_lock) lock_d = 1'b1;
+    end
+
+    unique case (state_q)
+      SeqBuild: begin
+        if (req_grant && req_last) begin
+          head_d[order_idx(split_order_q)]       = build_base;
+          count_d[order_idx(split_order_q)]      = unit_t'(1);
+          list_valid_d[order_idx(split_order_q)] = 1'b1;
+          stat_step_d.kind                       = StatFreeUp;
+          stat_step_d.order                      = split_order_q;
+          step_d                                 = '0;
+          if (split_order_q == '0) begin
+            built_d = 1'b1;
+            state_d = SeqIdle;
+          end else begin
+            split_order_d = split_order_q - order_t'(1);
+          end
+        end
+      end
+
+      SeqIdle: begin
+        step_d      = '0;
+        rd_issued_d = '0;
+        if (alloc_live && (32'(alloc_order_q) >= UnitBits)) begin
+          rsp_valid_d = 1'b1;
+          rsp_ok_d    = 1'b0;
+          rsp_base_d  = '0;
+        end else if (alloc_live && search_found && !(free_valid_q && prefer_free_q)) begin
+          op_base_d     = head_q[order_idx(search_order)];
+          op_order_d    = search_order;
+          op_target_d   = alloc_order_q;
+          prefer_free_d = 1'b1;
+          state_d       = SeqPopRead;
+        end else if (free_valid_q) begin
+          free_take     = 1'b1;
+          op_base_d     = free_base_q;
+          op_order_d    = free_order_q;
+          keep_row_load = 1'b1;
+          prefer_free_d = 1'b0;
+          state_d       = SeqFreeStep;
+        end else if (alloc_live && !search_found && !limbo_pending_i) begin
+          rsp_valid_d = 1'b1;
+          rsp_ok_d    = 1'b0;
+          rsp_base_d  = '0;
+        end
+      end
+
+      SeqPopRead: begin
+        if (req_grant) state_d = SeqPopCheck;
+      end
+
+      SeqPopCheck: begin
+        if (check_go) begin
+          step_d = '0;
+          if (check.pop_ok) begin
+            head_d[order_idx(op_order_q)] = unit_t'(first_next);
+            list_valid_d[order_idx(op_order_q)] = first_next != NullLink;
+            count_d[order_idx(op_order_q)] = (count_of_order == '0) ? '0 :
+                count_of_order - unit_t'(1);
+            stat_step_d.kind = StatFreeDown;
+            split_order_d = op_order_q - order_t'(1);
+            split_clear_d = op_order_q <= split_lowest;
+            state_d = SeqSplit;
+          end else begin
+            list_valid_d[order_idx(op_order_q)] = 1'b0;
+            count_d[order_idx(op_order_q)] = '0;
+            stat_step_d.kind = StatLeak;
+            stat_step_d.blocks = PoolAddrWidth'(count_of_order);
+            perr_raise = 1'b1;
+            perr_row = row_of(op_base_q);
+            lock_d = 1'b0;
+            state_d = SeqIdle;
+          end
+        end
+      end
+
+      SeqSplit: begin
+        if (req_grant && req_last) begin
+          step_d = '0;
+          if (!split_clear_q) begin
+            head_d[order_idx(split_order_q)]       = split_unit;
+            count_d[order_idx(split_order_q)]      = unit_t'(1);
+            list_valid_d[order_idx(split_order_q)] = 1'b1;
+            stat_step_d.kind                       = StatFreeUp;
+            stat_step_d.order                      = split_order_q;
+            if (split_order_q == split_lowest) split_clear_d = 1'b1;
+            else split_order_d = split_order_q - order_t'(1);
+          end else begin
+            if (!IsResult && (op_target_q == '0) && (op_order_q != '0)) begin
+              head_d[0]         = op_base_q | unit_t'(1);
+              count_d[0]        = unit_t'(1);
+              list_valid_d[0]   = 1'b1;
+              stat_step_d.kind  = StatFreeUp;
+              stat_step_d.order = '0;
+            end
+            rsp_valid_d         = 1'b1;
+            rsp_ok_d            = 1'b1;
+            rsp_base_d          = op_base_q;
+            stat_step_d.granted = 1'b1;
+            lock_d              = 1'b0;
+            state_d             = SeqIdle;
+          end
+        end
+      end
+
+      SeqFreeStep: begin
+        step_d      = '0;
+        rd_issued_d = '0;
+        state_d     = free_step_state(buddy_reserved, list_of_order);
+        if (buddy_reserved && !list_of_order) begin
+          next_valid_d = 1'b0;
+          step_d       = 2'd1;
+        end
+      end
+
+      SeqBuddyRead: begin
+        if (req_grant && req_last) state_d = SeqBuddyCheck;
+      end
+
+      SeqBuddyCheck: begin
+        if (check_go) begin
+          step_d        = '0;
+          rd_issued_d   = '0;
+          keep_row_d    = rd_first;
+          keep_row_load = 1'b1;
+          if (!check.buddy_member) begin
+            // Live or unreadable buddy: the block goes on its own list
+            if (check.buddy_perr_first || check.buddy_perr_second) begin
+              perr_raise = 1'b1;
+              perr_row = check.buddy_perr_first ? row_of(buddy) : row_of(buddy) + MntAddrWidth'(1);
+            end
+            state_d = list_of_order ? SeqInsertRead : SeqInsertWrite;
+            if (!list_of_order) begin
+              next_valid_d = 1'b0;
+              step_d       = 2'd1;
+            end
+          end else if (check.buddy_links_ok && list_of_order && check.head_is_buddy) begin
+            head_d[order_idx(op_order_q)] = unit_t'(first_next);
+            list_valid_d[order_idx(op_order_q)] = first_next != NullLink;
+            count_d[order_idx(op_order_q)] = (count_of_order == '0) ? '0 :
+                count_of_order - unit_t'(1);
+            stat_step_d.kind = StatFreeDown;
+            op_base_d = op_base_q & ~order_bit;
+            op_order_d = op_order_q + order_t'(1);
+            lock_d = 1'b0;
+            state_d = SeqFreeStep;
+          end else if (check.buddy_links_ok && check.buddy_shape_ok) begin
+            prev_d       = first_prev;
+            next_valid_d = first_next != NullLink;
+            next_d       = unit_t'(first_next);
+            state_d      = SeqUnlinkRead;
+          end else if (check.head_is_buddy) begin
+            // The head comes from the flops, so its bad links mean the list itself is damaged
+            list_valid_d[order_idx(op_order_q)] = 1'b0;
+            count_d[order_idx(op_order_q)] = '0;
+            stat_step_d.kind = StatLeak;
+            stat_step_d.blocks = PoolAddrWidth'(count_of_order);
+            perr_raise = 1'b1;
+            perr_row = row_of(buddy);
+            next_valid_d = 1'b0;
+            step_d = 2'd1;
+            state_d = SeqInsertWrite;
+          end else begin
+            // A buddy that does not fit the list may be left from an abandoned
+            // one. We leave it and its list alone and free the block by itself.
+            state_d = SeqInsertRead;
+          end
+        end
+      end
+
+      SeqUnlinkRead: begin
+        if (req_grant && req_last) state_d = SeqUnlinkCheck;
+      end
+
+      SeqUnlinkCheck: begin
+        if (check_go) begin
+          step_d = '0;
+          if (check.prev_record_ok && check.next_record_ok) begin
+            state_d = SeqUnlinkWrite;
+          end else begin
+            // A bad neighbour may belong to a list abandoned earlier, where
+            // dropping the current list again would leak healthy blocks. Nothing
+            // is written around the buddy, and the block goes on its list alone.
+            if (check.prev_perr || check.next_perr) begin
+              perr_raise = 1'b1;
+              perr_row   = check.prev_perr ? row_of(prev_q) : row_of(next_q);
+            end
+            rd_issued_d = '0;
+            state_d     = SeqInsertRead;
+          end
+        end
+      end
+
+      SeqUnlinkWrite: begin
+        if (req_grant && req_last) begin
+          count_d[order_idx(op_order_q)] = (count_of_order == '0) ? '0 :
+              count_of_order - unit_t'(1);
+          stat_step_d.kind = StatFreeDown;
+          op_base_d = op_base_q & ~order_bit;
+          op_order_d = op_order_q + order_t'(1);
+          lock_d = 1'b0;
+          state_d = SeqFreeStep;
+        end
+      end
+
+      SeqInsertRead: begin
+        if (req_grant) begin
+          next_valid_d = 1'b1;
+          next_d       = head_of_order;
+          state_d      = SeqInsertCheck;
+        end
+      end
+
+      SeqInsertCheck: begin
+        if (check_go) begin
+          if (check.head_record_ok) begin
+            step_d = '0;
+          end else begin
+            list_valid_d[order_idx(op_order_q)] = 1'b0;
+            count_d[order_idx(op_order_q)] = '0;
+            stat_step_d.kind = StatLeak;
+            stat_step_d.blocks = PoolAddrWidth'(count_of_order);
+            perr_raise = 1'b1;
+            perr_row = row_of(next_q);
+            next_valid_d = 1'b0;
+            step_d = 2'd1;
+          end
+          state_d = SeqInsertWrite;
+        end
+      end
+
+      SeqInsertWrite: begin
+        if (req_grant && req_last) begin
+          head_d[order_idx(op_order_q)] = op_base_q;
+          list_valid_d[order_idx(op_order_q)] = 1'b1;
+          count_d[order_idx(op_order_q)] = list_of_order ? count_of_order + unit_t'(1) : unit_t'(1);
+          stat_step_d.kind = StatFreeUp;
+          lock_d = 1'b0;
+          state_d = SeqIdle;
+        end
+      end
+
+      default: state_d = SeqIdle;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flops
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= SeqBuild;
+      built_q       <= 1'b0;
+      list_valid_q  <= '0;
+      op_base_q     <= '0;
+      op_order_q    <= '0;
+      op_target_q   <= '0;
+      split_order_q <= order_t'(UnitBits - 1);
+      split_clear_q <= 1'b0;
+      step_q        <= '0;
+      rd_issued_q   <= '0;
+      prev_q        <= '0;
+      next_valid_q  <= 1'b0;
+      next_q        <= '0;
+      lock_q        <= 1'b0;
+      prefer_free_q <= 1'b0;
+      rsp_valid_q   <= 1'b0;
+      rsp_ok_q      <= 1'b0;
+      rsp_base_q    <= '0;
+    end else begin
+      state_q       <= state_d;
+      built_q       <= built_d;
+      list_valid_q  <= list_valid_d;
+      op_base_q     <= op_base_d;
+      op_order_q    <= op_order_d;
+      op_target_q   <= op_target_d;
+      split_order_q <= split_order_d;
+      split_clear_q <= split_clear_d;
+      step_q        <= step_d;
+      rd_issued_q   <= rd_issued_d;
+      prev_q        <= prev_d;
+      next_valid_q  <= next_valid_d;
+      next_q        <= next_d;
+      lock_q        <= lock_d;
+      prefer_free_q <= prefer_free_d;
+      rsp_valid_q   <= rsp_ack_i ? 1'b0 : rsp_valid_d;
+      rsp_ok_q      <= rsp_ok_d;
+      rsp_base_q    <= rsp_base_d;
+    end
+  end
+
+  // Set once the words of a check have been in for a clock in the same state,
+  // so that the registered checks describe them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_settled_q <= 1'b0;
+    end else begin
+      check_settled_q <= rd_done && (state_d == state_q);
+    end
+  end
+
+  // Orders whose list has been abandoned. The blocks behind the bad record keep
+  // their records, which nothing tells apart from those of the refilled list,
+  // so frees at such an order merge only with the list head until reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stray_q <= '0;
+    end else if (stat_step_d.kind == StatLeak) begin
+      stray_q[order_idx(op_order_q)] <= 1'b1;
+    end
+  end
+
+  // List heads and counts, qualified by list_valid_q
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int order = 0; order < UnitBits; order++) begin
+        head_q[order]  <= '0;
+        count_q[order] <= '0;
+      end
+    end else begin
+      head_q  <= head_d;
+      count_q <= count_d;
+    end
+  end
+
+  // Row kept for an order-0 record write
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_row_q <= '0;
+    end else if (keep_row_load) begin
+      keep_row_q <= keep_row_d;
+    end
+  end
+
+  // Allocation slot: busy from acceptance until the response is taken
+  assign alloc_ready_o = built_q && !alloc_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_busy_q  <= 1'b0;
+      alloc_order_q <= '0;
+    end else if (alloc_valid_i && alloc_ready_o) begin
+      alloc_busy_q  <= 1'b1;
+      alloc_order_q <= alloc_order_i;
+    end else if (rsp_ack_i) begin
+      alloc_busy_q <= 1'b0;
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_o.ok    = rsp_ok_q;
+  assign rsp_o.base  = PoolAddrWidth'(rsp_base_q);
+
+  // Free slot, loaded from limbo or by a free of unpublished blocks
+  assign free_ready_o = built_q && !free_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_valid_q <= 1'b0;
+      free_base_q  <= '0;
+      free_order_q <= '0;
+    end else if (free_valid_i && free_ready_o) begin
+      free_valid_q <= 1'b1;
+      free_base_q  <= unit_t'(free_base_i);
+      free_order_q <= free_order_i;
+    end else if (free_take) begin
+      free_valid_q <= 1'b0;
+    end
+  end
+
+  assign built_o = built_q;
+
+  // ---------------------------------------------------------------------------
+  // Usage counters and bad record report
+  // ---------------------------------------------------------------------------
+
+  gbl_node_alloc_report u_report (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .stat_step_i (stat_step_d),
+      .stat_o      (stat_o),
+      .perr_raise_i(perr_raise),
+      .perr_row_i  (perr_row),
+      .perr_valid_o(perr_valid),
+      .perr_addr_o (perr_addr_o),
+      .perr_ack_i  (perr_ack_i)
+  );
+
+  assign perr_valid_o = perr_valid;
+
+endmodule

@@ -1,0 +1,237 @@
+// Route update engine: prefix add, delete, modify and prune by copy-on-write
+//
+// The front end checks a command and walks its trie to the node it changes.
+// The plan says what the change rebuilds, and the back end takes blocks from
+// the allocator, rebuilds the changed child array, result array and any new
+// nodes on their own banks at once, and commits with one write of an existing
+// word once the previous commit's drain mark has passed. The walk of the next command overlaps the
+// current command's copies and is repeated if the commit rewrote its path.
+//
+// Worst case per command, with one free cycle in 16 on every bank and the
+// allocator answering at once: two walks of eleven levels (about 420 clocks),
+// a 64-node child array copy (128 accesses, about 2,050 clocks) beside a
+// 64-word result copy on the result memory, the drain mark wait (about 54
+// clocks) and the commit with a read-modify-write (about 40 clocks), so about
+// 2,600 clocks. An allocation waiting for blocks in limbo adds its own wait.
+module gbl_route_engine
+  import gbl_pkg::*;
+  import gbl_cfg_pkg::*;
+  import gbl_route_pkg::*;
+(
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 cmd_valid_i,
+    output logic                                 cmd_ready_o,
+    input  gbl_eng_cmd_t                         cmd_i,
+    output logic                                 cpl_valid_o,
+    input  logic                                 cpl_ready_i,
+    output gbl_eng_cpl_t                         cpl_o,
+    input  logic           [DrainCountWidth-1:0] admit_count_i,
+    input  logic           [DrainCountWidth-1:0] retire_count_i,
+    output logic                                 alloc_valid_o,
+    input  logic                                 alloc_ready_i,
+    output gbl_alloc_req_t                       alloc_req_o,
+    input  logic                                 alloc_done_i,
+    input  gbl_alloc_rsp_t                       alloc_rsp_i,
+    output logic                                 free_valid_o,
+    input  logic                                 free_ready_i,
+    output gbl_free_t                            free_o,
+    output gbl_mnt_req_t   [           Levels:0] mnt_req_o,
+    output logic           [           Levels:0] mnt_lock_o,
+    input  logic           [           Levels:0] mnt_gnt_i,
+    input  gbl_mnt_rsp_t   [           Levels:0] mnt_rsp_i,
+    output gbl_perr_t                            perr_o,
+    output logic           [               31:0] leak_count_o
+);
+
+  logic                  [       Levels-1:0]               walk_req;
+  logic                  [ MntAddrWidth-1:0]               walk_row;
+  logic                  [       Levels-1:0]               walk_gnt;
+  logic                  [       Levels-1:0]               walk_rvalid;
+  logic                  [       Levels-1:0][RowWidth-1:0] walk_rdata;
+
+  logic                                                    walk_ready;
+  logic                                                    walk_take;
+  logic                  [              7:0]               walk_op;
+  gbl_status_e                                             walk_status;
+  gbl_fwd_t                                                walk_fwd;
+  logic                  [   LevelWidth-1:0]               walk_target;
+  logic                  [   LevelWidth-1:0]               walk_end;
+  logic                  [   LevelWidth-1:0]               walk_depth;
+  logic                  [   LevelWidth-1:0]               walk_last;
+  logic                  [   LevelWidth-1:0]               walk_inner_len;
+  logic                                                    walk_full;
+  logic                  [MatchPosWidth-1:0]               walk_pos;
+  logic                  [       Levels-1:0][  Stride-1:0] walk_chunk;
+  gbl_route_path_t       [       Levels-1:0]               walk_path;
+  gbl_perr_t                                               walk_perr;
+
+  logic                                                    plan_load;
+  logic                                                    plan_count;
+  logic                                                    plan_order;
+  gbl_route_plan_t                                         plan;
+
+  logic                                                    commit_valid;
+  logic                  [   LevelWidth-1:0]               commit_level;
+  logic                  [ MntAddrWidth-1:0]               commit_row;
+
+  logic                  [       Levels-1:0]               node_job_valid;
+  gbl_route_node_job_t   [       Levels-1:0]               node_job;
+  logic                  [       Levels-1:0]               node_busy;
+  logic                  [       Levels-1:0]               node_write_gnt;
+  logic                                                    result_job_valid;
+  gbl_route_result_job_t                                   result_job;
+  logic                                                    result_busy;
+  logic                                                    result_bad;
+  logic                                                    result_write_gnt;
+
+  gbl_perr_t                                               update_perr;
+  gbl_perr_t                                               perr_held_q;
+  gbl_perr_t                                               perr_q;
+
+  gbl_route_walk u_walk (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cmd_valid_i   (cmd_valid_i),
+      .cmd_ready_o   (cmd_ready_o),
+      .cmd_i         (cmd_i),
+      .walk_req_o    (walk_req),
+      .walk_row_o    (walk_row),
+      .walk_gnt_i    (walk_gnt),
+      .walk_rvalid_i (walk_rvalid),
+      .walk_rdata_i  (walk_rdata),
+      .commit_valid_i(commit_valid),
+      .commit_level_i(commit_level),
+      .commit_row_i  (commit_row),
+      .ready_o       (walk_ready),
+      .take_i        (walk_take),
+      .op_o          (walk_op),
+      .status_o      (walk_status),
+      .fwd_o         (walk_fwd),
+      .target_o      (walk_target),
+      .walk_end_o    (walk_end),
+      .depth_o       (walk_depth),
+      .last_o        (walk_last),
+      .inner_len_o   (walk_inner_len),
+      .full_o        (walk_full),
+      .pos_o         (walk_pos),
+      .chunk_o       (walk_chunk),
+      .path_o        (walk_path),
+      .perr_o        (walk_perr)
+  );
+
+  gbl_route_plan u_plan (
+      .clk_i           (clk_i),
+      .load_i          (plan_load),
+      .count_i         (plan_count),
+      .order_i         (plan_order),
+      .walk_op_i       (walk_op),
+      .walk_status_i   (walk_status),
+      .walk_fwd_i      (walk_fwd),
+      .walk_target_i   (walk_target),
+      .walk_end_i      (walk_end),
+      .walk_depth_i    (walk_depth),
+      .walk_last_i     (walk_last),
+      .walk_inner_len_i(walk_inner_len),
+      .walk_full_i     (walk_full),
+      .walk_pos_i      (walk_pos),
+      .walk_chunk_i    (walk_chunk),
+      .walk_path_i     (walk_path),
+      .plan_o          (plan)
+  );
+
+  gbl_route_update u_update (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .walk_ready_i      (walk_ready),
+      .walk_take_o       (walk_take),
+      .plan_load_o       (plan_load),
+      .plan_count_o      (plan_count),
+      .plan_order_o      (plan_order),
+      .plan_i            (plan),
+      .commit_valid_o    (commit_valid),
+      .commit_level_o    (commit_level),
+      .commit_row_o      (commit_row),
+      .node_job_valid_o  (node_job_valid),
+      .node_job_o        (node_job),
+      .node_busy_i       (node_busy),
+      .node_write_gnt_i  (node_write_gnt),
+      .result_job_valid_o(result_job_valid),
+      .result_job_o      (result_job),
+      .result_busy_i     (result_busy),
+      .result_bad_i      (result_bad),
+      .result_write_gnt_i(result_write_gnt),
+      .cpl_valid_o       (cpl_valid_o),
+      .cpl_ready_i       (cpl_ready_i),
+      .cpl_o             (cpl_o),
+      .admit_count_i     (admit_count_i),
+      .retire_count_i    (retire_count_i),
+      .alloc_valid_o     (alloc_valid_o),
+      .alloc_ready_i     (alloc_ready_i),
+      .alloc_req_o       (alloc_req_o),
+      .alloc_done_i      (alloc_done_i),
+      .alloc_rsp_i       (alloc_rsp_i),
+      .free_valid_o      (free_valid_o),
+      .free_ready_i      (free_ready_i),
+      .free_o            (free_o),
+      .perr_o            (update_perr),
+      .leak_count_o      (leak_count_o)
+  );
+
+  // Node banks
+  for (genvar level = 0; level < Levels; level++) begin : g_node
+    gbl_route_node_copy u_copy (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .walk_req_i   (walk_req[level]),
+        .walk_row_i   (walk_row),
+        .walk_gnt_o   (walk_gnt[level]),
+        .walk_rvalid_o(walk_rvalid[level]),
+        .walk_rdata_o (walk_rdata[level]),
+        .job_valid_i  (node_job_valid[level]),
+        .job_i        (node_job[level]),
+        .job_busy_o   (node_busy[level]),
+        .write_gnt_o  (node_write_gnt[level]),
+        .mnt_req_o    (mnt_req_o[level]),
+        .mnt_lock_o   (mnt_lock_o[level]),
+        .mnt_gnt_i    (mnt_gnt_i[level]),
+        .mnt_rsp_i    (mnt_rsp_i[level])
+    );
+  end
+
+  gbl_route_result_copy u_result (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .job_valid_i(result_job_valid),
+      .job_i      (result_job),
+      .job_busy_o (result_busy),
+      .job_bad_o  (result_bad),
+      .write_gnt_o(result_write_gnt),
+      .mnt_req_o  (mnt_req_o[Levels]),
+      .mnt_lock_o (mnt_lock_o[Levels]),
+      .mnt_gnt_i  (mnt_gnt_i[Levels]),
+      .mnt_rsp_i  (mnt_rsp_i[Levels])
+  );
+
+  // Parity reports: the walk's first, a modify's one clock later if they meet
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perr_q      <= '0;
+      perr_held_q <= '0;
+    end else begin
+      if (walk_perr.valid) begin
+        perr_q      <= walk_perr;
+        perr_held_q <= update_perr.valid ? update_perr : perr_held_q;
+      end else if (perr_held_q.valid) begin
+        perr_q      <= perr_held_q;
+        perr_held_q <= update_perr;
+      end else begin
+        perr_q      <= update_perr;
+        perr_held_q <= '0;
+      end
+    end
+  end
+
+  assign perr_o = perr_q;
+
+endmodule

@@ -1,0 +1,363 @@
+// Route engine port on the result memory: entry-array rebuilds and modifies
+//
+// An array job reads every word of the old array in order, walks the old and
+// new entry bits together and packs the surviving entries and the new one two
+// to a word into the new block. A modify reads the one word under the table
+// lock, checks it and writes it back with the new entry, or gives up on bad
+// parity without a write.
+//
+// Bad parity in a rebuild. Parity covers a whole word, so we can't tell which
+// of its two entries is wrong. Every surviving entry of a bad old word is
+// written into a new word with inverted parity, so a lookup of either entry
+// of that new word traps, even when the other one came from a good word or is
+// the new route. The two survivors of one bad word can land in two new words,
+// and both are then bad. An entry that the command removes carries nothing, so
+// a bad word whose entries are all removed leaves no bad word behind.
+module gbl_route_result_copy
+  import gbl_pkg::*;
+  import gbl_cfg_pkg::*;
+  import gbl_route_pkg::*;
+(
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  job_valid_i,
+    input  gbl_route_result_job_t job_i,
+    output logic                  job_busy_o,
+    output logic                  job_bad_o,
+    output logic                  write_gnt_o,
+    output gbl_mnt_req_t          mnt_req_o,
+    output logic                  mnt_lock_o,
+    input  logic                  mnt_gnt_i,
+    input  gbl_mnt_rsp_t          mnt_rsp_i
+);
+
+  localparam int unsigned FifoDepth = 4;
+  localparam int unsigned FifoPtrWidth = $clog2(FifoDepth);
+  localparam int unsigned FifoCountWidth = $clog2(FifoDepth + 1);
+  localparam int unsigned EntryWidth = ResultEntryWidth;
+
+  typedef enum logic [2:0] {
+    ModIdle  = 3'd0,
+    ModRead  = 3'd1,
+    ModWait  = 3'd2,
+    ModWrite = 3'd3,
+    ModGrant = 3'd4
+  } modify_e;
+
+  gbl_route_result_job_t                            job_q;
+  logic                                             active_q;
+  logic                                             bad_q;
+
+  logic                  [     EntryCountWidth-1:0] rd_words_q;
+  logic                  [     EntryCountWidth-1:0] rd_index_q;
+  logic                  [           MatchBits-1:0] cs_mask_q;
+  logic                  [     EntryCountWidth-1:0] cs_entry_q;
+  logic                  [     EntryCountWidth-1:0] out_index_q;
+  logic                                             lo_valid_q;
+  logic                  [          EntryWidth-1:0] lo_entry_q;
+  logic                                             lo_bad_q;
+
+  logic                  [     ResultWordWidth-1:0] fifo_data_q    [FifoDepth];
+  logic                  [        FifoPtrWidth-1:0] fifo_wr_q;
+  logic                  [        FifoPtrWidth-1:0] fifo_rd_q;
+  logic                  [      FifoCountWidth-1:0] fifo_count_q;
+  logic                  [      FifoCountWidth-1:0] rd_pending_q;
+
+  logic                                             out_valid_q;
+  logic                  [        MntAddrWidth-1:0] out_addr_q;
+  logic                  [     ResultWordWidth-1:0] out_data_q;
+
+  modify_e                                          mod_state_q;
+  logic                  [     ResultWordWidth-1:0] mod_word_q;
+  logic                                             lock_q;
+
+  gbl_mnt_req_t                                     req_q;
+  logic                                             req_copy_q;
+  logic                                             read_c1;
+  logic                                             read_c2;
+  logic                                             read_copy_c1;
+  logic                                             read_copy_c2;
+
+  logic                                             slot_free;
+  logic                                             req_granted;
+  logic                                             load_out;
+  logic                                             load_copy;
+  logic                                             load_mod_read;
+  logic                                             load_mod_write;
+
+  logic                  [       MatchPosWidth-1:0] cs_pos;
+  logic                  [(1 << MatchPosWidth)-1:0] cs_old_bits;
+  logic                  [(1 << MatchPosWidth)-1:0] cs_new_bits;
+  logic                                             cs_any;
+  logic                                             cs_is_new;
+  logic                                             cs_old;
+  logic                                             cs_emit;
+  logic                                             cs_step;
+  logic                                             cs_last_old;
+  logic                                             fifo_pop;
+  logic                                             fifo_push;
+  logic                  [     ResultWordWidth-1:0] fifo_word;
+  logic                  [          EntryWidth-1:0] emit_entry;
+  logic                                             emit_bad;
+  logic                                             word_push;
+  logic                  [        MntAddrWidth-1:0] word_addr;
+  logic                  [     ResultWordWidth-1:0] word_data;
+  logic                                             flush_lo;
+  logic                                             rsp_copy;
+  logic                                             rsp_mod;
+  logic                                             job_done;
+
+  function automatic logic [ResultWordWidth-1:0] pack_word(
+      input logic [EntryWidth-1:0] high, input logic [EntryWidth-1:0] low, input logic bad);
+    return {^{high, low} ^ bad, high, low};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Entry stream
+  // ---------------------------------------------------------------------------
+
+  assign cs_pos = MatchPosWidth'(gbl_route_first_set(128'(cs_mask_q)));
+  assign cs_any = |cs_mask_q;
+  assign cs_is_new = job_q.new_valid && cs_pos == job_q.new_pos;
+  assign cs_old_bits = $bits(cs_old_bits)'(job_q.old_bits);
+  assign cs_new_bits = $bits(cs_new_bits)'(job_q.new_bits);
+  assign cs_old = cs_old_bits[cs_pos];
+  assign cs_emit = cs_is_new || (cs_old && cs_new_bits[cs_pos]);
+  assign cs_last_old = cs_entry_q + 1'b1 == job_q.old_count;
+  assign cs_step = active_q && !job_q.modify && cs_any && (!cs_emit || !out_valid_q)
+      && (!cs_old || fifo_count_q != 0);
+  assign fifo_pop = cs_step && cs_old && (cs_entry_q[0] || cs_last_old);
+
+  assign fifo_word = fifo_data_q[fifo_rd_q];
+  assign emit_entry = cs_is_new ? EntryWidth'(job_q.fwd)
+      : cs_entry_q[0] ? fifo_word[2*EntryWidth-1:EntryWidth] : fifo_word[EntryWidth-1:0];
+  assign emit_bad = !cs_is_new && (^fifo_word);
+
+  assign flush_lo = active_q && !job_q.modify && !cs_any && lo_valid_q && !out_valid_q;
+  assign word_push = (cs_step && cs_emit && out_index_q[0]) || flush_lo;
+  assign word_addr = MntAddrWidth'(job_q.new_base) + MntAddrWidth'(out_index_q >> 1);
+  assign word_data = flush_lo ? pack_word(
+      '0, lo_entry_q, lo_bad_q
+  ) : pack_word(
+      emit_entry, lo_entry_q, lo_bad_q || emit_bad
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------
+
+  assign rsp_copy = mnt_rsp_i.rvalid && read_c2 && read_copy_c2;
+  assign rsp_mod = mnt_rsp_i.rvalid && read_c2 && !read_copy_c2;
+  assign fifo_push = rsp_copy;
+
+  always_ff @(posedge clk_i) begin
+    if (fifo_push) begin
+      fifo_data_q[fifo_wr_q] <= mnt_rsp_i.rdata[ResultWordWidth-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fifo_wr_q    <= '0;
+      fifo_rd_q    <= '0;
+      fifo_count_q <= '0;
+      rd_pending_q <= '0;
+    end else begin
+      if (fifo_push) fifo_wr_q <= fifo_wr_q + 1'b1;
+      if (fifo_pop) fifo_rd_q <= fifo_rd_q + 1'b1;
+      fifo_count_q <= fifo_count_q + FifoCountWidth'(fifo_push) - FifoCountWidth'(fifo_pop);
+      rd_pending_q <= rd_pending_q + FifoCountWidth'(load_copy) - FifoCountWidth'(fifo_push);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Port requests
+  // ---------------------------------------------------------------------------
+
+  // Writes before reads, so the read-ahead never blocks the output
+  assign req_granted = req_q.valid && mnt_gnt_i;
+  assign slot_free = !req_q.valid || mnt_gnt_i;
+  assign load_out = slot_free && out_valid_q;
+  assign load_copy = slot_free && !out_valid_q && active_q && !job_q.modify
+      && rd_index_q != rd_words_q && (rd_pending_q + fifo_count_q) < FifoCountWidth'(FifoDepth);
+  assign load_mod_read = slot_free && mod_state_q == ModRead;
+  assign load_mod_write = slot_free && mod_state_q == ModWrite;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q      <= '0;
+      req_copy_q <= 1'b0;
+    end else if (slot_free) begin
+      req_q.valid <= load_out || load_copy || load_mod_read || load_mod_write;
+      req_q.we    <= load_out || load_mod_write;
+      req_copy_q  <= load_copy;
+      if (load_out) begin
+        req_q.addr  <= out_addr_q;
+        req_q.wdata <= MntDataWidth'(out_data_q);
+      end else if (load_copy) begin
+        req_q.addr <= MntAddrWidth'(job_q.old_base) + MntAddrWidth'(rd_index_q);
+      end else if (load_mod_read) begin
+        req_q.addr <= MntAddrWidth'(job_q.entry >> 1);
+      end else if (load_mod_write) begin
+        req_q.wdata <= MntDataWidth'(mod_word_q);
+      end
+    end
+  end
+
+  assign mnt_req_o   = req_q;
+  assign mnt_lock_o  = lock_q;
+  assign write_gnt_o = req_granted && req_q.we;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_c1      <= 1'b0;
+      read_c2      <= 1'b0;
+      read_copy_c1 <= 1'b0;
+      read_copy_c2 <= 1'b0;
+    end else begin
+      read_c1      <= req_granted && !req_q.we;
+      read_c2      <= read_c1;
+      read_copy_c1 <= req_copy_q;
+      read_copy_c2 <= read_copy_c1;
+    end
+  end
+
+  // Output word register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (word_push) begin
+      out_valid_q <= 1'b1;
+    end else if (load_out) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (word_push) begin
+      out_addr_q <= word_addr;
+      out_data_q <= word_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Modify in place
+  // ---------------------------------------------------------------------------
+
+  // The lock covers the read and the write; a bad word ends it without a write
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mod_state_q <= ModIdle;
+      lock_q      <= 1'b0;
+      bad_q       <= 1'b0;
+    end else begin
+      unique case (mod_state_q)
+        ModIdle: begin
+          if (job_valid_i && !active_q && job_i.modify) begin
+            mod_state_q <= ModRead;
+            bad_q       <= 1'b0;
+          end else if (job_valid_i && !active_q) begin
+            bad_q <= 1'b0;
+          end
+        end
+        ModRead: begin
+          if (load_mod_read) begin
+            mod_state_q <= ModWait;
+            lock_q      <= 1'b1;
+          end
+        end
+        ModWait: begin
+          if (rsp_mod && (^mnt_rsp_i.rdata[ResultWordWidth-1:0])) begin
+            mod_state_q <= ModIdle;
+            lock_q      <= 1'b0;
+            bad_q       <= 1'b1;
+          end else if (rsp_mod) begin
+            mod_state_q <= ModWrite;
+          end
+        end
+        ModWrite: begin
+          if (load_mod_write) mod_state_q <= ModGrant;
+        end
+        ModGrant: begin
+          if (req_granted) begin
+            mod_state_q <= ModIdle;
+            lock_q      <= 1'b0;
+          end
+        end
+        default: mod_state_q <= ModIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_mod) begin
+      if (job_q.entry[0]) begin
+        mod_word_q <= pack_word(EntryWidth'(job_q.fwd), mnt_rsp_i.rdata[EntryWidth-1:0], 1'b0);
+      end else begin
+        mod_word_q <=
+            pack_word(mnt_rsp_i.rdata[2*EntryWidth-1:EntryWidth], EntryWidth'(job_q.fwd), 1'b0);
+      end
+    end
+  end
+
+  assign job_bad_o = bad_q;
+
+  // ---------------------------------------------------------------------------
+  // Job state
+  // ---------------------------------------------------------------------------
+
+  assign job_done = active_q && (job_q.modify ? (mod_state_q == ModIdle && !req_q.valid)
+      : (!cs_any && !lo_valid_q && !out_valid_q && !req_q.valid));
+  assign job_busy_o = active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else if (job_valid_i && !active_q) begin
+      active_q <= 1'b1;
+    end else if (job_done) begin
+      active_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_valid_i && !active_q) begin
+      job_q      <= job_i;
+      rd_words_q <= EntryCountWidth'(({1'b0, job_i.old_count} + 1'b1) >> 1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_index_q  <= '0;
+      cs_mask_q   <= '0;
+      cs_entry_q  <= '0;
+      out_index_q <= '0;
+      lo_valid_q  <= 1'b0;
+    end else if (job_valid_i && !active_q) begin
+      rd_index_q  <= '0;
+      cs_mask_q   <= job_i.modify ? '0 : (job_i.old_bits | job_i.new_bits);
+      cs_entry_q  <= '0;
+      out_index_q <= '0;
+      lo_valid_q  <= 1'b0;
+    end else begin
+      if (load_copy) rd_index_q <= rd_index_q + 1'b1;
+      if (cs_step) cs_mask_q[cs_pos] <= 1'b0;
+      if (cs_step && cs_old) cs_entry_q <= cs_entry_q + 1'b1;
+      if (cs_step && cs_emit) begin
+        out_index_q <= out_index_q + 1'b1;
+        lo_valid_q  <= !out_index_q[0];
+      end else if (flush_lo) begin
+        lo_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cs_step && cs_emit && !out_index_q[0]) begin
+      lo_entry_q <= emit_entry;
+      lo_bad_q   <= emit_bad;
+    end
+  end
+
+endmodule

@@ -1,0 +1,565 @@
+// Route engine back end: allocate, build, commit and free
+//
+// We take a walk and its plan, ask the allocator for every block the plan
+// needs at once, and start every build on its own bank together. When the
+// builds are written and the previous commit's drain mark has passed, one
+// write of an existing word (or the result word of a modify) makes the change
+// visible, and the blocks it unlinked are freed with that write's mark. A
+// command that fails before its commit frees what it took.
+module gbl_route_update
+  import gbl_pkg::*;
+  import gbl_cfg_pkg::*;
+  import gbl_route_pkg::*;
+(
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        walk_ready_i,
+    output logic                                        walk_take_o,
+    output logic                                        plan_load_o,
+    output logic                                        plan_count_o,
+    output logic                                        plan_order_o,
+    input  gbl_route_plan_t                             plan_i,
+    output logic                                        commit_valid_o,
+    output logic                  [     LevelWidth-1:0] commit_level_o,
+    output logic                  [   MntAddrWidth-1:0] commit_row_o,
+    output logic                  [         Levels-1:0] node_job_valid_o,
+    output gbl_route_node_job_t   [         Levels-1:0] node_job_o,
+    input  logic                  [         Levels-1:0] node_busy_i,
+    input  logic                  [         Levels-1:0] node_write_gnt_i,
+    output logic                                        result_job_valid_o,
+    output gbl_route_result_job_t                       result_job_o,
+    input  logic                                        result_busy_i,
+    input  logic                                        result_bad_i,
+    input  logic                                        result_write_gnt_i,
+    output logic                                        cpl_valid_o,
+    input  logic                                        cpl_ready_i,
+    output gbl_eng_cpl_t                                cpl_o,
+    input  logic                  [DrainCountWidth-1:0] admit_count_i,
+    input  logic                  [DrainCountWidth-1:0] retire_count_i,
+    output logic                                        alloc_valid_o,
+    input  logic                                        alloc_ready_i,
+    output gbl_alloc_req_t                              alloc_req_o,
+    input  logic                                        alloc_done_i,
+    input  gbl_alloc_rsp_t                              alloc_rsp_i,
+    output logic                                        free_valid_o,
+    input  logic                                        free_ready_i,
+    output gbl_free_t                                   free_o,
+    output gbl_perr_t                                   perr_o,
+    output logic                  [               31:0] leak_count_o
+);
+
+  // Allocation slots: result array, child array, then one per chain level
+  localparam int unsigned SlotRj = 0;
+  localparam int unsigned SlotCj = 1;
+  localparam int unsigned SlotChain = 2;
+  localparam int unsigned SlotCount = Levels + SlotChain;
+  localparam int unsigned SlotWidth = $clog2(SlotCount);
+  localparam int unsigned FreeWidth = $clog2(FreeCount);
+
+  // Tables read by a computed index have a power-of-two size, so that every
+  // index value reads a defined entry
+  localparam int unsigned SlotTable = 1 << SlotWidth;
+  localparam int unsigned FreeTable = 1 << FreeWidth;
+  localparam int unsigned LevelTable = 1 << LevelWidth;
+  localparam int unsigned BankTable = 1 << LevelIdxBits;
+
+  typedef enum logic [3:0] {
+    UpdIdle      = 4'd0,
+    UpdPlan      = 4'd1,
+    UpdCount     = 4'd2,
+    UpdAlloc     = 4'd3,
+    UpdFreeNow   = 4'd4,
+    UpdBuild     = 4'd5,
+    UpdJobs      = 4'd6,
+    UpdCommit    = 4'd7,
+    UpdCommitRun = 4'd8,
+    UpdFree      = 4'd9,
+    UpdCpl       = 4'd10
+  } upd_e;
+
+  typedef logic [Stride-1:0] chunk_t;
+  typedef logic [PoolAddrWidth-1:0] pool_addr_t;
+  typedef logic [OrderWidth-1:0] order_t;
+
+  upd_e                                 state_q;
+  logic                                 settle_q;
+
+  gbl_status_e                          status_q;
+  logic           [      FreeCount-1:0] free_mask_q;
+
+  // Allocation
+  logic           [      SlotCount-1:0] alloc_need_q;
+  logic           [      SlotCount-1:0] alloc_ok_q;
+  logic                                 alloc_fail_q;
+  logic           [  PoolAddrWidth-1:0] slot_base_q      [SlotTable];
+  logic           [      SlotWidth-1:0] order_fifo_q     [SlotTable];
+  logic           [      SlotWidth-1:0] order_wr_q;
+  logic           [      SlotWidth-1:0] order_rd_q;
+  logic           [        SlotWidth:0] order_count_q;
+  logic           [      SlotWidth-1:0] alloc_slot;
+  logic           [      SlotWidth-1:0] done_slot;
+  logic           [      SlotWidth-1:0] free_now_slot;
+  logic           [      FreeWidth-1:0] free_slot;
+  gbl_alloc_req_t                       free_now_req;
+
+  // Commit
+  logic                                 committed_q;
+  logic           [DrainCountWidth-1:0] mark_q;
+  logic                                 mark_live_q;
+  logic                                 mark_passed;
+  logic                                 free_wait_q;
+  logic                                 free_late_q;
+  logic                                 free_late;
+  logic                                 commit_gnt;
+  logic                                 commit_ready_q;
+  logic           [               31:0] leak_count_q;
+  gbl_perr_t                            perr_q;
+
+  // Build
+  logic           [ ResultPtrWidth-1:0] rj_ptr;
+  logic           [   NodePtrWidth-1:0] cj_base;
+  gbl_node_t                            target_word;
+  gbl_node_t                            e_word;
+  gbl_node_t                            commit_word;
+
+  // Padded tables
+  chunk_t         [     LevelTable-1:0] chunk_table;
+  logic           [      BankTable-1:0] write_gnt_table;
+  pool_addr_t     [      FreeTable-1:0] free_base_table;
+  order_t         [      FreeTable-1:0] free_order_table;
+
+  // ---------------------------------------------------------------------------
+  // Plan strobes and status
+  // ---------------------------------------------------------------------------
+
+  assign plan_load_o  = state_q == UpdIdle && walk_ready_i;
+  assign plan_count_o = state_q == UpdPlan;
+  assign plan_order_o = state_q == UpdCount;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == UpdCount) begin
+      status_q <= plan_i.status;
+    end else if (state_q == UpdAlloc && alloc_need_q == '0 && order_count_q == '0
+                 && alloc_fail_q) begin
+      // Status of a command that fails late
+      status_q <= StNoSpace;
+    end else if (state_q == UpdCommitRun && !settle_q && node_busy_i == '0 && !result_busy_i
+                 && plan_i.modify && result_bad_i) begin
+      status_q <= StParity;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == UpdCount) begin
+      free_mask_q <= plan_i.free_mask;
+    end else if (state_q == UpdFree && free_valid_o && free_ready_i) begin
+      free_mask_q[free_slot] <= 1'b0;
+    end
+  end
+
+  assign walk_take_o = state_q == UpdPlan;
+
+  // ---------------------------------------------------------------------------
+  // Allocation
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [SlotWidth-1:0] first_slot(input logic [SlotCount-1:0] bits);
+    logic [SlotWidth-1:0] slot;
+    slot = '0;
+    for (int idx = SlotCount - 1; idx >= 0; idx--) begin
+      if (bits[idx]) slot = SlotWidth'(idx);
+    end
+    return slot;
+  endfunction
+
+  function automatic logic [FreeWidth-1:0] first_free(input logic [FreeCount-1:0] bits);
+    logic [FreeWidth-1:0] slot;
+    slot = '0;
+    for (int idx = FreeCount - 1; idx >= 0; idx--) begin
+      if (bits[idx]) slot = FreeWidth'(idx);
+    end
+    return slot;
+  endfunction
+
+  // Pool and order of an allocation slot
+  function automatic gbl_alloc_req_t slot_req(
+      input logic [SlotWidth-1:0] slot, input logic [OrderWidth-1:0] rj_order,
+      input logic [PoolIdWidth-1:0] cj_pool, input logic [OrderWidth-1:0] cj_order,
+      input logic [LevelWidth-1:0] target, input logic full);
+    gbl_alloc_req_t req;
+    logic [LevelWidth-1:0] level;
+    level = LevelWidth'(slot - SlotWidth'(SlotChain));
+    if (slot == SlotWidth'(SlotRj)) begin
+      req.pool  = PoolIdWidth'(PoolResult);
+      req.order = rj_order;
+    end else if (slot == SlotWidth'(SlotCj)) begin
+      req.pool  = cj_pool;
+      req.order = cj_order;
+    end else begin
+      req.pool  = PoolIdWidth'(level - 1'b1);
+      req.order = gbl_route_nat_leaf(level, target, full) ? OrderWidth'(0) : OrderWidth'(1);
+    end
+    return req;
+  endfunction
+
+  assign alloc_slot = first_slot(alloc_need_q);
+  assign alloc_valid_o = state_q == UpdAlloc && alloc_need_q != '0;
+  assign alloc_req_o = slot_req(
+      alloc_slot,
+      plan_i.rj_order,
+      PoolIdWidth'(plan_i.cj_level),
+      plan_i.cj_order,
+      plan_i.target,
+      plan_i.full
+  );
+  assign done_slot = order_fifo_q[order_rd_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_need_q  <= '0;
+      alloc_ok_q    <= '0;
+      alloc_fail_q  <= 1'b0;
+      order_wr_q    <= '0;
+      order_rd_q    <= '0;
+      order_count_q <= '0;
+    end else if (state_q == UpdCount) begin
+      alloc_need_q <= '0;
+      alloc_need_q[SlotRj] <= plan_i.rj_valid && plan_i.rj_new_count != '0;
+      alloc_need_q[SlotCj] <= plan_i.cj_valid && plan_i.cj_new_count != '0;
+      for (int unsigned level = 0; level < Levels; level++) begin
+        alloc_need_q[SlotChain+level] <= plan_i.chain_mask[level];
+      end
+      alloc_ok_q    <= '0;
+      alloc_fail_q  <= 1'b0;
+      order_wr_q    <= '0;
+      order_rd_q    <= '0;
+      order_count_q <= '0;
+    end else begin
+      if (alloc_valid_o && alloc_ready_i) begin
+        alloc_need_q[alloc_slot] <= 1'b0;
+        order_wr_q <= order_wr_q + 1'b1;
+      end
+      if (alloc_done_i) begin
+        order_rd_q <= order_rd_q + 1'b1;
+        if (alloc_rsp_i.ok) alloc_ok_q[done_slot] <= 1'b1;
+        else alloc_fail_q <= 1'b1;
+      end
+      if (state_q == UpdFreeNow && free_valid_o && free_ready_i) begin
+        alloc_ok_q[free_now_slot] <= 1'b0;
+      end
+      order_count_q <= order_count_q + (SlotWidth + 1)'(alloc_valid_o && alloc_ready_i)
+          - (SlotWidth + 1)'(alloc_done_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_valid_o && alloc_ready_i) begin
+      order_fifo_q[order_wr_q] <= alloc_slot;
+    end
+    if (alloc_done_i) begin
+      slot_base_q[done_slot] <= alloc_rsp_i.base;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Build jobs
+  // ---------------------------------------------------------------------------
+
+  assign chunk_table = $bits(chunk_table)'(plan_i.chunk);
+  assign write_gnt_table = $bits(write_gnt_table)'(node_write_gnt_i);
+  assign free_base_table = $bits(free_base_table)'(plan_i.free_base);
+  assign free_order_table = $bits(free_order_table)'(plan_i.free_order);
+
+  assign rj_ptr = (plan_i.rj_new_count != '0) ? ResultPtrWidth'(slot_base_q[SlotRj]) << 1 : '0;
+  assign cj_base = (plan_i.cj_new_count != '0) ? NodePtrWidth'(slot_base_q[SlotCj]) : '0;
+
+  always_comb begin
+    target_word = '0;
+    if (plan_i.full) target_word.child_bitmap = ChildBits'(1) << chunk_table[plan_i.target];
+    else target_word.internal_bitmap = InternalBits'(1) << plan_i.pos;
+    target_word.result_base = rj_ptr;
+
+    e_word                  = '0;
+    e_word.child_bitmap     = plan_i.e_child;
+    e_word.internal_bitmap  = plan_i.e_internal;
+    e_word.result_base      = plan_i.e_rb_new ? rj_ptr : plan_i.e_rb;
+    if (plan_i.e_chain) begin
+      e_word.child_base = NodePtrWidth'(slot_base_q[SlotWidth'(SlotChain+2+32'(plan_i.cj_level))]);
+      e_word.child_leaf =
+          gbl_route_nat_leaf(plan_i.cj_level + LevelWidth'(2), plan_i.target, plan_i.full);
+    end
+
+    commit_word = plan_i.commit_word;
+    if (plan_i.commit_rj) begin
+      commit_word.internal_bitmap = plan_i.rj_new_bits[InternalBits-1:0];
+      if (plan_i.commit_level == plan_i.last && !plan_i.commit_leaf) begin
+        commit_word.child_bitmap = plan_i.rj_new_bits[MatchBits-1:InternalBits];
+      end
+      commit_word.result_base = rj_ptr;
+    end
+    if (plan_i.commit_cj) begin
+      commit_word.child_bitmap = plan_i.cj_new_bits;
+      commit_word.child_base   = cj_base;
+      commit_word.child_leaf   = (plan_i.cj_new_count != '0) && plan_i.cj_new_leaf;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned level = 0; level < Levels; level++) begin
+      node_job_valid_o[level] = 1'b0;
+      node_job_o[level] = '0;
+      node_job_o[level].new_valid = 1'b1;
+      node_job_o[level].new_bits = ChildBits'(1);
+      node_job_o[level].new_single = 1'b1;
+      if (state_q == UpdBuild && plan_i.cj_valid && plan_i.cj_new_count != '0
+          && LevelWidth'(level) == plan_i.cj_level + 1'b1) begin
+        node_job_valid_o[level]      = 1'b1;
+        node_job_o[level].old_base   = plan_i.cj_old_base;
+        node_job_o[level].old_leaf   = plan_i.cj_old_leaf;
+        node_job_o[level].old_bits   = plan_i.cj_old_bits;
+        node_job_o[level].new_base   = cj_base;
+        node_job_o[level].new_leaf   = plan_i.cj_new_leaf;
+        node_job_o[level].new_bits   = plan_i.cj_new_bits;
+        node_job_o[level].new_single = plan_i.cj_new_count == ChildCountWidth'(1);
+        node_job_o[level].new_valid  = plan_i.cj_new_valid;
+        node_job_o[level].new_pos    = plan_i.cj_new_pos;
+        node_job_o[level].new_word   = e_word;
+      end else if (state_q == UpdBuild && plan_i.chain_mask[level]) begin
+        node_job_valid_o[level] = 1'b1;
+        node_job_o[level].new_base = NodePtrWidth'(slot_base_q[SlotChain+level]);
+        node_job_o[level].new_leaf =
+            gbl_route_nat_leaf(LevelWidth'(level), plan_i.target, plan_i.full);
+        if (LevelWidth'(level) == plan_i.target) begin
+          node_job_o[level].new_word = target_word;
+        end else begin
+          node_job_o[level].new_word.child_bitmap = ChildBits'(1) << plan_i.chunk[level];
+          if (level + 1 < Levels) begin
+            node_job_o[level].new_word.child_base = NodePtrWidth'(slot_base_q[SlotChain+level+1]);
+          end
+          node_job_o[level].new_word.child_leaf =
+              gbl_route_nat_leaf(LevelWidth'(level + 1), plan_i.target, plan_i.full);
+        end
+      end else if (state_q == UpdCommit && commit_ready_q && !plan_i.modify
+                   && LevelWidth'(level) == plan_i.commit_level) begin
+        node_job_valid_o[level] = 1'b1;
+        node_job_o[level].new_base = NodePtrWidth'({
+          plan_i.commit_row, plan_i.commit_half && plan_i.commit_leaf
+        });
+        node_job_o[level].new_leaf = plan_i.commit_leaf;
+        node_job_o[level].new_word = commit_word;
+      end
+    end
+  end
+
+  always_comb begin
+    result_job_valid_o = 1'b0;
+    result_job_o = '0;
+    result_job_o.old_base = plan_i.rj_old_base;
+    result_job_o.old_count = plan_i.rj_old_count;
+    result_job_o.old_bits = plan_i.rj_old_bits;
+    result_job_o.new_base = WordPtrWidth'(slot_base_q[SlotRj]);
+    result_job_o.new_bits = plan_i.rj_new_bits;
+    result_job_o.new_valid = plan_i.rj_new_valid;
+    result_job_o.new_pos = plan_i.pos;
+    result_job_o.fwd = plan_i.fwd;
+    result_job_o.entry = plan_i.mod_entry;
+    if (state_q == UpdBuild && plan_i.rj_valid && plan_i.rj_new_count != '0) begin
+      result_job_valid_o = 1'b1;
+    end else if (state_q == UpdCommit && commit_ready_q && plan_i.modify) begin
+      result_job_valid_o  = 1'b1;
+      result_job_o.modify = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commit
+  // ---------------------------------------------------------------------------
+
+  // The mark of the last commit is watched every clock and dropped once it has
+  // passed. Marks compare modulo the count width, so a mark left alone would
+  // read as ahead again after half the count range of admissions.
+  assign mark_passed = gbl_mark_passed(retire_count_i, mark_q);
+  assign commit_gnt = state_q == UpdCommitRun && !committed_q
+      && (plan_i.modify ? result_write_gnt_i : write_gnt_table[LevelIdxBits'(plan_i.commit_level)]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_q <= 1'b0;
+    end else if (state_q == UpdIdle) begin
+      committed_q <= 1'b0;
+    end else if (commit_gnt) begin
+      committed_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_q <= '0;
+    end else if (commit_gnt) begin
+      mark_q <= admit_count_i;
+    end
+  end
+
+  // The commit waits on the mark as it stood a clock earlier, which keeps the
+  // retire count off the job loads. A stale ready can't let a commit through
+  // early: the mark only goes live with a commit, and the state machine spends
+  // several clocks between one commit and the next commit state.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_ready_q <= 1'b1;
+    end else begin
+      commit_ready_q <= !mark_live_q || mark_passed;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_live_q <= 1'b0;
+    end else if (commit_gnt) begin
+      mark_live_q <= 1'b1;
+    end else if (mark_live_q && mark_passed) begin
+      mark_live_q <= 1'b0;
+    end
+  end
+
+  assign commit_valid_o = commit_gnt && !plan_i.modify;
+  assign commit_level_o = plan_i.commit_level;
+  assign commit_row_o = plan_i.commit_row;
+
+  // ---------------------------------------------------------------------------
+  // Frees
+  // ---------------------------------------------------------------------------
+
+  assign free_now_slot = first_slot(alloc_ok_q);
+  assign free_slot = first_free(free_mask_q);
+
+  assign free_now_req = slot_req(
+      free_now_slot,
+      plan_i.rj_order,
+      PoolIdWidth'(plan_i.cj_level),
+      plan_i.cj_order,
+      plan_i.target,
+      plan_i.full
+  );
+
+  always_comb begin
+    free_valid_o = 1'b0;
+    free_o = '0;
+    if (state_q == UpdFreeNow) begin
+      free_valid_o = alloc_ok_q != '0;
+      free_o.pool  = free_now_req.pool;
+      free_o.order = free_now_req.order;
+      free_o.base  = slot_base_q[free_now_slot];
+      free_o.now   = 1'b1;
+    end else if (state_q == UpdFree) begin
+      free_valid_o = free_mask_q != '0;
+      free_o.pool  = (free_slot == FreeWidth'(FreeResult)) ? PoolIdWidth'(PoolResult)
+                                                           : PoolIdWidth'(free_slot);
+      free_o.order = free_order_table[free_slot];
+      free_o.base = free_base_table[free_slot];
+      free_o.now = free_late;
+      free_o.mark = mark_q;
+    end
+  end
+
+  // A free whose mark has already passed skips limbo. The choice is made when
+  // a beat is first offered and held with it, because a beat must not change
+  // while it waits.
+  assign free_late = free_wait_q ? free_late_q : !mark_live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_wait_q <= 1'b0;
+      free_late_q <= 1'b0;
+    end else begin
+      free_wait_q <= free_valid_o && !free_ready_i;
+      free_late_q <= free_late;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Control
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= UpdIdle;
+      settle_q <= 1'b0;
+    end else begin
+      settle_q <= 1'b0;
+      unique case (state_q)
+        UpdIdle: begin
+          if (walk_ready_i) state_q <= UpdPlan;
+        end
+        UpdPlan: begin
+          state_q <= UpdCount;
+        end
+        UpdCount: begin
+          if (plan_i.status != StOk) state_q <= UpdCpl;
+          else if (plan_i.modify) state_q <= UpdCommit;
+          else state_q <= UpdAlloc;
+        end
+        UpdAlloc: begin
+          if (alloc_need_q == '0 && order_count_q == '0) begin
+            state_q <= alloc_fail_q ? UpdFreeNow : UpdBuild;
+          end
+        end
+        UpdFreeNow: begin
+          if (alloc_ok_q == '0) state_q <= UpdCpl;
+        end
+        UpdBuild: begin
+          state_q <= UpdJobs;
+        end
+        UpdJobs: begin
+          if (!settle_q && node_busy_i == '0 && !result_busy_i) state_q <= UpdCommit;
+        end
+        UpdCommit: begin
+          if (commit_ready_q) begin
+            settle_q <= 1'b1;
+            state_q  <= UpdCommitRun;
+          end
+        end
+        UpdCommitRun: begin
+          if (!settle_q && node_busy_i == '0 && !result_busy_i) begin
+            state_q <= (plan_i.modify && result_bad_i) ? UpdCpl : UpdFree;
+          end
+        end
+        UpdFree: begin
+          if (free_mask_q == '0) state_q <= UpdCpl;
+        end
+        UpdCpl: begin
+          if (cpl_ready_i) state_q <= UpdIdle;
+        end
+        default: state_q <= UpdIdle;
+      endcase
+    end
+  end
+
+  assign cpl_valid_o = state_q == UpdCpl;
+  always_comb begin
+    cpl_o            = '0;
+    cpl_o.status     = status_q;
+    cpl_o.mark_valid = committed_q && mark_live_q;
+    cpl_o.mark       = mark_q;
+  end
+
+  // Leaked subtrees and the parity report of a modify
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leak_count_q <= '0;
+      perr_q       <= '0;
+    end else begin
+      if (commit_gnt && plan_i.prune) begin
+        leak_count_q <= leak_count_q + 32'(gbl_route_count64(plan_i.leak_bits));
+      end
+      perr_q.valid    <= state_q == UpdCommitRun && !settle_q && node_busy_i == '0
+          && !result_busy_i && plan_i.modify && result_bad_i;
+      perr_q.table_id <= TblResult;
+      perr_q.addr <= MntAddrWidth'(plan_i.mod_entry >> 1);
+    end
+  end
+
+  assign leak_count_o = leak_count_q;
+  assign perr_o = perr_q;
+
+endmodule
