@@ -20,3 +20,6 @@ rtl/chk/gbl_group_region_chk.sv
 rtl/chk/gbl_group_bucket_chk.sv
 rtl/chk/gbl_mnt_share_chk.sv
 rtl/chk/gbl_cmd_cpl_chk.sv
+rtl/chk/gbl_cmd_dispatch_bound_chk.sv
+rtl/chk/gbl_node_alloc_reuse_chk.sv
+rtl/chk/gbl_group_bucket_keep_chk.sv

@@ -1,0 +1,345 @@
+// Formal harness of gbl_group_bucket: member passes keep surviving owners, and aging moves idle buckets
+//
+// One bucket pass in member add (also used for a weight change) or member
+// remove mode, or one aging visit, runs over a group of the formal build. The bucket and member tables are models behind their
+// ports, with free contents at the start, a write taking effect at its grant
+// and a read returning two clocks after it. The quota maps, the member rows
+// and the grants are free, so any quota state the member passes could leave
+// is covered. We assert, at every bucket write, that a bucket whose stored
+// word has good parity and a valid primary keeps that primary, unless the pass
+// removes that primary's slot. A word with bad parity may be rebuilt, as the
+// specification allows. For an aging visit we assert that a write that moves
+// a bucket's primary follows an activity read of that bucket that found it
+// idle at some clock up to the write and that no lookup hit the
+// bucket from that read until the clock before the write's grant; a second
+// assertion also counts a hit in the grant clock itself.
+module gbl_group_keep_fv
+  import gbl_pkg::*;
+  import gbl_cfg_pkg::*;
+#(
+    parameter bit ScanOnly = 1'b0
+) (
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            start_i,
+    input logic                            remove_i,
+    input logic                            scan_i,
+    input logic                            overlay_i,
+    input logic     [  BucketPtrWidth-1:0] bucket_base_i,
+    input logic     [   Log2SizeWidth-1:0] log2_size_i,
+    input logic     [  BucketPtrWidth-1:0] member_base_i,
+    input logic     [  MemberIdxWidth-1:0] slot_i,
+    input logic                            map_clear_i,
+    input logic                            map_set_i,
+    input logic     [  MemberIdxWidth-1:0] map_slot_i,
+    input logic                            above_load_i,
+    input logic     [MemberLimitWidth-1:0] above_count_i,
+    input logic                            time_step_i,
+    input logic     [    ActTimeWidth-1:0] idle_period_i,
+    input gbl_hit_t                        ovl_hit_i,
+    input gbl_hit_t                        und_hit_i,
+    input logic                            bkt_gnt_i,
+    input logic                            act_gnt_i,
+    input logic                            mem_gnt_i
+);
+
+  localparam logic [2:0] ModeAdd = 3'd2;
+  localparam logic [2:0] ModeRemove = 3'd3;
+  localparam logic [2:0] ModeScan = 3'd4;
+  localparam int unsigned ActivityWidth = $bits(gbl_activity_t);
+  localparam int unsigned BucketWidth = $bits(gbl_bucket_t);
+  localparam int unsigned MemberWidth = $bits(gbl_member_t);
+  localparam int unsigned Rows = UnderlayBuckets;
+  localparam int unsigned RowBits = $clog2(Rows);
+
+  typedef logic [RowBits-1:0] row_t;
+
+  // Start in reset, then stay out of it
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_ni == !first_q);
+  end
+
+  // One pass or visit, on a group that fits the tables
+  logic started_q;
+  logic done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else if (start_i) begin
+      started_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (start_i) begin
+      assume (!started_q);
+      assume (!ScanOnly || scan_i);
+      assume ((log2_size_i >= Log2SizeWidth'(GroupLog2Min)) &&
+          (log2_size_i <= Log2SizeWidth'(GroupLog2Max)));
+      assume (scan_i || (32'(bucket_base_i) + (32'(1) << log2_size_i) <= Rows));
+      assume (32'(member_base_i) + MemberCount <= Rows);
+    end
+  end
+
+  // Unit under proof
+  logic         [             1:0] above_any;
+  gbl_mnt_req_t                    bkt_req;
+  gbl_mnt_rsp_t                    bkt_rsp;
+  gbl_mnt_req_t                    act_req;
+  gbl_mnt_rsp_t                    act_rsp;
+  gbl_mnt_req_t                    mem_req;
+  gbl_mnt_rsp_t                    mem_rsp;
+  gbl_perr_t                       perr;
+
+  // Activity time steps by at most one a clock, and the idle period holds
+  logic         [ActTimeWidth-1:0] act_time_q;
+  logic         [ActTimeWidth-1:0] idle_period_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_time_q <= '0;
+    end else begin
+      act_time_q <= act_time_q + ActTimeWidth'(time_step_i);
+    end
+  end
+
+  // Not reset, so that the period chosen in the reset clock holds
+  always_ff @(posedge clk_i) begin
+    idle_period_q <= idle_period_i;
+  end
+
+  always_comb begin
+    if (!first_q) begin
+      assume (idle_period_i == idle_period_q);
+    end
+  end
+
+  gbl_group_bucket u_bucket (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (start_i),
+      .mode_i       (scan_i ? ModeScan : (remove_i ? ModeRemove : ModeAdd)),
+      .overlay_i    (overlay_i),
+      .bucket_base_i(bucket_base_i),
+      .log2_size_i  (log2_size_i),
+      .member_base_i(member_base_i),
+      .slot_i       (slot_i),
+      .act_time_i   (act_time_q),
+      .idle_period_i(idle_period_i),
+      .ovl_hit_i    (ovl_hit_i),
+      .und_hit_i    (und_hit_i),
+      .map_overlay_i(overlay_i),
+      .map_clear_i  (map_clear_i),
+      .map_set_i    (map_set_i),
+      .map_slot_i   (map_slot_i),
+      .above_load_i (above_load_i),
+      .above_count_i(above_count_i),
+      .above_any_o  (above_any),
+      .bkt_req_o    (bkt_req),
+      .bkt_gnt_i    (bkt_gnt_i),
+      .bkt_rsp_i    (bkt_rsp),
+      .act_req_o    (act_req),
+      .act_gnt_i    (act_gnt_i),
+      .act_rsp_i    (act_rsp),
+      .mem_req_o    (mem_req),
+      .mem_gnt_i    (mem_gnt_i),
+      .mem_rsp_i    (mem_rsp),
+      .done_o       (done),
+      .perr_o       (perr)
+  );
+
+  // Grants only for requests; the requests stay within the tables
+  logic bkt_grant;
+  logic mem_grant;
+
+  assign bkt_grant = bkt_gnt_i && bkt_req.valid;
+  assign mem_grant = mem_gnt_i && mem_req.valid;
+
+  always_comb begin
+    assume (!bkt_gnt_i || bkt_req.valid);
+    assume (!act_gnt_i || act_req.valid);
+    assume (!mem_gnt_i || mem_req.valid);
+    if (rst_ni) begin
+      a_bucket_in_range : assert (!bkt_req.valid || (bkt_req.addr < MntAddrWidth'(Rows)));
+      a_member_in_range : assert (!mem_req.valid || (mem_req.addr < MntAddrWidth'(Rows)));
+    end
+  end
+
+  // Bucket and member tables; free contents at the start
+  logic [  BucketWidth:0] bkt_ram_q     [Rows];
+  logic [  MemberWidth:0] mem_ram_q     [Rows];
+  logic [  BucketWidth:0] bkt_data_c1_q;
+  logic [  BucketWidth:0] bkt_data_c2_q;
+  logic [  MemberWidth:0] mem_data_c1_q;
+  logic [  MemberWidth:0] mem_data_c2_q;
+  logic [ActivityWidth:0] act_ram_q     [Rows];
+  logic [ActivityWidth:0] act_data_c1_q;
+  logic [ActivityWidth:0] act_data_c2_q;
+  logic                   bkt_read_c1_q;
+  logic                   bkt_read_c2_q;
+  logic                   mem_read_c1_q;
+  logic                   mem_read_c2_q;
+  logic                   act_read_c1_q;
+  logic                   act_read_c2_q;
+
+  always_ff @(posedge clk_i) begin
+    if (bkt_grant && bkt_req.we) begin
+      bkt_ram_q[row_t'(bkt_req.addr)] <= bkt_req.wdata[BucketWidth:0];
+    end
+    if (mem_grant && mem_req.we) begin
+      mem_ram_q[row_t'(mem_req.addr)] <= mem_req.wdata[MemberWidth:0];
+    end
+    bkt_data_c1_q <= bkt_ram_q[row_t'(bkt_req.addr)];
+    bkt_data_c2_q <= bkt_data_c1_q;
+    mem_data_c1_q <= mem_ram_q[row_t'(mem_req.addr)];
+    mem_data_c2_q <= mem_data_c1_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bkt_read_c1_q <= 1'b0;
+      bkt_read_c2_q <= 1'b0;
+      mem_read_c1_q <= 1'b0;
+      mem_read_c2_q <= 1'b0;
+      act_read_c1_q <= 1'b0;
+      act_read_c2_q <= 1'b0;
+    end else begin
+      bkt_read_c1_q <= bkt_grant && !bkt_req.we;
+      bkt_read_c2_q <= bkt_read_c1_q;
+      mem_read_c1_q <= mem_grant && !mem_req.we;
+      mem_read_c2_q <= mem_read_c1_q;
+      act_read_c1_q <= act_gnt_i && act_req.valid && !act_req.we;
+      act_read_c2_q <= act_read_c1_q;
+    end
+  end
+
+  always_comb begin
+    bkt_rsp        = '0;
+    bkt_rsp.rvalid = bkt_read_c2_q;
+    bkt_rsp.rdata  = MntDataWidth'(bkt_data_c2_q);
+    mem_rsp        = '0;
+    mem_rsp.rvalid = mem_read_c2_q;
+    mem_rsp.rdata  = MntDataWidth'(mem_data_c2_q);
+    act_rsp        = '0;
+    act_rsp.rvalid = act_read_c2_q;
+    act_rsp.rdata  = MntDataWidth'(act_data_c2_q);
+  end
+
+  // Activity table; lookups' own stamps are not modelled, their hits are
+  logic act_grant;
+
+  assign act_grant = act_gnt_i && act_req.valid;
+
+  always_comb begin
+    if (rst_ni) begin
+      a_activity_in_range : assert (!act_req.valid || (act_req.addr < MntAddrWidth'(Rows)));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (act_grant && act_req.we) begin
+      act_ram_q[row_t'(act_req.addr)] <= act_req.wdata[ActivityWidth:0];
+    end
+    act_data_c1_q <= act_ram_q[row_t'(act_req.addr)];
+    act_data_c2_q <= act_data_c1_q;
+  end
+
+  // The aging visit: the activity word it read, and hits on its bucket since
+  logic          scan_read;
+  row_t          scan_row_q;
+  logic          scan_word_valid_q;
+  gbl_activity_t scan_word_q;
+  logic          scan_hit_q;
+  logic          scan_idle_seen_q;
+  logic          level_hit_now;
+  gbl_activity_t act_back;
+
+  assign scan_read = act_grant && !act_req.we;
+  assign act_back = gbl_activity_t'(act_data_c2_q[ActivityWidth-1:0]);
+  assign level_hit_now = (u_bucket.overlay_q ? ovl_hit_i.valid : und_hit_i.valid) &&
+      ((u_bucket.overlay_q ? ovl_hit_i.bucket : und_hit_i.bucket) == BucketPtrWidth'(scan_row_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_row_q        <= '0;
+      scan_word_valid_q <= 1'b0;
+      scan_word_q       <= '0;
+      scan_hit_q        <= 1'b0;
+      scan_idle_seen_q  <= 1'b0;
+    end else begin
+      if (scan_read) begin
+        scan_row_q        <= row_t'(act_req.addr);
+        scan_word_valid_q <= 1'b0;
+        scan_idle_seen_q  <= 1'b0;
+        scan_hit_q        <= 1'b0;
+      end else if (level_hit_now) begin
+        scan_hit_q <= 1'b1;
+      end
+      if (scan_word_valid_q && word_idle(scan_word_q, act_time_q)) begin
+        scan_idle_seen_q <= 1'b1;
+      end
+      if (act_read_c2_q) begin
+        scan_idle_seen_q  <= 1'b0;
+        scan_word_valid_q <= 1'b1;
+        scan_word_q       <= act_back;
+      end
+    end
+  end
+
+  function automatic logic word_idle(gbl_activity_t word, logic [ActTimeWidth-1:0] now);
+    return word.idle_mark || ((now - word.stamp) >= idle_period_i);
+  endfunction
+
+  // Surviving owners keep their buckets
+  logic        [BucketWidth:0] old_word;
+  gbl_bucket_t                 old_bucket;
+  gbl_bucket_t                 new_bucket;
+  logic                        old_good;
+  logic                        owner_survives;
+
+  assign old_word = bkt_ram_q[row_t'(bkt_req.addr)];
+  assign old_bucket = gbl_bucket_t'(old_word[BucketWidth-1:0]);
+  assign new_bucket = gbl_bucket_t'(bkt_req.wdata[BucketWidth-1:0]);
+  assign old_good = !(^old_word);
+  assign owner_survives = old_good && old_bucket.primary.valid &&
+      !(u_bucket.mode_q == ModeRemove && old_bucket.primary.slot == u_bucket.slot_q);
+
+  logic owner_member_pass;
+  logic owner_moved;
+
+  assign owner_member_pass = (u_bucket.mode_q == ModeAdd) || (u_bucket.mode_q == ModeRemove);
+  assign owner_moved = old_good && old_bucket.primary.valid &&
+      (new_bucket.primary != old_bucket.primary);
+
+  always_comb begin
+    if (rst_ni && bkt_grant && bkt_req.we && owner_member_pass) begin
+      a_owner_kept : assert (!owner_survives || (new_bucket.primary == old_bucket.primary));
+    end
+    if (rst_ni && bkt_grant && bkt_req.we && (u_bucket.mode_q == ModeScan) && owner_moved) begin
+      a_scan_moves_idle :
+      assert (scan_word_valid_q && (row_t'(bkt_req.addr) == scan_row_q) && (scan_idle_seen_q || word_idle(
+          scan_word_q, act_time_q
+      )) && !scan_hit_q);
+      a_scan_hit_at_grant : assert (!level_hit_now);
+    end
+  end
+
+  // Reachability
+  always_comb begin
+    c_write_kept : cover (rst_ni && bkt_grant && bkt_req.we && owner_survives);
+    c_write_moved :
+    cover (rst_ni && bkt_grant && bkt_req.we && old_good &&
+        old_bucket.primary.valid && !owner_survives);
+    c_pass_done : cover (rst_ni && started_q && done);
+    c_scan_move :
+    cover (rst_ni && bkt_grant && bkt_req.we && (u_bucket.mode_q == ModeScan) && owner_moved);
+  end
+
+endmodule
