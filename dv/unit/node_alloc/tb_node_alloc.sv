@@ -1,0 +1,1741 @@
+// Unit testbench for gbl_node_alloc, tests selected by +TEST=<name>
+module tb_node_alloc;
+  import gbl_pkg::*;
+  import gbl_cfg_pkg::*;
+  import gbl_node_alloc_pkg::*;
+
+  localparam int unsigned LimboDepth = 32;
+  localparam int unsigned RetireDelay = 54;
+  localparam int unsigned MaxRequestOrder = 7;
+
+  typedef logic [MntDataWidth-1:0] word_t;
+
+  typedef enum byte {
+    UnitFree,
+    UnitLive,
+    UnitLimbo,
+    UnitReserved,
+    UnitLeaked
+  } unit_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+
+  logic                                 clk;
+  logic                                 rst_n;
+  logic                                 init_done;
+  logic                                 ready;
+  logic                                 alloc_valid;
+  logic                                 alloc_ready;
+  gbl_alloc_req_t                       alloc_req;
+  logic                                 alloc_done;
+  gbl_alloc_rsp_t                       alloc_rsp;
+  logic                                 free_valid;
+  logic                                 free_ready;
+  gbl_free_t                            free_data;
+  logic           [DrainCountWidth-1:0] retire_count;
+  gbl_mnt_req_t   [      PoolCount-1:0] dut_req;
+  logic           [      PoolCount-1:0] dut_lock;
+  logic           [      PoolCount-1:0] dut_gnt;
+  gbl_mnt_rsp_t   [      PoolCount-1:0] dut_rsp;
+  gbl_perr_t                            perr;
+  gbl_pool_stat_t [      PoolCount-1:0] pool_stat;
+
+  gbl_node_alloc #(
+      .LimboDepth(LimboDepth)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .init_done_i   (init_done),
+      .ready_o       (ready),
+      .alloc_valid_i (alloc_valid),
+      .alloc_ready_o (alloc_ready),
+      .alloc_req_i   (alloc_req),
+      .alloc_done_o  (alloc_done),
+      .alloc_rsp_o   (alloc_rsp),
+      .free_valid_i  (free_valid),
+      .free_ready_o  (free_ready),
+      .free_i        (free_data),
+      .retire_count_i(retire_count),
+      .mnt_req_o     (dut_req),
+      .mnt_lock_o    (dut_lock),
+      .mnt_gnt_i     (dut_gnt),
+      .mnt_rsp_i     (dut_rsp),
+      .perr_o        (perr),
+      .pool_stat_o   (pool_stat)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Knobs
+  // ---------------------------------------------------------------------------
+
+  string           test_name;
+  bit              seed_given = 1'b0;
+  int unsigned     seed;
+  int unsigned     mix_ops;
+  bit              mix_result_only;
+  bit              debug = 1'b0;
+  bit              started = 1'b0;
+  int unsigned     busy_mode = 1;  // 0 idle, 1 one free cycle in 16, 2 random
+  bit              retire_hold = 1'b0;
+  int unsigned     errors = 0;
+  longint unsigned cycle = 0;
+
+  // Each test runs in a process of its own, started when its name is given,
+  // because the simulator inlines every task into its calling process and one
+  // dispatching process would compile all tests as one function. The test's
+  // process is seeded from +SEED, so its random stream depends on that alone.
+  bit              test_go = 1'b0;
+  bit              test_claimed = 1'b0;
+  bit              test_done = 1'b0;
+
+  `define GBL_TB_RUN(NAME) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == `"NAME`") begin \
+      if (seed_given) process::self().srandom(seed); \
+      test_claimed = 1'b1; \
+      test_``NAME(); \
+      test_done = 1'b1; \
+    end \
+  end
+
+  // A build for a few tests only names them in tb_only.svh, and leaves the rest out
+`ifdef GBL_TB_ONLY
+  `define GBL_TB_TEST(NAME)
+`else
+  `define GBL_TB_TEST(NAME) `GBL_TB_RUN(NAME)
+`endif
+
+  function automatic int unsigned pool_units(int unsigned pool);
+    return gbl_pool_units(pool);
+  endfunction
+
+  function automatic int unsigned pool_bits(int unsigned pool);
+    return $clog2(gbl_pool_units(pool));
+  endfunction
+
+  function automatic logic [TableIdWidth-1:0] pool_table(int unsigned pool);
+    if (pool == PoolResult) return TblResult;
+    return TblNode0 + TableIdWidth'(pool + 1);
+  endfunction
+
+  function automatic bit pool_is_result(int unsigned pool);
+    return pool == PoolResult;
+  endfunction
+
+  // The node free record needs the order and two links in a leaf's internal bitmap
+  function automatic bit pool_usable(int unsigned pool);
+    if (pool_is_result(pool)) return 1'b1;
+    return InternalBits >= OrderWidth + 2 * PoolAddrWidth;
+  endfunction
+
+  function automatic void fail(string text);
+    errors++;
+    $error("%0t: %s", $time, text);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Drain marks: admitted lookups retire a fixed delay later
+  // ---------------------------------------------------------------------------
+
+  // The model counts in 64 bits, so it never wraps; the DUT sees the low 16 bits
+  longint unsigned                       admit_total;
+  longint unsigned                       retire_total;
+  longint unsigned                       admit_history[RetireDelay];
+  logic            [DrainCountWidth-1:0] admit_count;
+
+  assign admit_count  = DrainCountWidth'(admit_total);
+  assign retire_count = DrainCountWidth'(retire_total);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admit_total  <= 0;
+      retire_total <= 0;
+      for (int idx = 0; idx < RetireDelay; idx++) admit_history[idx] <= 0;
+    end else begin
+      admit_total <= admit_total + ((busy_mode != 0) ? 1 : 0);
+      admit_history[0] <= admit_total;
+      for (int idx = 1; idx < RetireDelay; idx++) admit_history[idx] <= admit_history[idx-1];
+      if (!retire_hold) begin
+        retire_total <= (busy_mode != 0) ? admit_history[RetireDelay-1] : admit_total;
+      end
+    end
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------
+  // Tables: per pool a lock-keeping share, the port arbiter and the RAM
+  // ---------------------------------------------------------------------------
+
+  gbl_mnt_req_t                 eng_req           [PoolCount];
+  logic                         eng_lock          [PoolCount];
+  logic         [PoolCount-1:0] eng_gnt;
+  gbl_mnt_rsp_t [PoolCount-1:0] eng_rsp;
+  gbl_mnt_req_t                 raw_req           [PoolCount];
+  logic         [PoolCount-1:0] raw_gnt;
+  gbl_mnt_rsp_t [PoolCount-1:0] raw_rsp;
+  logic                         init_run;
+  logic         [PoolCount-1:0] init_finished;
+  logic         [PoolCount-1:0] lock_overlap_seen;
+
+  for (genvar pool = 0; pool < PoolCount; pool++) begin : g_table
+    localparam logic [TableIdWidth-1:0] TableId = (pool == PoolResult) ? TblResult :
+        TblNode0 + TableIdWidth'(pool + 1);
+    localparam int unsigned Rows = gbl_table_rows(TableId);
+    localparam int unsigned Width = gbl_table_width(TableId);
+    localparam int unsigned AddrBits = $clog2(Rows);
+
+    gbl_mnt_req_t [ MntReqs-1:0] arb_req;
+    logic         [ MntReqs-1:0] arb_gnt;
+    gbl_mnt_rsp_t [ MntReqs-1:0] arb_rsp;
+    logic                        lk_req;
+    logic         [AddrBits-1:0] lk_addr;
+    logic                        sram_req;
+    logic                        sram_we;
+    logic         [AddrBits-1:0] sram_addr;
+    logic         [   Width-1:0] sram_wdata;
+    logic         [   Width-1:0] sram_rdata;
+    logic         [  AddrBits:0] init_row;
+    logic         [         3:0] slot;
+
+    // Lookup load
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot    <= 4'(pool);
+        lk_req  <= 1'b0;
+        lk_addr <= '0;
+      end else begin
+        slot    <= slot + 4'd1;
+        lk_addr <= AddrBits'($urandom);
+        unique case (busy_mode)
+          1: lk_req <= (slot + 4'd1) != 4'd15;
+          2: lk_req <= ((slot + 4'd1) != 4'd15) && ($urandom_range(99, 0) < 70);
+          default: lk_req <= 1'b0;
+        endcase
+      end
+    end
+
+    // Initialization: every row to zero
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        init_row <= '0;
+      end else if (init_run && arb_gnt[MntInit]) begin
+        init_row <= init_row + 1'b1;
+      end
+    end
+
+    assign init_finished[pool] = 32'(init_row) >= Rows;
+    assign arb_req[MntInit] = '{
+            valid: init_run && !init_finished[pool],
+            we: 1'b1,
+            fill: 1'b0,
+            addr: MntAddrWidth'(init_row),
+            wdata: '0
+        };
+
+    // Two-to-one share: a locked read keeps the port for its owner
+    logic share_owner_valid_q;
+    logic share_owner_dut_q;
+    logic share_last_dut_q;
+    logic share_wait_valid_q;
+    logic share_wait_dut_q;
+    logic pick_dut;
+    logic pick_eng;
+    logic dut_owns;
+    logic eng_owns;
+    logic [1:0] share_rd_dut_q;
+    logic [1:0] share_rd_eng_q;
+
+    assign dut_owns = share_owner_valid_q && share_owner_dut_q && dut_lock[pool];
+    assign eng_owns = share_owner_valid_q && !share_owner_dut_q && eng_lock[pool];
+
+    always_comb begin
+      pick_dut = 1'b0;
+      pick_eng = 1'b0;
+      if (dut_owns) pick_dut = dut_req[pool].valid;
+      else if (eng_owns) pick_eng = eng_req[pool].valid;
+      else if (share_wait_valid_q) begin
+        // A request shown to the arbiter stays until granted
+        pick_dut = share_wait_dut_q;
+        pick_eng = !share_wait_dut_q;
+      end else if (dut_req[pool].valid && eng_req[pool].valid) begin
+        pick_dut = !share_last_dut_q;
+        pick_eng = share_last_dut_q;
+      end else begin
+        pick_dut = dut_req[pool].valid;
+        pick_eng = eng_req[pool].valid;
+      end
+    end
+
+    assign arb_req[MntEngine] = pick_dut ? dut_req[pool] : (pick_eng ? eng_req[pool] : '0);
+    assign dut_gnt[pool]      = pick_dut && arb_gnt[MntEngine];
+    assign eng_gnt[pool]      = pick_eng && arb_gnt[MntEngine];
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        share_owner_valid_q <= 1'b0;
+        share_owner_dut_q   <= 1'b0;
+        share_last_dut_q    <= 1'b0;
+        share_rd_dut_q      <= '0;
+        share_rd_eng_q      <= '0;
+        share_wait_valid_q  <= 1'b0;
+        share_wait_dut_q    <= 1'b0;
+      end else begin
+        share_wait_valid_q <= (pick_dut || pick_eng) && !arb_gnt[MntEngine];
+        share_wait_dut_q   <= pick_dut;
+        if (arb_gnt[MntEngine]) share_last_dut_q <= pick_dut;
+        if (share_owner_valid_q && !(share_owner_dut_q ? dut_lock[pool] : eng_lock[pool])) begin
+          share_owner_valid_q <= 1'b0;
+        end
+        if (dut_gnt[pool] && !dut_req[pool].we && dut_lock[pool]) begin
+          share_owner_valid_q <= 1'b1;
+          share_owner_dut_q   <= 1'b1;
+        end
+        if (eng_gnt[pool] && !eng_req[pool].we && eng_lock[pool]) begin
+          share_owner_valid_q <= 1'b1;
+          share_owner_dut_q   <= 1'b0;
+        end
+        share_rd_dut_q <= {share_rd_dut_q[0], dut_gnt[pool] && !dut_req[pool].we};
+        share_rd_eng_q <= {share_rd_eng_q[0], eng_gnt[pool] && !eng_req[pool].we};
+      end
+    end
+
+    assign dut_rsp[pool]           = '{rvalid: share_rd_dut_q[1], rdata: arb_rsp[MntEngine].rdata};
+    assign eng_rsp[pool]           = '{rvalid: share_rd_eng_q[1], rdata: arb_rsp[MntEngine].rdata};
+    assign lock_overlap_seen[pool] = dut_lock[pool] && eng_lock[pool] && share_owner_valid_q;
+
+    assign arb_req[MntRaw]         = raw_req[pool];
+    assign raw_gnt[pool]           = arb_gnt[MntRaw];
+    assign raw_rsp[pool]           = arb_rsp[MntRaw];
+    assign arb_req[MntScrub]       = '0;
+
+    gbl_port_arbiter #(
+        .Depth(Rows),
+        .Width(Width)
+    ) u_arbiter (
+        .clk_i       (clk),
+        .rst_ni      (rst_n),
+        .lk_req_i    (lk_req),
+        .lk_we_i     (1'b0),
+        .lk_addr_i   (lk_addr),
+        .lk_wdata_i  ('0),
+        .mnt_req_i   (arb_req),
+        .mnt_gnt_o   (arb_gnt),
+        .mnt_rsp_o   (arb_rsp),
+        .sram_req_o  (sram_req),
+        .sram_we_o   (sram_we),
+        .sram_addr_o (sram_addr),
+        .sram_wdata_o(sram_wdata),
+        .sram_rdata_i(sram_rdata)
+    );
+
+    gbl_sram_sp #(
+        .Depth(Rows),
+        .Width(Width)
+    ) u_sram (
+        .clk_i  (clk),
+        .rst_ni (rst_n),
+        .req_i  (sram_req),
+        .we_i   (sram_we),
+        .addr_i (sram_addr),
+        .wdata_i(sram_wdata),
+        .rdata_o(sram_rdata)
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Requesters: engine model and raw access, driven between clock edges
+  // ---------------------------------------------------------------------------
+
+  bit              eng_busy       [PoolCount];
+  bit              free_port_busy;
+
+  // ---------------------------------------------------------------------------
+  // Reference model of the pools, written from the specification
+  // ---------------------------------------------------------------------------
+
+  unit_state_e     unit_state     [PoolCount] [];
+  longint unsigned unit_mark      [PoolCount] [];
+  int unsigned     last_free_cycle[PoolCount];
+
+  typedef struct {
+    int unsigned base;
+    int unsigned order;
+    word_t       pattern;
+    bit          filled;
+    bit          freeing;
+  } live_block_t;
+
+  live_block_t live[PoolCount][$];
+
+  typedef struct {
+    int unsigned     pool;
+    int unsigned     base;
+    int unsigned     order;
+    longint unsigned mark;
+  } limbo_block_t;
+
+  limbo_block_t model_limbo[$];
+
+  typedef struct {
+    int unsigned     pool;
+    int unsigned     order;
+    longint unsigned accepted;
+    bit              strict;
+  } pending_alloc_t;
+
+  pending_alloc_t pending           [$];
+  int unsigned    perr_count;
+  gbl_perr_t      perr_seen         [$];
+  int unsigned    done_count;
+  int unsigned    fail_count;
+  bit             strict_all = 1'b0;
+  int unsigned    last_base;
+  bit             last_ok;
+
+  function automatic int unsigned count_units(int unsigned pool, unit_state_e state);
+    int unsigned total = 0;
+    foreach (unit_state[pool][unit]) if (unit_state[pool][unit] == state) total++;
+    return total;
+  endfunction
+
+  // Free units before each unit, rebuilt for each check that needs it
+  int unsigned free_prefix[];
+
+  function automatic void build_prefix(int unsigned pool);
+    free_prefix = new[pool_units(pool) + 1];
+    free_prefix[0] = 0;
+    for (int unsigned unit = 0; unit < pool_units(pool); unit++) begin
+      free_prefix[unit+1] = free_prefix[unit] + ((unit_state[pool][unit] == UnitFree) ? 1 : 0);
+    end
+  endfunction
+
+  function automatic bit range_free(int unsigned base, int unsigned order);
+    return free_prefix[base+(1<<order)] - free_prefix[base] == (1 << order);
+  endfunction
+
+  // A buddy system's free blocks are the maximal free aligned blocks
+  function automatic bit block_maximal(int unsigned pool, int unsigned base, int unsigned order);
+    int unsigned parent;
+    if (!range_free(base, order)) return 1'b0;
+    if (order + 1 >= pool_bits(pool)) return 1'b1;
+    parent = base & ~((2 << order) - 1);
+    return !range_free(parent, order + 1);
+  endfunction
+
+  // Smallest order at or above the request that has a free block
+  function automatic int expected_order(int unsigned pool, int unsigned order);
+    build_prefix(pool);
+    for (int unsigned k = order; k < pool_bits(pool); k++) begin
+      for (int unsigned base = 0; base < pool_units(pool); base += (1 << k)) begin
+        if (block_maximal(pool, base, k)) return k;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit any_free_block(int unsigned pool, int unsigned order);
+    build_prefix(pool);
+    for (int unsigned base = 0; base < pool_units(pool); base += (1 << order)) begin
+      if (range_free(base, order)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned limbo_units(int unsigned pool);
+    return count_units(pool, UnitLimbo);
+  endfunction
+
+  // Pattern for a live block's first unit, never a free record
+  function automatic word_t live_pattern(int unsigned pool, int unsigned base, int unsigned order);
+    word_t word;
+    word = '0;
+    if (pool_is_result(pool)) begin
+      word[0+:FwdWidth] = FwdWidth'($urandom);
+      word[ResultEntryWidth+:FwdWidth] = FwdWidth'($urandom);
+      word[ResultWordWidth-1] = ^word[ResultWordWidth-2:0];
+    end else begin
+      for (int half = 0; half < 2; half++) begin
+        logic [HalfWidth-1:0] leaf;
+        leaf = {$urandom, $urandom, $urandom};
+        leaf[0] = 1'b0;
+        leaf[HalfWidth-1] = 1'b0;
+        leaf[HalfWidth-1] = ^leaf;
+        word[half*HalfWidth+:HalfWidth] = leaf;
+      end
+    end
+    return word;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Allocation and free drivers
+  // ---------------------------------------------------------------------------
+
+  // Responses, checked against the model in request order
+  always @(negedge clk) begin
+    if (started && rst_n && alloc_done) begin
+      pending_alloc_t request;
+      done_count++;
+      if (pending.size() == 0) begin
+        fail("alloc_done without a request");
+      end else begin
+        request = pending.pop_front();
+        if (debug)
+          $display(
+              "%0t: alloc pool %0d order %0d -> ok %0d base %0d",
+              $time,
+              request.pool,
+              request.order,
+              alloc_rsp.ok,
+              alloc_rsp.base
+          );
+        last_ok   = alloc_rsp.ok;
+        last_base = alloc_rsp.base;
+        check_response(request, alloc_rsp);
+      end
+    end
+    if (started && rst_n && perr.valid) begin
+      perr_count++;
+      perr_seen.push_back(perr);
+      $display("%0t: parity report table %0d row %0d", $time, perr.table_id, perr.addr);
+    end
+  end
+
+  function automatic void check_response(pending_alloc_t request, gbl_alloc_rsp_t rsp);
+    int unsigned pool = request.pool;
+    int unsigned order = request.order;
+    int unsigned base = rsp.base;
+    if (pool >= PoolCount) begin
+      if (rsp.ok) fail("allocation from a missing pool succeeded");
+      return;
+    end
+    if (!rsp.ok) begin
+      fail_count++;
+      if (order < pool_bits(pool) && last_free_cycle[pool] < request.accepted) begin
+        if (limbo_units(pool) != 0)
+          fail($sformatf("pool %0d failed order %0d with blocks in limbo", pool, order));
+        if (any_free_block(pool, order))
+          fail($sformatf("pool %0d failed order %0d with space", pool, order));
+      end
+      return;
+    end
+    if (order >= pool_bits(pool)) begin
+      fail($sformatf("pool %0d granted order %0d beyond its size", pool, order));
+      return;
+    end
+    if ((base & ((1 << order) - 1)) != 0 || base + (1 << order) > pool_units(pool)) begin
+      fail($sformatf("pool %0d order %0d base %0d misaligned or out of range", pool, order, base));
+      return;
+    end
+    if ((request.strict || strict_all) && last_free_cycle[pool] < request.accepted) begin
+      int expect_order = expected_order(pool, order);
+      if (expect_order < 0 || (base & ((1 << expect_order) - 1)) != 0 || !block_maximal(
+              pool, base, expect_order
+          )) begin
+        fail($sformatf(
+             "pool %0d order %0d: block %0d is not the base of a free block of order %0d",
+             pool,
+             order,
+             base,
+             expect_order
+             ));
+      end
+    end
+    for (int unsigned unit = base; unit < base + (1 << order); unit++) begin
+      unique case (unit_state[pool][unit])
+        UnitFree: ;
+        UnitLimbo: begin
+          if (retire_total < unit_mark[pool][unit]) begin
+            fail($sformatf("pool %0d unit %0d reused before its mark passed", pool, unit));
+          end
+        end
+        UnitLive: fail($sformatf("pool %0d unit %0d handed out while live", pool, unit));
+        UnitReserved: fail($sformatf("pool %0d reserved unit handed out", pool));
+        UnitLeaked: fail($sformatf("pool %0d leaked unit %0d handed out", pool, unit));
+        default: ;
+      endcase
+      unit_state[pool][unit] = UnitLive;
+    end
+    live[pool].push_back('{base: base, order: order, pattern: '0, filled: 1'b0, freeing: 1'b0
+                         });
+  endfunction
+
+  // Engine model: fill a live block's first unit, check it before the free
+  function automatic int unsigned unit_row(int unsigned pool, int unsigned unit);
+    return pool_is_result(pool) ? unit : unit >> 1;
+  endfunction
+
+  function automatic int find_live(int unsigned pool, int unsigned base);
+    foreach (live[pool][idx]) if (live[pool][idx].base == base) return idx;
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sequencing helpers
+  // ---------------------------------------------------------------------------
+
+  task automatic wait_clocks(int unsigned clocks);
+    repeat (clocks) @(negedge clk);
+  endtask
+
+  // Blocks whose mark has passed leave limbo, in free order
+  function automatic void model_release();
+    while (model_limbo.size() != 0 && retire_total >= model_limbo[0].mark) begin
+      limbo_block_t block = model_limbo.pop_front();
+      for (int unsigned unit = block.base; unit < block.base + (1 << block.order); unit++) begin
+        if (unit_state[block.pool][unit] == UnitLimbo) unit_state[block.pool][unit] = UnitFree;
+      end
+    end
+  endfunction
+
+  always @(negedge clk) if (started && rst_n) model_release();
+
+  function automatic int unsigned random_order(int unsigned pool);
+    int unsigned limit = pool_bits(pool) - 1;
+    int unsigned order;
+    if (limit > MaxRequestOrder) limit = MaxRequestOrder;
+    order = $urandom_range(limit, 0);
+    if ($urandom_range(3, 0) != 0) order = order / 2;
+    return order;
+  endfunction
+
+  function automatic int unsigned random_pool(bit result_only);
+    int unsigned pool;
+    if (result_only) return PoolResult;
+    do pool = $urandom_range(PoolCount - 1, 0); while (!pool_usable(pool));
+    return pool;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  // Split every pool down to order 0, then free and check the lists merge back
+  task automatic test_split_coalesce();
+    strict_all = 1'b1;
+    for (int pool = 0; pool < PoolCount; pool++) begin
+      if (!pool_usable(pool)) continue;
+      for (int round = 0; round < 6; round++) begin
+        alloc_send(pool, random_order(pool));
+        wait_done();
+      end
+      alloc_send(pool, 0);
+      wait_done();
+    end
+    for (int pool = 0; pool < PoolCount; pool++) begin
+      foreach (live[pool][idx]) engine_fill(pool, live[pool][idx].base);
+    end
+    wait_quiet();
+    check_stats("after splits");
+    for (int pool = 0; pool < PoolCount; pool++) begin
+      live[pool].shuffle();
+    end
+    free_all(1'b1);
+    wait_quiet();
+    check_stats("after frees");
+    for (int pool = 0; pool < PoolCount; pool++) begin
+      if (pool_usable(pool)) check_initial_lists(pool);
+    end
+  endtask
+
+  // Frees wait in limbo until their mark passes
+  task automatic test_limbo_release();
+    int unsigned pool = random_pool(!pool_usable(0));
+    int unsigned bases[$];
+    for (int idx = 0; idx < 8; idx++) begin
+      alloc_send(pool, 0);
+      wait_done();
+      bases.push_back(last_base);
+    end
+    retire_hold = 1'b1;
+    foreach (bases[idx]) engine_free(pool, bases[idx], 1'b0);
+    wait_clocks(300);
+    check_stats("limbo held");
+    if (u_dut.limbo_count_q != 8) fail("limbo does not hold the eight frees");
+    // Allocations meanwhile must not get the blocks in limbo
+    for (int idx = 0; idx < 4; idx++) begin
+      alloc_send(pool, 0);
+      wait_done();
+    end
+    retire_hold = 1'b0;
+    wait_quiet();
+    check_stats("limbo released");
+    free_all(1'b0);
+    wait_quiet();
+    check_stats("all free");
+    check_initial_lists(pool);
+  endtask
+
+  // An exhausted pool waits for a block in limbo, fails once limbo is empty,
+  // and recovers when blocks come back.
+  task automatic test_exhaust();
+    int unsigned pool = random_pool(!pool_usable(0));
+    int unsigned order = pool_bits(pool) > 4 ? pool_bits(pool) - 4 : 0;
+    int unsigned got = 0;
+    int unsigned victim;
+    do begin
+      alloc_send(pool, order);
+      wait_done();
+      if (last_ok) got++;
+    end while (last_ok);
+    if (got != (1 << (pool_bits(pool) - order)) - 1) begin
+      fail($sformatf("pool %0d gave %0d blocks of order %0d", pool, got, order));
+    end
+    // Small blocks still fill the tail
+    do begin
+      alloc_send(pool, 0);
+      wait_done();
+    end while (last_ok);
+    check_stats("exhausted");
+    retire_hold = 1'b1;
+    victim = live[pool][$].base;
+    foreach (live[pool][idx]) if (live[pool][idx].order == 0) victim = live[pool][idx].base;
+    if (live[pool][find_live(pool, victim)].order != 0) fail("no order-0 block to free");
+    engine_free(pool, victim, 1'b0);
+    wait_clocks(20);
+    alloc_send(pool, 0);
+    wait_clocks(400);
+    if (pending.size() != 1) fail("allocation did not wait for the block in limbo");
+    retire_hold = 1'b0;
+    wait_done();
+    if (!last_ok || last_base != victim) fail("waiting allocation did not get the released block");
+    alloc_send(pool, 0);
+    wait_done();
+    if (last_ok) fail("exhausted pool gave a block");
+    free_all(1'b1);
+    wait_quiet();
+    check_stats("recovered");
+    check_initial_lists(pool);
+  endtask
+
+  // A full limbo stalls frees bound for it, not frees of unpublished blocks
+  task automatic test_limbo_full();
+    int unsigned pool = random_pool(!pool_usable(0));
+    int unsigned stalled = 0;
+    int unsigned last_base;
+    for (int idx = 0; idx < LimboDepth + 3; idx++) begin
+      alloc_send(pool, 0);
+      wait_done();
+    end
+    for (int idx = 0; idx < live[pool].size(); idx++) engine_fill(pool, live[pool][idx].base);
+    retire_hold = 1'b1;
+    for (int idx = 0; idx < LimboDepth; idx++) engine_free(pool, live[pool][0].base, 1'b0);
+    wait_clocks(50);
+    if (u_dut.limbo_count_q != LimboDepth) fail("limbo not full");
+    // A free of an unpublished block still goes through
+    engine_free(pool, live[pool][0].base, 1'b1);
+    // One more limbo free waits on the port until the marks pass
+    last_base = live[pool][0].base;
+    fork
+      engine_free(pool, last_base, 1'b0);
+    join_none
+    repeat (300) begin
+      @(negedge clk);
+      #1;
+      if (free_valid && free_ready) stalled++;
+    end
+    if (stalled != 0) fail("free_ready high with a full limbo");
+    if (!free_valid) fail("the limbo free was not offered");
+    if (u_dut.limbo_count_q != LimboDepth) fail("limbo changed while the marks were held");
+    retire_hold = 1'b0;
+    wait fork;
+    free_all(1'b0);
+    wait_quiet();
+    check_stats("limbo drained");
+    check_initial_lists(pool);
+  endtask
+
+  // A flipped bit in a listed record abandons that list
+  task automatic test_bad_link();
+    int unsigned pool = random_pool(!pool_usable(0));
+    int unsigned order = (pool_bits(pool) > 3) ? 2 : 0;
+    int unsigned victim = pool_units(pool) - (2 << order);
+    int unsigned row = unit_row(pool, victim);
+    int unsigned bit_index;
+    word_t rdata;
+    raw_access(pool, 1'b0, row, '0, rdata);
+    if (pool_is_result(pool)) bit_index = $urandom_range(2 * ResultEntryWidth - 1, 0);
+    else bit_index = (victim % 2) * HalfWidth + $urandom_range(HalfWidth - 2, 0);
+    rdata[bit_index] = !rdata[bit_index];
+    raw_access(pool, 1'b1, row, rdata, rdata);
+    alloc_send(pool, order);
+    wait_done();
+    wait_clocks(10);
+    if (perr_count != 1) fail($sformatf("%0d parity reports, expected one", perr_count));
+    else if (perr_seen[0].table_id != pool_table(pool) || perr_seen[0].addr != row) begin
+      fail($sformatf(
+           "parity report table %0d row %0d, expected %0d row %0d",
+           perr_seen[0].table_id,
+           perr_seen[0].addr,
+           pool_table(
+               pool
+           ),
+           row
+           ));
+    end
+    for (int unsigned unit = victim; unit < victim + (1 << order); unit++) begin
+      if (unit_state[pool][unit] == UnitLive) fail("the block with the bad record was handed out");
+      unit_state[pool][unit] = UnitLeaked;
+    end
+    if (!last_ok) fail("allocation after the bad record failed although a larger block is free");
+    // Work on and check that the leaked block never comes back
+    repeat (40) begin
+      alloc_send(pool, random_order(pool));
+      wait_done();
+    end
+    free_all(1'b1);
+    wait_quiet();
+    check_stats("after bad link");
+    if (perr_count != 1) fail("parity reported again");
+  endtask
+
+  // Free record fields, as the allocator lays them out
+  localparam int unsigned NodeNextLsb = ResultPtrWidth + OrderWidth + PoolAddrWidth;
+
+  function automatic void check_buddies(int unsigned order, int unsigned lower, int unsigned upper);
+    if ((lower ^ upper) != (1 << order))
+      fail($sformatf("setup: %0d and %0d are not buddies", lower, upper));
+  endfunction
+
+  function automatic void mark_leaked(int unsigned pool, int unsigned base, int unsigned order);
+    for (int unsigned unit = base; unit < base + (1 << order); unit++) begin
+      unit_state[pool][unit] = UnitLeaked;
+    end
+  endfunction
+
+  function automatic void check_reports(int unsigned count, int unsigned pool, int unsigned row);
+    if (perr_count != count) fail($sformatf("%0d parity reports, expected %0d", perr_count, count));
+    foreach (perr_seen[idx]) begin
+      if (perr_seen[idx].table_id != pool_table(pool) || perr_seen[idx].addr != row) begin
+        fail($sformatf(
+             "parity report table %0d row %0d, expected %0d row %0d",
+             perr_seen[idx].table_id,
+             perr_seen[idx].addr,
+             pool_table(
+                 pool
+             ),
+             row
+             ));
+      end
+    end
+  endfunction
+
+  // Frees that build a list of the initial block and three upper buddies, head first
+  localparam int unsigned UpperFirst[4] = '{6, 4, 2, 0};
+
+  // A free whose buddy heads its list with a bad link drops that list, which
+  // holds only the buddy, and starts a new one with the freed block.
+  task automatic test_bad_head_link();
+    int unsigned pool = random_pool(!pool_usable(0));
+    int unsigned order = (pool_bits(pool) > 4) ? 1 : 0;
+    int unsigned bases[$];
+    alloc_bases(pool, order, 3, bases);
+    check_buddies(order, bases[1], bases[2]);
+    engine_free(pool, bases[2], 1'b1);
+    wait_quiet();
+    // An odd unit is never the base of a block of order one or more. The
+    // reserved last unit is no block either, but in a pool of 2^n units it
+    // reads as the null link, which is right for the only block on a list.
+    record_change(pool, bases[2], 1'b0, (order > 0) ? bases[2] + 1 : pool_units(pool) - 1);
+    engine_free(pool, bases[1], 1'b1);
+    wait_quiet();
+    mark_leaked(pool, bases[2], order);
+    check_reports(1, pool, unit_row(pool, bases[2]));
+    check_stats("after bad head link");
+    expect_alloc(pool, order, bases[1]);
+    repeat (3) begin
+      alloc_send(pool, order, 1'b1);
+      wait_done();
+    end
+    free_all(1'b1);
+    wait_quiet();
+    check_stats("after frees");
+    check_reports(1, pool, unit_row(pool, bases[2]));
+  endtask
+
+  // An unlink that meets a bad neighbour of the buddy frees the block alone
+  // and keeps the list in service.
+  task automatic test_bad_neighbour();
+    int unsigned pool = random_pool(!pool_usable(0));
+    int unsigned order = (pool_bits(pool) > 5) ? 1 : 0;
+    int unsigned bases[$];
+    int unsigned victim;
+    // The initial block of the order, then three buddy pairs
+    alloc_bases(pool, order, 7, bases);
+    check_buddies(order, bases[1], bases[2]);
+    check_buddies(order, bases[3], bases[4]);
+    check_buddies(order, bases[5], bases[6]);
+    // List: initial block, upper 1, upper 2, upper 3
+    foreach (UpperFirst[idx]) engine_free(pool, bases[UpperFirst[idx]], 1'b1);
+    wait_quiet();
+    victim = $urandom_range(1, 0) ? bases[2] : bases[6];
+    record_change(pool, victim, 1'b1, 0);
+    engine_free(pool, bases[3], 1'b1);
+    wait_quiet();
+    check_reports(1, pool, unit_row(pool, victim));
+    check_stats("after bad neighbour");
+    expect_alloc(pool, order, bases[3]);
+    expect_alloc(pool, order, bases[0]);
+    check_stats("list in service");
+    check_reports(1, pool, unit_row(pool, victim));
+  endtask
+
+  // The initial block of the order and four buddy pairs, the uppers freed
+  // behind a bad head, then an allocation that drops the list and splits a
+  // larger block, leaving one block listed
+  task automatic drop_list_with_leftovers(input int unsigned pool, input int unsigned order,
+                                          ref int unsigned bases[$]);
+    alloc_bases(pool, order, 9, bases);
+    for (int pair = 0; pair < 4; pair++) check_buddies(order, bases[2*pair+1], bases[2*pair+2]);
+    foreach (UpperFirst[idx]) engine_free(pool, bases[UpperFirst[idx]], 1'b1);
+    wait_quiet();
+    record_change(pool, bases[0], 1'b1, 0);
+    foreach (UpperFirst[idx]) mark_leaked(pool, bases[UpperFirst[idx]], order);
+    alloc_send(pool, order);
+    wait_done();
+    check_reports(1, pool, unit_row(pool, bases[0]));
+  endtask
+
+  // A bad head abandons its list, and the blocks behind it keep their records.
+  // A later free next to one of them must leave the refilled list alone, and
+  // reads nothing around the left-behind block, so the bad head is reported once.
+  task automatic test_bad_leftover();
+    int unsigned pool = random_pool(!pool_usable(0));
+    int unsigned order = (pool_bits(pool) > 6) ? 1 : 0;
+    int unsigned bases[$];
+    drop_list_with_leftovers(pool, order, bases);
+    // Two blocks listed, then the free next to a left-behind block
+    engine_free(pool, bases[8], 1'b1);
+    wait_quiet();
+    engine_free(pool, bases[1], 1'b1);
+    wait_quiet();
+    check_reports(1, pool, unit_row(pool, bases[0]));
+    check_stats("after the free next to a left-behind block");
+    expect_alloc(pool, order, bases[1]);
+    expect_alloc(pool, order, bases[8]);
+    check_stats("list in service");
+  endtask
+
+  // A left-behind block whose neighbours still link back to it is not merged
+  // with either: its units stay leaked and the refilled list keeps its count.
+  task automatic test_bad_leftover_merge();
+    int unsigned pool = random_pool(!pool_usable(0));
+    int unsigned order = (pool_bits(pool) > 6) ? 1 : 0;
+    int unsigned bases[$];
+    drop_list_with_leftovers(pool, order, bases);
+    engine_free(pool, bases[8], 1'b1);
+    wait_quiet();
+    // The buddy of this block sits between two good left-behind blocks
+    engine_free(pool, bases[3], 1'b1);
+    wait_quiet();
+    check_reports(1, pool, unit_row(pool, bases[0]));
+    check_stats("after the free next to a left-behind block with good neighbours");
+    expect_alloc(pool, order, bases[3]);
+    expect_alloc(pool, order, bases[8]);
+    check_stats("list in service");
+    // Larger blocks never take in the leaked units
+    repeat (6) begin
+      alloc_send(pool, order + 1);
+      wait_done();
+    end
+    free_all(1'b1);
+    wait_quiet();
+    check_stats("after frees");
+    check_reports(1, pool, unit_row(pool, bases[0]));
+  endtask
+
+  // An entry held in limbo while more than 32,768 lookups are admitted still
+  // leaves once its pool can take it, with no further admissions.
+  task automatic test_limbo_wrap();
+    int unsigned pool = random_pool(!pool_usable(0));
+    int unsigned bases[$];
+    word_t rdata;
+    alloc_bases(pool, 0, 3, bases);
+    foreach (bases[idx]) engine_fill(pool, bases[idx]);
+    // The engine's lock keeps the pool off its table, so its free slot stays full
+    while (eng_busy[pool]) @(negedge clk);
+    eng_busy[pool] = 1'b1;
+    eng_access(pool, 1'b0, 0, '0, 1'b1, 1'b1, rdata);
+    foreach (bases[idx]) begin
+      live[pool].delete(find_live(pool, bases[idx]));
+      free_send(pool, bases[idx], 0, idx == 0);
+    end
+    wait_clocks(200);
+    if (u_dut.limbo_count_q != 1) fail("limbo does not hold the last free");
+    wait_clocks(40000);
+    if (u_dut.limbo_count_q != 1) fail("limbo head left while its pool was blocked");
+    // Admissions stop, so a mark that looks ahead again would never pass
+    busy_mode = 0;
+    eng_lock[pool] = 1'b0;
+    eng_busy[pool] = 1'b0;
+    wait_quiet(5000);
+    check_stats("after the wrap");
+    free_all(1'b1);
+    wait_quiet();
+    check_stats("all free");
+    check_initial_lists(pool);
+  endtask
+
+  // Random traffic, then a reset while frees, limbo and an allocation are in
+  // flight, and requests held across the reset
+  task automatic test_reset();
+    int unsigned pool = random_pool(!pool_usable(0));
+    random_mix(300, !pool_usable(0));
+    retire_hold = 1'b1;
+    for (int idx = 0; idx < 4 && live[pool].size() > 2; idx++) begin
+      engine_free(pool, live[pool][0].base, idx[0]);
+    end
+    @(negedge clk);
+    alloc_valid = 1'b1;
+    alloc_req = '{pool: PoolIdWidth'(pool), order: OrderWidth'(random_order(pool))};
+    free_valid = 1'b1;
+    free_data = '{
+        pool: PoolIdWidth'(pool),
+        base: PoolAddrWidth'(live[pool][0].base),
+        order: OrderWidth'(live[pool][0].order),
+        now: 1'b1,
+        mark: admit_count
+    };
+    repeat ($urandom_range(
+        3, 1
+    )) begin
+      bit alloc_taken;
+      bit free_taken;
+      #1;
+      alloc_taken = alloc_valid && alloc_ready;
+      free_taken  = free_valid && free_ready;
+      if (alloc_taken) begin
+        pending.push_back('{pool: pool, order: alloc_req.order, accepted: cycle, strict: 1'b0});
+      end
+      @(negedge clk);
+      if (alloc_taken) alloc_valid = 1'b0;
+      if (free_taken) free_valid = 1'b0;
+    end
+    // The allocation stays offered across the reset; the free goes with it
+    alloc_valid = 1'b1;
+    free_valid  = 1'b0;
+    rst_n       = 1'b0;
+    init_done   = 1'b0;
+    retire_hold = 1'b0;
+    alloc_req   = '{pool: PoolIdWidth'(pool), order: '0};
+    wait_clocks(3);
+    rst_n = 1'b1;
+    model_reset();
+    @(negedge clk);
+    if (alloc_ready || free_ready || ready) fail("ready in the first cycle after reset");
+    free_valid = 1'b0;
+    init_run   = 1'b1;
+    while (!(&init_finished)) begin
+      @(negedge clk);
+      if (alloc_ready) fail("alloc_ready before the lists are built");
+    end
+    init_run  = 1'b0;
+    init_done = 1'b1;
+    #1;
+    while (!alloc_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    pending.push_back('{pool: pool, order: 0, accepted: cycle, strict: 1'b1});
+    @(negedge clk);
+    alloc_valid = 1'b0;
+    wait_done();
+    if (!last_ok || last_base != pool_units(pool) - 2) fail("first allocation after reset");
+    random_mix(300, !pool_usable(0));
+    free_all(1'b1);
+    wait_quiet();
+    check_stats("after reset");
+    for (int pool = 0; pool < PoolCount; pool++) begin
+      if (pool_usable(pool)) check_initial_lists(pool);
+    end
+  endtask
+
+  // Engine model fills live blocks in the background while the mix runs
+  bit auto_fill = 1'b0;
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (auto_fill && rst_n) begin
+        for (int pool = 0; pool < PoolCount; pool++) begin
+          foreach (live[pool][idx]) begin
+            if (!live[pool][idx].filled && !live[pool][idx].freeing && !eng_busy[pool]) begin
+              automatic int unsigned fill_pool = pool;
+              automatic int unsigned fill_base = live[pool][idx].base;
+              fork
+                engine_fill(fill_pool, fill_base);
+              join_none
+              break;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  task automatic test_random();
+    random_mix(mix_ops, mix_result_only);
+    free_all($urandom_range(1, 0));
+    wait_quiet();
+    check_stats("after random mix");
+    for (int pool = 0; pool < PoolCount; pool++) begin
+      if (pool_usable(pool) && (!mix_result_only || pool == PoolResult)) check_initial_lists(pool);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test processes
+  // ---------------------------------------------------------------------------
+
+  `GBL_TB_TEST(split_coalesce)
+  `GBL_TB_TEST(limbo_release)
+  `GBL_TB_TEST(exhaust)
+  `GBL_TB_TEST(limbo_full)
+  `GBL_TB_TEST(bad_link)
+  `GBL_TB_TEST(reset)
+  `GBL_TB_TEST(bad_head_link)
+  `GBL_TB_TEST(bad_neighbour)
+  `GBL_TB_TEST(bad_leftover)
+  `GBL_TB_TEST(bad_leftover_merge)
+  `GBL_TB_TEST(limbo_wrap)
+  `GBL_TB_TEST(random)
+`ifdef GBL_TB_ONLY
+  `include "tb_only.svh"
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "split_coalesce";
+    seed_given = $value$plusargs("SEED=%d", seed);
+    if (!$value$plusargs("BUSY=%d", busy_mode)) busy_mode = 1;
+    if (!$value$plusargs("OPS=%d", mix_ops)) mix_ops = 2000;
+    if (!$value$plusargs("DEBUG=%d", debug)) debug = 1'b0;
+    if (!$value$plusargs("TIMEOUT=%d", watchdog_limit)) begin
+      watchdog_limit = WatchdogMargin * test_clocks(test_name);
+    end
+    watchdog_armed = 1'b1;
+    mix_result_only = !pool_usable(0);
+    alloc_valid = 1'b0;
+    alloc_req   = '0;
+    free_valid  = 1'b0;
+    free_data   = '0;
+    init_run    = 1'b0;
+    free_port_busy = 1'b0;
+    for (int pool = 0; pool < PoolCount; pool++) begin
+      eng_req[pool]  = '0;
+      eng_lock[pool] = 1'b0;
+      raw_req[pool]  = '0;
+      eng_busy[pool] = 1'b0;
+    end
+    rst_n     = 1'b1;
+    init_done = 1'b0;
+    #1;
+    rst_n = 1'b0;
+    apply_reset();
+    wait_ready();
+    check_stats("after build");
+
+    test_go = 1'b1;
+    #1;
+    if (test_claimed) wait (test_done);
+    else fail($sformatf("unknown test %s", test_name));
+
+    if (!(test_name inside {"bad_link", "bad_head_link", "bad_neighbour", "bad_leftover",
+                            "bad_leftover_merge"})
+        && perr_count != 0)
+      fail($sformatf("%0d parity reports", perr_count));
+    $display(
+        "paths: %0d unlinks, %0d head merges, %0d locked writes, %0d split writes, %0d wait cycles",
+        seen_unlink, seen_head_merge, seen_locked_write, seen_split, seen_wait);
+    $display("TEST LENGTH %0d clocks, watchdog at %0d", cycle, watchdog_limit);
+    if (errors == 0)
+      $display("TEST PASSED %s (%0d allocations, %0d failed)", test_name, done_count, fail_count);
+    else $display("TEST FAILED %s with %0d errors", test_name, errors);
+    $finish;
+  end
+
+  // Paths taken inside the pools, printed at the end of a test
+  int unsigned seen_unlink;
+  int unsigned seen_head_merge;
+  int unsigned seen_locked_write;
+  int unsigned seen_split;
+  int unsigned seen_wait;
+
+  for (genvar pool = 0; pool < PoolCount; pool++) begin : g_seen
+    always @(posedge clk) begin
+      if (rst_n && u_dut.g_pool[pool].u_pool.state_q == SeqUnlinkWrite
+          && u_dut.g_pool[pool].u_pool.req_grant && u_dut.g_pool[pool].u_pool.req_last) begin
+        seen_unlink++;
+      end
+      if (rst_n && u_dut.g_pool[pool].u_pool.state_q == SeqBuddyCheck
+          && u_dut.g_pool[pool].u_pool.state_d == SeqFreeStep) begin
+        seen_head_merge++;
+      end
+      if (rst_n && dut_lock[pool] && dut_gnt[pool] && dut_req[pool].we) seen_locked_write++;
+      if (rst_n && u_dut.g_pool[pool].u_pool.state_q == SeqSplit
+          && !u_dut.g_pool[pool].u_pool.split_clear_q && dut_gnt[pool]) begin
+        seen_split++;
+      end
+      if (rst_n && u_dut.g_pool[pool].u_pool.state_q == SeqIdle
+          && u_dut.g_pool[pool].u_pool.alloc_live && !u_dut.g_pool[pool].u_pool.search_found
+          && u_dut.g_pool[pool].u_pool.limbo_pending_i) begin
+        seen_wait++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Watchdog
+  // ---------------------------------------------------------------------------
+
+  // Clocks from time zero to the end of each test, reset and table
+  // initialization included, as measured at the seeds of tests.list (the
+  // longest line of a test, rounded up to a thousand). A test without a
+  // figure for this build gets the longest figure of the build.
+  localparam bit FormalBuild = VrfCount < 64;
+  localparam bit LargeBuild = VrfCount > 64;
+
+  function automatic longint unsigned test_clocks(string name);
+    if (FormalBuild) begin
+      case (name)
+        "bad_link": return 5_000;
+        "exhaust": return 6_000;
+        "limbo_full": return 9_000;
+        "limbo_release": return 4_000;
+        "random": return 200_000;
+        "reset": return 45_000;
+        "split_coalesce": return 3_000;
+        default: return 200_000;
+      endcase
+    end
+    if (LargeBuild) begin
+      case (name)
+        "bad_head_link": return 4_250_000;
+        "bad_leftover": return 4_250_000;
+        "bad_leftover_merge": return 4_250_000;
+        "bad_link": return 4_250_000;
+        "bad_neighbour": return 4_250_000;
+        "exhaust": return 4_885_000;
+        "limbo_full": return 4_202_000;
+        "limbo_release": return 4_198_000;
+        "limbo_wrap": return 4_250_000;
+        "reset": return 8_450_000;
+        "split_coalesce": return 4_209_000;
+        default: return 8_450_000;
+      endcase
+    end
+    case (name)
+      "bad_head_link": return 526_000;
+      "bad_leftover": return 526_000;
+      "bad_leftover_merge": return 528_000;
+      "bad_link": return 532_000;
+      "bad_neighbour": return 526_000;
+      "exhaust": return 699_000;
+      "limbo_full": return 532_000;
+      "limbo_release": return 528_000;
+      "limbo_wrap": return 566_000;
+      "random": return 611_000;
+      "reset": return 1_066_000;
+      "split_coalesce": return 538_000;
+      default: return 1_066_000;
+    endcase
+  endfunction
+
+  // A test fails at three times its normal length, whatever it waits for
+  localparam int unsigned WatchdogMargin = 3;
+
+  longint unsigned watchdog_limit;
+  bit              watchdog_armed = 1'b0;
+
+  initial begin
+    wait (watchdog_armed);
+    #(watchdog_limit * 10);
+    $error("watchdog: %s still running after %0d clocks", test_name, watchdog_limit);
+    $display("TEST FAILED watchdog");
+    $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shared helper bodies
+  // ---------------------------------------------------------------------------
+
+  // The simulator inlines every module task into each place that calls it, but
+  // builds a class task once, so the bodies of the helpers that tests call many
+  // times sit in this class. Each call still runs in the caller's process.
+  class helpers;
+
+    static task automatic eng_access(int unsigned pool, bit we, int unsigned addr, word_t wdata,
+                                     bit lock, bit keep_lock, output word_t rdata);
+      eng_req[pool] = '{
+          valid: 1'b1,
+          we: we,
+          fill: 1'b0,
+          addr: MntAddrWidth'(addr),
+          wdata: wdata
+      };
+      if (lock) eng_lock[pool] = 1'b1;
+      #1;
+      while (!eng_gnt[pool]) begin
+        @(negedge clk);
+        #1;
+      end
+      @(negedge clk);
+      eng_req[pool] = '0;
+      if (!keep_lock) eng_lock[pool] = 1'b0;
+      rdata = '0;
+      if (!we) begin
+        @(negedge clk);
+        if (!eng_rsp[pool].rvalid) fail($sformatf("pool %0d engine read without rvalid", pool));
+        rdata = eng_rsp[pool].rdata;
+      end
+    endtask
+
+    static task automatic raw_access(int unsigned pool, bit we, int unsigned addr, word_t wdata,
+                                     output word_t rdata);
+      raw_req[pool] = '{
+          valid: 1'b1,
+          we: we,
+          fill: 1'b0,
+          addr: MntAddrWidth'(addr),
+          wdata: wdata
+      };
+      #1;
+      while (!raw_gnt[pool]) begin
+        @(negedge clk);
+        #1;
+      end
+      @(negedge clk);
+      raw_req[pool] = '0;
+      rdata = '0;
+      if (!we) begin
+        @(negedge clk);
+        rdata = raw_rsp[pool].rdata;
+      end
+    endtask
+
+    static task automatic model_reset();
+      for (int pool = 0; pool < PoolCount; pool++) begin
+        unit_state[pool] = new[pool_units(pool)];
+        unit_mark[pool]  = new[pool_units(pool)];
+        foreach (unit_state[pool][unit]) unit_state[pool][unit] = UnitFree;
+        unit_state[pool][pool_units(pool)-1] = UnitReserved;
+        live[pool].delete();
+        last_free_cycle[pool] = 0;
+      end
+      pending.delete();
+      model_limbo.delete();
+      perr_seen.delete();
+      perr_count = 0;
+    endtask
+
+    static task automatic alloc_send(int unsigned pool, int unsigned order, bit strict = 1'b0);
+      @(negedge clk);
+      alloc_valid = 1'b1;
+      alloc_req   = '{pool: PoolIdWidth'(pool), order: OrderWidth'(order)};
+      #1;
+      while (!alloc_ready) begin
+        @(negedge clk);
+        #1;
+      end
+      pending.push_back('{pool: pool, order: order, accepted: cycle, strict: strict});
+      @(negedge clk);
+      alloc_valid = 1'b0;
+    endtask
+
+    static task automatic free_send(int unsigned pool, int unsigned base, int unsigned order,
+                                    bit now);
+      longint unsigned mark;
+      while (free_port_busy) @(negedge clk);
+      free_port_busy = 1'b1;
+      @(negedge clk);
+      mark = admit_total;
+      free_valid = 1'b1;
+      free_data = '{
+          pool: PoolIdWidth'(pool),
+          base: PoolAddrWidth'(base),
+          order: OrderWidth'(order),
+          now: now,
+          mark: admit_count
+      };
+      #1;
+      while (!free_ready) begin
+        @(negedge clk);
+        #1;
+      end
+      // Accepted at the next edge
+      if (debug)
+        $display("%0t: free pool %0d base %0d order %0d now %0d", $time, pool, base, order, now);
+      for (int unsigned unit = base; unit < base + (1 << order); unit++) begin
+        if (unit_state[pool][unit] != UnitLive) fail($sformatf("tb frees a unit that is not live"));
+        unit_state[pool][unit] = now ? UnitFree : UnitLimbo;
+        unit_mark[pool][unit]  = mark;
+      end
+      if (!now) model_limbo.push_back('{pool: pool, base: base, order: order, mark: mark});
+      last_free_cycle[pool] = cycle + 1;
+      @(negedge clk);
+      free_valid     = 1'b0;
+      free_port_busy = 1'b0;
+    endtask
+
+    static task automatic fill_block(int unsigned pool, int unsigned idx);
+      word_t rdata;
+      word_t pattern;
+      int unsigned base = live[pool][idx].base;
+      int unsigned order = live[pool][idx].order;
+      pattern = live_pattern(pool, base, order);
+      if (!pool_is_result(pool) && order == 0) begin
+        eng_access(pool, 1'b0, unit_row(pool, base), '0, 1'b1, 1'b1, rdata);
+        rdata[(base%2)*HalfWidth+:HalfWidth] = pattern[(base%2)*HalfWidth+:HalfWidth];
+        eng_access(pool, 1'b1, unit_row(pool, base), rdata, 1'b0, 1'b0, rdata);
+      end else begin
+        eng_access(pool, 1'b1, unit_row(pool, base), pattern, 1'b0, 1'b0, rdata);
+      end
+      live[pool][idx].pattern = pattern;
+      live[pool][idx].filled  = 1'b1;
+    endtask
+
+    static task automatic check_block(int unsigned pool, int unsigned base, int unsigned order,
+                                      word_t pattern);
+      word_t rdata;
+      eng_access(pool, 1'b0, unit_row(pool, base), '0, 1'b0, 1'b0, rdata);
+      if (!pool_is_result(pool) && order == 0) begin
+        if (rdata[(base%2)*HalfWidth+:HalfWidth] != pattern[(base%2)*HalfWidth+:HalfWidth]) begin
+          fail($sformatf("pool %0d live half row %0d overwritten", pool, base));
+        end
+      end else if (rdata != pattern) begin
+        fail($sformatf("pool %0d live block %0d first row overwritten", pool, base));
+      end
+    endtask
+
+    // Fill, check and free one live block
+    static task automatic engine_free(int unsigned pool, int unsigned base, bit now);
+      int idx = find_live(pool, base);
+      live_block_t block;
+      if (idx < 0) begin
+        fail("engine_free of an unknown block");
+        return;
+      end
+      while (eng_busy[pool]) @(negedge clk);
+      eng_busy[pool] = 1'b1;
+      idx = find_live(pool, base);
+      if (!live[pool][idx].filled) fill_block(pool, idx);
+      idx   = find_live(pool, base);
+      block = live[pool][idx];
+      check_block(pool, block.base, block.order, block.pattern);
+      live[pool].delete(find_live(pool, base));
+      eng_busy[pool] = 1'b0;
+      free_send(pool, block.base, block.order, now);
+    endtask
+
+    static task automatic engine_fill(int unsigned pool, int unsigned base);
+      int idx;
+      while (eng_busy[pool]) @(negedge clk);
+      eng_busy[pool] = 1'b1;
+      idx = find_live(pool, base);
+      if (idx >= 0 && !live[pool][idx].filled && !live[pool][idx].freeing) fill_block(pool, idx);
+      eng_busy[pool] = 1'b0;
+    endtask
+
+    static task automatic wait_done(int unsigned limit = 200000);
+      int unsigned waited = 0;
+      while (pending.size() != 0 && waited < limit) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (pending.size() != 0) fail("allocation did not complete");
+    endtask
+
+    // Reset raised first so that its fall is an edge, then tables zeroed through the init port
+    static task automatic apply_reset();
+      @(negedge clk);
+      rst_n     = 1'b0;
+      init_done = 1'b0;
+      init_run  = 1'b0;
+      wait_clocks(4);
+      rst_n = 1'b1;
+      model_reset();
+      started = 1'b1;
+      @(negedge clk);
+      init_run = 1'b1;
+      while (!(&init_finished)) @(negedge clk);
+      init_run  = 1'b0;
+      init_done = 1'b1;
+    endtask
+
+    static task automatic wait_ready();
+      int unsigned waited = 0;
+      while (!ready && waited < 20000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (!ready) fail("ready_o did not rise");
+    endtask
+
+    // All frees processed and limbo empty. The pool counters follow a clock
+    // late, so a free taken in the last clock shows only on the next one.
+    static task automatic wait_quiet(int unsigned limit = 400000);
+      int unsigned waited = 0;
+      int unsigned quiet_clocks = 0;
+      bit quiet = 1'b0;
+      while (quiet_clocks < 2 && waited < limit) begin
+        @(negedge clk);
+        waited++;
+        quiet = (u_dut.limbo_count_q == '0) && (pending.size() == 0);
+        for (int pool = 0; pool < PoolCount; pool++) begin
+          if (32'(pool_stat[pool].allocated + pool_stat[pool].free + pool_stat[pool].leaked)
+              != pool_units(
+                  pool
+              ) - 1)
+            quiet = 1'b0;
+        end
+        quiet_clocks = quiet ? quiet_clocks + 1 : 0;
+      end
+      if (quiet_clocks < 2) begin
+        for (int pool = 0; pool < PoolCount; pool++) begin
+          $display("pool %0d stats %0d/%0d/%0d units %0d", pool, pool_stat[pool].allocated,
+                   pool_stat[pool].free, pool_stat[pool].leaked, pool_units(pool));
+        end
+        fail($sformatf(
+             "allocator did not go quiet, limbo %0d, %0d pending",
+             u_dut.limbo_count_q,
+             pending.size()
+             ));
+      end
+      wait_clocks(4);
+    endtask
+
+    // The pool counters lag the responses by a clock
+    static task automatic check_stats(string where);
+      @(negedge clk);
+      model_release();
+      for (int pool = 0; pool < PoolCount; pool++) begin
+        int unsigned allocated = count_units(pool, UnitLive) + count_units(pool, UnitLimbo);
+        int unsigned free_units = count_units(pool, UnitFree);
+        int unsigned leaked = count_units(pool, UnitLeaked);
+        if (32'(pool_stat[pool].allocated) != allocated || 32'(pool_stat[pool].free) != free_units
+            || 32'(pool_stat[pool].leaked) != leaked) begin
+          fail($sformatf(
+               "%s: pool %0d stats %0d/%0d/%0d, model %0d/%0d/%0d",
+               where,
+               pool,
+               pool_stat[pool].allocated,
+               pool_stat[pool].free,
+               pool_stat[pool].leaked,
+               allocated,
+               free_units,
+               leaked
+               ));
+        end
+      end
+    endtask
+
+    // Free every live block at once
+    static task automatic free_all(bit now);
+      for (int pool = 0; pool < PoolCount; pool++) begin
+        while (live[pool].size() != 0) engine_free(pool, live[pool][0].base, now);
+      end
+    endtask
+
+    // After everything is freed the lists are the initial ones again: blocks of
+    // orders M-1 down to 0, so these allocations get exactly those bases.
+    static task automatic check_initial_lists(int unsigned pool);
+      int unsigned bits = pool_bits(pool);
+      for (int order = int'(bits) - 1; order >= 0; order--) begin
+        alloc_send(pool, order);
+        wait_done();
+        if (!last_ok || last_base != pool_units(pool) - (2 << order)) begin
+          fail($sformatf(
+               "pool %0d order %0d after full free: ok %0d base %0d, expected %0d",
+               pool,
+               order,
+               last_ok,
+               last_base,
+               pool_units(
+                   pool
+               ) - (2 << order)
+               ));
+        end
+      end
+      alloc_send(pool, 0);
+      wait_done();
+      if (last_ok) fail($sformatf("pool %0d gave a block beyond its initial lists", pool));
+    endtask
+
+    // Flip one bit of a unit's free record, or rewrite its next link with good parity
+    static task automatic record_change(int unsigned pool, int unsigned unit, bit flip,
+                                        int unsigned link);
+      word_t rdata;
+      logic [HalfWidth-1:0] half;
+      int unsigned row = unit_row(pool, unit);
+      raw_access(pool, 1'b0, row, '0, rdata);
+      if (pool_is_result(pool)) begin
+        if (flip) begin
+          rdata[$urandom_range(ResultWordWidth-2, 0)] ^= 1'b1;
+        end else begin
+          rdata[ResultEntryWidth+:FwdWidth] = FwdWidth'(link);
+          rdata[ResultWordWidth-1] = ^rdata[ResultWordWidth-2:0];
+        end
+      end else begin
+        half = rdata[(unit%2)*HalfWidth+:HalfWidth];
+        if (flip) begin
+          half[$urandom_range(HalfWidth-2, 0)] ^= 1'b1;
+        end else begin
+          half[NodeNextLsb+:PoolAddrWidth] = PoolAddrWidth'(link);
+          half[HalfWidth-1] = ^half[HalfWidth-2:0];
+        end
+        rdata[(unit%2)*HalfWidth+:HalfWidth] = half;
+      end
+      raw_access(pool, 1'b1, row, rdata, rdata);
+    endtask
+
+    static task automatic alloc_bases(int unsigned pool, int unsigned order, int unsigned count,
+                                      ref int unsigned bases[$]);
+      bases.delete();
+      repeat (count) begin
+        alloc_send(pool, order);
+        wait_done();
+        if (!last_ok) fail("setup allocation failed");
+        bases.push_back(last_base);
+      end
+    endtask
+
+    static task automatic expect_alloc(int unsigned pool, int unsigned order, int unsigned base);
+      alloc_send(pool, order);
+      wait_done();
+      if (!last_ok || last_base != base) begin
+        fail($sformatf(
+             "order %0d allocation: ok %0d base %0d, expected %0d", order, last_ok, last_base, base
+             ));
+      end
+    endtask
+
+    // Allocations and frees in random order across the pools
+    static task automatic random_mix(int unsigned ops, bit result_only);
+      int unsigned since_check = 0;
+      auto_fill = 1'b1;
+      for (int unsigned op = 0; op < ops; op++) begin
+        int unsigned pool = random_pool(result_only);
+        int unsigned choice = $urandom_range(99, 0);
+        if (choice < 55 || live[pool].size() == 0) begin
+          alloc_send(pool, random_order(pool));
+          if ($urandom_range(3, 0) == 0) wait_done();
+        end else begin
+          int unsigned idx = $urandom_range(live[pool].size() - 1, 0);
+          if (!live[pool][idx].freeing) begin
+            live[pool][idx].freeing = 1'b1;
+            fork
+              automatic int unsigned fork_pool = pool;
+              automatic int unsigned fork_base = live[pool][idx].base;
+              automatic bit fork_now = ($urandom_range(9, 0) == 0);
+              engine_free(fork_pool, fork_base, fork_now);
+            join_none
+          end
+        end
+        if ($urandom_range(9, 0) == 0) wait_clocks($urandom_range(60, 1));
+        if (++since_check == 100) begin
+          since_check = 0;
+          wait_done();
+          wait fork;
+        end
+      end
+      wait_done();
+      wait fork;
+      auto_fill = 1'b0;
+      wait_clocks(100);
+    endtask
+  endclass
+
+  task automatic eng_access(int unsigned pool, bit we, int unsigned addr, word_t wdata, bit lock,
+                            bit keep_lock, output word_t rdata);
+    helpers::eng_access(pool, we, addr, wdata, lock, keep_lock, rdata);
+  endtask
+
+  task automatic raw_access(int unsigned pool, bit we, int unsigned addr, word_t wdata,
+                            output word_t rdata);
+    helpers::raw_access(pool, we, addr, wdata, rdata);
+  endtask
+
+  task automatic model_reset();
+    helpers::model_reset();
+  endtask
+
+  task automatic alloc_send(int unsigned pool, int unsigned order, bit strict = 1'b0);
+    helpers::alloc_send(pool, order, strict);
+  endtask
+
+  task automatic free_send(int unsigned pool, int unsigned base, int unsigned order, bit now);
+    helpers::free_send(pool, base, order, now);
+  endtask
+
+  task automatic fill_block(int unsigned pool, int unsigned idx);
+    helpers::fill_block(pool, idx);
+  endtask
+
+  task automatic check_block(int unsigned pool, int unsigned base, int unsigned order,
+                             word_t pattern);
+    helpers::check_block(pool, base, order, pattern);
+  endtask
+
+  task automatic engine_free(int unsigned pool, int unsigned base, bit now);
+    helpers::engine_free(pool, base, now);
+  endtask
+
+  task automatic engine_fill(int unsigned pool, int unsigned base);
+    helpers::engine_fill(pool, base);
+  endtask
+
+  task automatic wait_done(int unsigned limit = 200000);
+    helpers::wait_done(limit);
+  endtask
+
+  task automatic apply_reset();
+    helpers::apply_reset();
+  endtask
+
+  task automatic wait_ready();
+    helpers::wait_ready();
+  endtask
+
+  task automatic wait_quiet(int unsigned limit = 400000);
+    helpers::wait_quiet(limit);
+  endtask
+
+  task automatic check_stats(string where);
+    helpers::check_stats(where);
+  endtask
+
+  task automatic free_all(bit now);
+    helpers::free_all(now);
+  endtask
+
+  task automatic check_initial_lists(int unsigned pool);
+    helpers::check_initial_lists(pool);
+  endtask
+
+  task automatic record_change(int unsigned pool, int unsigned unit, bit flip, int unsigned link);
+    helpers::record_change(pool, unit, flip, link);
+  endtask
+
+  task automatic alloc_bases(int unsigned pool, int unsigned order, int unsigned count,
+                             ref int unsigned bases[$]);
+    helpers::alloc_bases(pool, order, count, bases);
+  endtask
+
+  task automatic expect_alloc(int unsigned pool, int unsigned order, int unsigned base);
+    helpers::expect_alloc(pool, order, base);
+  endtask
+
+  task automatic random_mix(int unsigned ops, bit result_only);
+    helpers::random_mix(ops, result_only);
+  endtask
+
+endmodule
