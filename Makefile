@@ -6,7 +6,7 @@ JOBS        ?= $(shell nproc)
 VERILATOR   ?= verilator
 SLANG       ?= slang
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top coverage elab mutants clean
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top test-long measure coverage elab mutants mutant-proofs formal clean
 
 all: lint test elab
 
@@ -35,6 +35,15 @@ test-unit:
 test-top:
 	python3 dv/run_tests.py --jobs $(JOBS) --bench top
 
+# Runs of a minute or more each, outside CI
+test-long:
+	python3 dv/run_tests.py --jobs $(JOBS) --lists 'long.list' --out build/long
+
+# Long loads that measure the requirements' figures, outside CI
+measure:
+	python3 dv/run_tests.py --jobs $(JOBS) --bench top --lists 'measure*.list' --out build/measure \
+	  --timeout 10800
+
 # Line and branch coverage of rtl/ over every test, outside CI for now
 coverage:
 	python3 dv/run_tests.py --jobs $(JOBS) --coverage --out build/cov; status=$$?; \
@@ -42,6 +51,35 @@ coverage:
 
 mutants:
 	python3 dv/mutants/run_mutants.py --jobs $(JOBS)
+
+# Every equivalence proof of dv/mutants/equivalence, the long ones included
+mutant-proofs:
+	@status=0; for proof in dv/mutants/equivalence/m*.py; do \
+	  python3 $$proof --out build/mutants/equivalence || status=1; \
+	done; exit $$status
+
+# Proofs of the formal build: prove tasks are k-induction without a depth
+# limit, bmc tasks are bounded at the depth their .sby file states. A task in
+# FORMAL_KNOWN fails as the README's known issues say and does not fail the
+# target, but one that passes there does.
+FORMAL_TASKS ?= gbl_admit_order:prove gbl_cmd_bound:prove gbl_alloc_pool:bmc gbl_group_keep:bmc
+FORMAL_KNOWN ?= gbl_group_keep:scan
+
+formal:
+	@mkdir -p build/formal/sby
+	@status=0; for task in $(FORMAL_TASKS) $(FORMAL_KNOWN); do \
+	  proof=$${task%%:*}; mode=$${task##*:}; \
+	  case " $(FORMAL_KNOWN) " in *" $$task "*) known=1 ;; *) known=0 ;; esac; \
+	  if (cd formal && sby -f -d ../build/formal/sby/$${proof}_$$mode $$proof.sby $$mode \
+	      > ../build/formal/sby/$${proof}_$$mode.log 2>&1); then \
+	    if [ $$known = 1 ]; then echo "formal: $$proof $$mode passed but is listed as failing"; status=1; \
+	    else echo "formal: $$proof $$mode passed"; fi; \
+	  elif [ $$known = 1 ]; then \
+	    echo "formal: $$proof $$mode failed as listed in the known issues"; \
+	  else \
+	    echo "formal: $$proof $$mode failed, see build/formal/sby/$${proof}_$$mode.log"; status=1; \
+	  fi; \
+	done; exit $$status
 
 clean:
 	rm -rf build

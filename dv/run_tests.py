@@ -36,7 +36,7 @@ def read_list(path, bench):
 
 def benches(lists):
     found = []
-    for path in sorted(glob.glob(os.path.join(ROOT, "dv/unit/*/tests.list"))):
+    for path in sorted(glob.glob(os.path.join(ROOT, "dv/unit/*", lists))):
         unit = os.path.basename(os.path.dirname(path))
         sources = sorted(glob.glob(os.path.join(os.path.dirname(path), "*.sv")))
         found.append((unit, "tb_" + unit, sources, read_list(path, unit)))
@@ -174,7 +174,7 @@ def main():
     parser.add_argument("--root", default=REPO, help="tree holding rtl/ and dv/")
     parser.add_argument("--only", action="append", help="bench:build:test")
     parser.add_argument("--lists", default="tests*.list",
-                        help="top-level lists to read, a pattern in dv/top")
+                        help="lists to read, a pattern in dv/top and in each dv/unit folder")
     parser.add_argument("--subset", action="store_true",
                         help="build each bench with only the selected tests in it")
     parser.add_argument("--cxx-opt", help="C++ optimization flag for the builds, such as -O0")

@@ -4,10 +4,19 @@
 A mutant is killed when its test fails, including by the testbench's cycle
 watchdog. A build error or a wall-clock time-out is not a kill and is reported
 as an error. Waived survivors are listed in waivers.tsv with their reasons.
+
+A row listed in equivalent.tsv is not simulated: its eqy proof in
+equivalence/m<id>.py runs instead, and the row counts as passed only when that
+proof closes in this run. A missing script or tool, a failure, a time-out or an
+undecided proof is an error.
+
+The rows of a unit listed in waiting.tsv are drawn but not run, and are
+reported as not run, until the unit's own tests all pass; --all runs them too.
 """
 import argparse
 import concurrent.futures
 import csv
+import glob
 import os
 import shutil
 import subprocess
@@ -25,6 +34,38 @@ def load(path):
                                    delimiter="\t"))
 
 
+def find_line(row, root):
+    """Path and line index of the row's text; a line moved to another file is followed."""
+    drawn = int(row["line"]) - 1
+    names = [row["file"]] + sorted(os.path.relpath(path, root) for path in
+                                   glob.glob(os.path.join(root, "rtl", "*.sv")))
+    for name in dict.fromkeys(names):
+        path = os.path.join(root, name)
+        if not os.path.exists(path):
+            continue
+        lines = open(path).read().split("\n")
+        matches = [number for number, text in enumerate(lines) if row["old"] in text]
+        if matches:
+            return path, lines, min(matches, key=lambda number: abs(number - drawn))
+    return None, None, None
+
+
+def prove_one(row, out_dir, proof_timeout):
+    script = os.path.join(HERE, "equivalence", f"m{row['id']}.py")
+    if not os.path.exists(script):
+        return row, "error", f"no proof script {os.path.relpath(script, REPO)}"
+    cmd = [sys.executable, script, "--out", os.path.join(out_dir, "equivalence")]
+    try:
+        result = subprocess.run(cmd, capture_output=True, text=True, timeout=proof_timeout)
+    except subprocess.TimeoutExpired:
+        return row, "error", f"proof time-out after {proof_timeout} s"
+    lines = result.stdout.strip().splitlines()
+    last = lines[-1] if lines else (result.stderr.strip().splitlines() or ["no output"])[-1]
+    if result.returncode == 0 and last.startswith("PROVED "):
+        return row, "proved", last
+    return row, "error", f"proof did not close: {last}"
+
+
 def run_one(row, out_dir, timeout):
     tree = os.path.join(out_dir, f"m{row['id']}")
     shutil.rmtree(tree, ignore_errors=True)
@@ -32,19 +73,19 @@ def run_one(row, out_dir, timeout):
     shutil.copytree(os.path.join(REPO, "rtl"), os.path.join(tree, "rtl"))
     os.symlink(os.path.join(REPO, "dv"), os.path.join(tree, "dv"))
 
-    path = os.path.join(tree, row["file"])
-    lines = open(path).read().split("\n")
     # Edits above a line move it; the nearest line with the same text is taken
-    drawn = int(row["line"]) - 1
-    matches = [number for number, text in enumerate(lines) if row["old"] in text]
-    if not matches:
+    path, lines, index = find_line(row, tree)
+    if path is None:
         return row, "error", "line is gone"
-    index = min(matches, key=lambda number: abs(number - drawn))
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     open(path, "w").write("\n".join(lines))
 
+    # The build holds only the row's tests, so a top-level row compiles one or a few tests
     cmd = [sys.executable, os.path.join(REPO, "dv/run_tests.py"), "--root", tree,
-           "--out", os.path.join(tree, "sim"), "--jobs", "4", "--timeout", str(timeout)]
+           "--out", os.path.join(tree, "sim"), "--jobs", "4", "--timeout", str(timeout),
+           "--subset"]
+    # A build at -O0 compiles in a third of the time, and a row's few runs are short
+    cmd += ["--cxx-opt=-O0"]
     for test in row["test"].split(","):
         cmd += ["--only", test]
     result = subprocess.run(cmd, capture_output=True, text=True)
@@ -61,7 +102,8 @@ def run_one(row, out_dir, timeout):
         return row, "error", "no result line"
     passed, failed = int(counts[-1][0]), int(counts[-1][2])
     if failed:
-        return row, "killed", ""
+        failing = [line.split()[1:4] for line in text.splitlines() if line.startswith("FAIL ")]
+        return row, "killed", ", ".join(":".join(item) for item in failing)
     if passed:
         return row, "survived", ""
     return row, "error", "no test ran"
@@ -71,11 +113,26 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--proof-timeout", type=int, default=3600)
     parser.add_argument("--out", default=os.path.join(REPO, "build/mutants"))
+    parser.add_argument("--only", action="append", default=[], help="row id; may be repeated")
+    parser.add_argument("--all", action="store_true",
+                        help="also run the rows of units that have not joined CI")
     options = parser.parse_args()
 
     rows = load(os.path.join(HERE, "mutants.tsv"))
     waived = {row["id"]: row["reason"] for row in load(os.path.join(HERE, "waivers.tsv"))}
+    equivalent = {row["id"]: row["reason"] for row in load(os.path.join(HERE, "equivalent.tsv"))}
+    # A unit's rows join the run once its own tests all pass
+    waiting = {row["unit"]: row["reason"] for row in load(os.path.join(HERE, "waiting.tsv"))}
+    if options.only:
+        rows = [row for row in rows if row["id"] in options.only]
+    elif not options.all:
+        for row in rows:
+            if row["unit"] in waiting:
+                print(f"NOT RUN mutant {row['id']} {row['unit']}: the unit has not joined "
+                      f"the mutation run, because {waiting[row['unit']]}")
+        rows = [row for row in rows if row["unit"] not in waiting]
     if not rows:
         print("no mutants in the table")
         print("0 passed, 1 failed")
@@ -84,12 +141,19 @@ def main():
 
     killed = survived = errors = 0
     with concurrent.futures.ThreadPoolExecutor(max(1, options.jobs // 4)) as pool:
-        for row, verdict, why in pool.map(lambda item: run_one(item, options.out,
-                                                               options.timeout), rows):
+        def check(row):
+            if row["id"] in equivalent:
+                return prove_one(row, options.out, options.proof_timeout)
+            return run_one(row, options.out, options.timeout)
+
+        for row, verdict, why in pool.map(check, rows):
             label = f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}"
-            if verdict == "killed":
+            if verdict == "proved":
                 killed += 1
-                print(f"KILLED {label} by {row['test']}")
+                print(f"PROVED {label}: {equivalent[row['id']]} ({why})")
+            elif verdict == "killed":
+                killed += 1
+                print(f"KILLED {label} by {why or row['test']}")
             elif verdict == "survived" and row["id"] in waived:
                 killed += 1
                 print(f"WAIVED {label}: {waived[row['id']]}")
