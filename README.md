@@ -11,14 +11,16 @@ run.
 ```
  key ─> admit ─> key/hash ──────────── delay ─────────────┐
           │      trie walk (root + 10 levels) ─> result ──┤
-          │                                   merge <──────┘   (long-prefix unit: not built)
+          │      long-prefix unit (host + ternary) ─> merge <┘
           │                                     │
           │                       overlay ECMP ─┴─> underlay ECMP ─> next hop (A, B)
           v                                                            │
  result <─ result FIFO, liveness choice <── port_live_i               │
           ^────────────────────────────────────────────────────────────┘
  AXI4-Lite ─> registers        commands ─> dispatch ─> completions
- init, scrubber, raw access ─> one port arbiter per table
+                                            │ hand-off
+                route engine + node allocator, long-prefix engine, group engine
+ init, scrubber, raw access, engines ─> one port arbiter per table
 ```
 
 The design is in `doc/architecture.rst`, everything seen at the ports is in
@@ -27,36 +29,64 @@ Software uses `include/gbl_regs.h`.
 
 ## Features that work
 
-- Longest-prefix match for IPv4 (/0 to /32) and IPv6 (/0 to /64) per VRF, with
-  stride-6 full nodes and half-row leaves, parity on every word.
+- Longest-prefix match for IPv4 (/0 to /32) and IPv6 (/0 to /128) per VRF:
+  stride-6 tree-bitmap tries with full nodes and half-row leaves for lengths up
+  to /64, a two-bank 4-way host table for /128 and a 32-entry ternary table for
+  /65 to /127, parity on every word.
+- Route add, delete, modify and prune by command while lookups run, built
+  copy-on-write and committed with one write, each commit after the previous
+  commit's drain mark. A binary buddy allocator per node bank and for the
+  result memory, with limbo until the drain mark.
+- Host routes placed by one move where one will do, otherwise by cuckoo moves
+  (at most eight), with overflow into the ternary table.
 - Forwarding to a next hop, an underlay group or an overlay group, and drop or
   trap routes with a code. The miss action is a register.
 - Both ECMP levels: group tables, buckets with primary and backup, per-bucket
-  activity written on every hit, overlay down bits.
+  activity written on every hit, overlay down bits. Group create, delete,
+  member add, remove and weight change and group swap by command, with quotas
+  by cumulative rounding, an aging scan that moves only idle buckets, and an
+  emptied underlay group's down bit set before its bucket pass. Group regions
+  are checked row by row against regions of their own kind.
 - Liveness choice when a result is first offered, with a stable payload while
   it waits, and failover within 3 clocks.
 - CRC-32 and CRC-16/CCITT flow hashes with per-VRF seeds and a symmetric mode.
 - Credits against a 64-entry result FIFO, so output backpressure never drops or
   repeats a lookup.
 - Commands: raw read and write of every table, next-hop, seed and group down
-  writes, fence, framing recovery, drain marks before every completion.
-- Registers over AXI4-Lite with counters, parity log, interrupts and the
-  activity time. Table initialization after reset and a paced scrubber.
+  writes, fence, framing recovery, drain marks before every completion, and
+  completions in command order while the three engines run side by side.
+- Registers over AXI4-Lite with counters, parity log, interrupts, the activity
+  time, pool usage and aging status. Table initialization after reset and a
+  paced scrubber.
 - Three builds from one source: large (spine), small (leaf) and formal.
 
 ## Building and testing
 
-The test command is `make test`. It builds every testbench with Verilator per
-build and runs every test, and it ends with a line `N passed, N failed`.
-`.ci/run` installs what is missing and runs `make lint`, `make elab`,
-`make mutants` and `make test`.
+The test command is `make test`. It builds every testbench with Verilator once
+per build and runs every test of `dv/unit/*/tests.list` and
+`dv/top/tests*.list`, and it ends with a line `N passed, N failed`. `.ci/run`
+installs what is missing and runs `make lint`, `make elab`, `make test`,
+`make formal` and `make mutants`, prints each stage's wall time, and repeats the test count as
+its last line. The runner compiles through ccache when it is installed, and at
+most one top-level compile per 8 GB of memory runs at a time on the machine.
+Every test of a testbench starts in a process of its own, because Verilator
+inlines every task into its caller, and for the same reason the unit benches
+run their most-called commands and checks in server processes or as class
+methods, which are compiled once. A bench
+whose `tests.list` has a `cxxopt` line is compiled at that C++ optimization
+level. With `--subset` the runner builds a testbench with only the selected
+tests in it, which is how a mutant's build holds just the tests its table row
+names.
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the large, small and formal builds; waivers with reasons in `rtl/lint/gbl_waivers.vlt` |
 | `make test` | unit and top-level tests, directed and random on fixed seeds, from a random initial state, with every bound checker |
 | `make elab` | synthesis reads each shipped build whole and refuses latches, loops, undriven and multiply driven nets |
+| `make formal` | SymbiYosys proofs and bounded checks of the formal build (`formal/`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` |
+| `make test-long` | the top-level runs of `dv/top/long.list`, a minute or more of simulation each (outside CI) |
+| `make measure` | long loads through the command port that measure memory per prefix, capacity and the update rate (outside CI) |
 | `make coverage` | line and branch coverage of `rtl/` over every test (outside CI for now) |
 | `make synth-units`, `make synth` | synthesis and timing at the slow corner, per unit and whole |
 | `make test-sim2` | five top-level tests in the second simulator (outside CI) |
@@ -71,34 +101,119 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
 | lookup rate, IPv4 and IPv6, output always ready | 312 M/s | 0.9375 per clock = 312.2 M/s at 333 MHz | `make test` (`top small rate`) |
 | latency, both families | at most 56 clocks | 54 clocks | `make test` (`top small rate`, `top large lookup_latency`) |
 | failover after a liveness fall | within 16 clocks | 3 clocks | `make test` (`top small lookup_failover`) |
-| worst setup slack, whole top, large build, slow corner | at least 0 at 3.0 ns | +0.06 ps, met by the synthesis estimate without layout; unit slacks 219 to 1,694 ps | `make synth`, `make synth-units` |
-| bits per IPv4 prefix | at most 96 | not measured | needs the route engine and allocator |
-| route updates per second under full load | at least 500K | not measured | needs the route engine |
+| route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 106 to 116 clocks per update | `make test` (`route_engine small rate`, `route_engine large rate`) |
+| host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
+| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns | +12 ps by the layout estimate, +60 ps by ideal-clock timing (500,876 cells, no failing path) | `make synth` |
+| worst setup slack, group engine alone, large build, slow corner | at least 0 at 3.0 ns | +19 ps by ideal-clock timing, +3 ps by the layout estimate (54,404 cells) | `make synth-units SYN_UNITS=gbl_group_engine` |
+| worst setup slack, route unit with the allocator, large build, slow corner | at least 0 at 3.0 ns | +119 ps by the layout estimate, +178 ps by ideal-clock timing | `make synth-units SYN_UNITS=gbl_route_unit` |
+| member remove in a 4,096-bucket group of 512 members under full lookup load | within the specification's bound (427,008 clocks) | 136,385 clocks | `make test-long` (`top large group_remove_bound`) |
+| initialization after reset | none set | 2,089 clocks (large), 2,083 (small) | `make test` (every top-level log) |
+| worst setup slack, long-prefix unit alone, slow corner | at least 0 at 3.0 ns | +801 ps (large), +795 ps (small), estimate without layout | the synthesis script of `make synth-units`, run for this unit alone |
+| bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 122.2 (all 262,144 placed, 10,000 sampled lookups matching the model); the small build's 16K load gives 125.7; misses, see the known issues | `make measure` (`top large measure_bits`, `top small measure_bits`) |
+| stated load of the small build (16K IPv4, 4K IPv6, 2K host), random order, then a lookup of every route | all placed and found | 22,528 of 22,528 placed, every lookup matching the model, fullest pool 70 % | `make measure` (`top small measure_capacity`) |
+| stated load of the large build (256K IPv4, 64K IPv6, 16K host), random order, then a lookup of every route | all placed and found | 344,064 of 344,064 placed, every lookup matching the model, result memory 95 % used | `make measure` (`top large measure_capacity`) |
+| route updates per second on the full small table under full lookup load | at least 500K | 4.46 M (74.7 clocks per update, 4,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile | `make measure` (`top small measure_update_rate`) |
+| route updates per second at the top under full lookup load, small build | at least 500K | 2.40 M (138.9 clocks per update, 2,000 mixed updates over 5,150 prefixes), lookups at 312.2 M/s and 54 clocks meanwhile | `make test-long` (`top small route_update_rate`) |
+| route updates per second at the top under full lookup load, large build, 12,078 prefixes loaded | at least 500K | 2.36 M (141.1 clocks per update, 3,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile | `make test-long` (`top large route_update_rate`) |
 
 ## Known issues
 
-- The route engine, node allocator, group engine and long-prefix unit are not
-  built. Route add, delete, modify and prune, group create and delete, member
-  add, remove and weight, and group swap complete with status not supported.
-  Tables are loaded by raw writes in this release.
-- IPv6 prefixes longer than /64 (host and ternary routes) are not looked up:
-  the long-prefix result is tied to no match.
-- Bits per IPv4 prefix and route updates per second are not measured, because
-  they need the route engine and allocator.
-- The node bank depths per level are first estimates, not yet set from a
-  measured load.
-- Coverage is measured by `make coverage` but is not yet part of CI, and no
-  formal proof has been written.
+- A member add, remove or weight change that reads a bucket with bad parity
+  rebuilds that bucket as ownerless and completes ok, so the lost word's owner
+  keeps the bucket in its count and a resilient group can stay unbalanced
+  until a swap (`top group_remove_parity`). The test injects one bad word
+  per command, and the case where a weight change leaves a bad bucket unread,
+  which the specification allows, has not been seen in a run.
+- A command that waits 256 clocks for the aging scan makes the scan abandon
+  a group's opening pass and start it again later, and any successful member
+  command on another group of the same level closes the scan's open group, so
+  a steady stream of commands can keep a group from ever being opened.
+  `group_engine small scan_stream` sends such a stream and fails (1,437
+  commands, no opening in 200,000 clocks); it is listed in
+  `dv/known_failures.txt`.
+- The top-level test of a hit on a held aging write makes the case likely
+  (16 flows a round over 32 rounds) but cannot see from outside whether a
+  hit fell between the scan's read and its write. The pacing test allows one
+  extra move per window, because a visit's write can be held by a command.
+- In the allocator, once an order's list has been abandoned, frees at that
+  order merge only with the list head until reset, so a pool fragments after
+  a fault (the counts stay exact). A bad record that is still linked in a
+  live list and is met as a buddy or neighbour is reported again on every
+  free that reads it.
+- In the formal build a leaf is too narrow for a node pool's free record, so
+  the node pools cannot allocate there; only the result pool works. Stride 2
+  leaves a 3-bit internal bitmap, so the record format has to change, not the
+  configuration.
+- The route engine runs one command at a time after its walk, so the walk of
+  the next command does not overlap the copies of the current one.
+- A node that loses its last child goes back to a leaf only when it is its
+  parent's only child. With siblings it stays a full node, which is valid but
+  not the smallest layout (`route_engine leaf_revert` checks the converted
+  cases).
+- A route delete needs new memory for its copy-on-write arrays, so on a full
+  table a delete can complete with no space.
+- A host route is placed with one move when one will do, and otherwise by a
+  random path of at most eight moves, so a /128 can overflow to the ternary
+  table while a longer path of moves exists.
+- The large build's 256K IPv4 load (`make measure`, `top large measure_bits`)
+  places every prefix but takes 122.2 bits per prefix against the
+  requirements' 96. Two sizing passes have been made, and bank depths cannot
+  lower a figure that counts memory in use: the buddy pools round every block
+  up to a power of two, and most /24 prefixes of a populated /20 still take a
+  leaf and a result block of their own. The small build's 16K load gives
+  125.7 bits. This miss stands until the node and result formats change.
+- The large build's result memory is 95 % used at its stated load, because
+  its free-list links are 18 bits and cannot name more than 262,144 words.
+  The node banks keep at least a quarter free. Nothing checks at build time
+  that a pool depth is a power of two, which the buddy pools need.
+- The large build's update-rate load (`top large measure_update_rate`) has not
+  been run.
+- The whole top meets 3.0 ns at the slow corner with 12 ps to spare by the
+  layout estimate (`make synth`), so the margin is thin. Its worst path runs
+  from the command executor's slot table into the route engine's leak counter
+  through the commit grant. No layout has been run.
+- `gbl_node_alloc_pool` (591 lines of logic, after its usage counters and
+  bad-record report moved to `gbl_node_alloc_report`), `gbl_group_bucket`
+  (572), `gbl_group_control` (585) and `gbl_long_prefix_engine` (595) sit
+  just under the 600-line guide.
+- Two mutants are waived with their reasons in `dv/mutants/waivers.tsv`.
+  Row 9 changes only a value that the read pointer never selects. Its proof
+  (`make mutant-proofs`, Yosys's equiv passes matching both netlists signal by
+  signal) closed in 1,943 s on a loaded machine, too long for the per-landing
+  run, so CI keeps the waiver. Row 27 changes the reset value of a register
+  that every region check loads before reading it, and has no proof yet.
+  Rows 7 and 23 are proved equivalent in every mutation run, row 7 by the
+  equiv passes and row 23 by eqy.
+- `make formal` proves two of the requirements' five properties without a
+  depth limit and checks two more to a bounded depth, at unit level on the
+  formal build. One result per key in order is proved on the admission unit
+  with the pipeline taken as any in-order channel, and the completion bound is
+  proved for raw table access with the arbiter's grant wait assumed, not
+  proved. The allocator property is checked on the result pool only to depth
+  32, which reaches one or two allocations after the free lists are built but
+  no reuse after a free, because a node pool cannot allocate in the formal
+  build. The member-pass property is checked to depth 16. The property that a
+  lookup across a commit sees the old or the new longest match has no proof,
+  because no route add that creates nodes completes in the formal build.
+- The aging scan does not cancel a bucket move when a lookup hit on that bucket
+  is reported in the same clock as the move's write, while the specification
+  says a hit between the activity read and the write cancels it. The flow can
+  then move once. The bounded check `gbl_group_keep:scan` of `make formal`
+  finds it at depth 18 and is listed as failing.
+- Coverage is measured by `make coverage` but is not part of CI, because an
+  instrumented build of every bench would add about as much compile time as
+  the test stage itself. Its figure has not been taken on this tree.
 - Place and route, equivalence checking and gate-level simulation (`make pnr`)
   are not built. The synthesis slack figures are estimates without layout.
 - The synthesis library for the RAM macros exists only at the typical corner,
   so macro timing is not at the slow corner.
-- The command dispatcher executes one table access at a time, so writing
-  commands under full lookup load run at about four per 55 clocks.
-- Two mutants (ids 7 and 9) change only values that can never be reached and
-  are waived with their reasons in `dv/mutants/waivers.tsv`. Their equivalence
-  has been argued, not proved with a tool.
-- Only five top-level tests are run in the second simulator (`make test-sim2`,
-  5 passed), outside CI.
+- Only five top-level tests are run in the second simulator (`make test-sim2`),
+  outside CI.
 - Verilator 5.052 misjudges some assertions on nets declared inside generate
   blocks, so several checkers assert on ports and flops only.
+- CI takes longer than its ten-minute aim. The C++ compile of the two
+  top-level testbenches is the largest single cost (about 700 CPU seconds
+  each), because Verilator flattens the design and the tests into one module.
+- The allocator bench's `small random.1` run (`+BUSY=2`) draws its background
+  lookup load from another random stream since the bench's helpers moved into
+  a class, so it makes 1,857 allocations where it made 1,851. It passes.
