@@ -74,7 +74,7 @@ formal:
 	      > ../build/formal/sby/$${proof}_$$mode.log 2>&1); then \
 	    if [ $$known = 1 ]; then echo "formal: $$proof $$mode passed but is listed as failing"; status=1; \
 	    else echo "formal: $$proof $$mode passed"; fi; \
-	  elif [ $$known = 1 ]; then \
+	  elif [ $$known = 1 ] && grep -q "DONE (FAIL" build/formal/sby/$${proof}_$$mode.log; then \
 	    echo "formal: $$proof $$mode failed as listed in the known issues"; \
 	  else \
 	    echo "formal: $$proof $$mode failed, see build/formal/sby/$${proof}_$$mode.log"; status=1; \
