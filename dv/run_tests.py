@@ -128,9 +128,13 @@ def build(bench, top, sources, build_name, out_dir, coverage, subset=None, cxx_o
             for test in sorted(subset):
                 handle.write(f"`GBL_TB_RUN({test})\n")
         cmd += ["+define+GBL_TB_ONLY", "-I" + mdir]
+    # -O1 compiles the generated code in about 60 % of the time of the -Os that
+    # Verilator picks, and the top-level runs are faster with it too
     cxx_opt = cxx_opt or CXX_OPTS.get(bench)
     if cxx_opt:
         cmd += ["-MAKEFLAGS", f"OPT_FAST={cxx_opt} OPT_SLOW={cxx_opt} OPT_GLOBAL={cxx_opt}"]
+    else:
+        cmd += ["-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1"]
     log = os.path.join(out_dir, f"build_{bench}_{build_name}.log")
     slot = build_slot() if bench == "top" else None
     started = time.time()

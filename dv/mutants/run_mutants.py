@@ -140,7 +140,7 @@ def main():
     os.makedirs(options.out, exist_ok=True)
 
     killed = survived = errors = 0
-    with concurrent.futures.ThreadPoolExecutor(max(1, options.jobs // 4)) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max(1, options.jobs // 2)) as pool:
         def check(row):
             if row["id"] in equivalent:
                 return prove_one(row, options.out, options.proof_timeout)
