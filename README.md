@@ -113,8 +113,8 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
 | stated load of the small build (16K IPv4, 4K IPv6, 2K host), random order, then a lookup of every route | all placed and found | 22,528 of 22,528 placed, every lookup matching the model, fullest pool 70 % | `make measure` (`top small measure_capacity`) |
 | stated load of the large build (256K IPv4, 64K IPv6, 16K host), random order, then a lookup of every route | all placed and found | 344,064 of 344,064 placed, every lookup matching the model, result memory 95 % used | `make measure` (`top large measure_capacity`) |
 | route updates per second on the full small table under full lookup load | at least 500K | 4.46 M (74.7 clocks per update, 4,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile | `make measure` (`top small measure_update_rate`) |
-| route updates per second at the top under full lookup load, small build | at least 500K | 2.40 M (138.9 clocks per update, 2,000 mixed updates over 5,150 prefixes), lookups at 312.2 M/s and 54 clocks meanwhile | `make test-long` (`top small route_update_rate`) |
-| route updates per second at the top under full lookup load, large build, 12,078 prefixes loaded | at least 500K | 2.36 M (141.1 clocks per update, 3,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile | `make test-long` (`top large route_update_rate`) |
+| route updates per second at the top under full lookup load, small build | at least 500K | 2.39 M (139.3 clocks per update, 2,000 mixed updates over 5,150 prefixes), lookups at 312.2 M/s and 54 clocks meanwhile | `make test-long` (`top small route_update_rate`) |
+| route updates per second at the top under full lookup load, large build, 12,078 prefixes loaded | at least 500K | 2.35 M (141.9 clocks per update, 3,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile | `make test-long` (`top large route_update_rate`) |
 
 ## Known issues
 
@@ -211,9 +211,12 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   outside CI.
 - Verilator 5.052 misjudges some assertions on nets declared inside generate
   blocks, so several checkers assert on ports and flops only.
-- CI takes longer than its ten-minute aim. The C++ compile of the two
-  top-level testbenches is the largest single cost (about 700 CPU seconds
-  each), because Verilator flattens the design and the tests into one module.
+- CI takes longer than its ten-minute aim. A run of `.ci/run` in a fresh
+  clone with an empty HOME on 8 cores took 19.5 minutes of wall time and 97
+  CPU-minutes (399 tests passed, one listed failure, 29 mutant rows passed,
+  five formal tasks as listed). The C++ compile of the two top-level
+  testbenches is the largest single cost, because Verilator flattens the
+  design and the tests into one module.
 - The allocator bench's `small random.1` run (`+BUSY=2`) draws its background
   lookup load from another random stream since the bench's helpers moved into
   a class, so it makes 1,857 allocations where it made 1,851. It passes.
