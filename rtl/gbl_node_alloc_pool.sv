@@ -59,6 +59,11 @@ module gbl_node_alloc_pool
   localparam unit_t ReservedUnit = '1;
   localparam link_t NullLink = '1;
 
+  // Buddy addresses flip one bit, so a pool must hold a power of two of units
+  if ((Units & (Units - 1)) != 0 || Units < 2) begin : g_units_check
+    $error("pool %0d holds %0d units, which is not a power of two", Pool, Units);
+  end
+
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------

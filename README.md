@@ -164,8 +164,7 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   125.7 bits. This miss stands until the node and result formats change.
 - The large build's result memory is 95 % used at its stated load, because
   its free-list links are 18 bits and cannot name more than 262,144 words.
-  The node banks keep at least a quarter free. Nothing checks at build time
-  that a pool depth is a power of two, which the buddy pools need.
+  The node banks keep at least a quarter free.
 - The large build's update-rate load (`top large measure_update_rate`) has not
   been run.
 - The whole top meets 3.0 ns at the slow corner with 12 ps to spare by the
