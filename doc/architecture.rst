@@ -129,10 +129,14 @@ row: internal bitmap, result base and parity. A node's child array is either
 all full nodes or all leaves, marked by a flag in the node, and child pointers
 count half rows. A result word holds two entries, and result pointers count
 entries. A node that keeps prefixes but loses its last child goes back to a
-leaf when it is its parent's only child, by a copy of the parent's array
-committed at the parent. A node with siblings stays a full node, because the
-walk does not read the siblings to know whether they are all childless. That
-layout is valid, only not the smallest.
+leaf by a copy of the parent's array committed at the parent. When it has
+siblings, the whole array must become leaves, and the walk has not read the
+siblings. The copier therefore turns each full sibling into a leaf as it
+copies it and reports any sibling that still has children. Then the new
+blocks are freed at once and the command is planned again from the same walk,
+keeping the array as full nodes. The same fallback is taken when no block is
+free for the leaves. A full node without children is valid, only not the
+smallest layout.
 
 Group indirection
 -----------------
@@ -255,7 +259,13 @@ node, the nearest surviving ancestor, or the root entry. A modify instead
 rewrites its result word in place under the lock. The unlinked blocks are then
 freed with the commit's mark and wait in limbo. The next command's walk runs
 during the current command's copies and is repeated if the commit rewrote a
-row on its path. The held mark is watched every clock and dropped once it has
+row on its path. The frees need no check of their own. A freed block is linked
+only from the commit word or from other freed blocks, because the trie is a
+tree and copy-on-write rewrites only that one reachable word. So a walk that
+reached a freed block read the commit row, and it is repeated if it read that
+row before the commit. A command that tries to turn a sibling array into
+leaves holds the next walk until its copy has ended, because it may be planned
+again from its own walk. The held mark is watched every clock and dropped once it has
 passed, because a 16-bit mark compared after a long idle stretch would look
 like one still ahead.
 

@@ -126,6 +126,16 @@ prune                                    top route_prune; route_engine prune
 a drain mark held across 32,768          route_engine mark_wrap
 admissions
 500K route updates per second            top route_update_rate; route_engine rate
+the next walk during the current         route_engine overlap, walk_hazard, random
+command's copies; a commit on a row the
+walk has read
+back-to-back commands on one path:       top route_dependent_convert,
+conversion, collapse, add and delete     route_dependent_collapse,
+flaps, modify, a random burst over a     route_dependent_flap, route_dependent_modify,
+few /16s                                 route_dependent_region
+a childless node beside siblings goes    route_engine leaf_revert
+back to a leaf, or stays full when a
+sibling has children
 =======================================  ============================================
 
 Long prefixes

@@ -69,6 +69,7 @@ module gbl_route_engine
   logic                                                    plan_load;
   logic                                                    plan_count;
   logic                                                    plan_order;
+  logic                                                    plan_siblings;
   gbl_route_plan_t                                         plan;
 
   logic                                                    commit_valid;
@@ -78,6 +79,7 @@ module gbl_route_engine
   logic                  [       Levels-1:0]               node_job_valid;
   gbl_route_node_job_t   [       Levels-1:0]               node_job;
   logic                  [       Levels-1:0]               node_busy;
+  logic                  [       Levels-1:0]               node_refused;
   logic                  [       Levels-1:0]               node_write_gnt;
   logic                                                    result_job_valid;
   gbl_route_result_job_t                                   result_job;
@@ -125,6 +127,7 @@ module gbl_route_engine
       .load_i          (plan_load),
       .count_i         (plan_count),
       .order_i         (plan_order),
+      .leaf_siblings_i (plan_siblings),
       .walk_op_i       (walk_op),
       .walk_status_i   (walk_status),
       .walk_fwd_i      (walk_fwd),
@@ -148,6 +151,7 @@ module gbl_route_engine
       .plan_load_o       (plan_load),
       .plan_count_o      (plan_count),
       .plan_order_o      (plan_order),
+      .plan_siblings_o   (plan_siblings),
       .plan_i            (plan),
       .commit_valid_o    (commit_valid),
       .commit_level_o    (commit_level),
@@ -155,6 +159,7 @@ module gbl_route_engine
       .node_job_valid_o  (node_job_valid),
       .node_job_o        (node_job),
       .node_busy_i       (node_busy),
+      .node_refused_i    (node_refused),
       .node_write_gnt_i  (node_write_gnt),
       .result_job_valid_o(result_job_valid),
       .result_job_o      (result_job),
@@ -191,6 +196,7 @@ module gbl_route_engine
         .job_valid_i  (node_job_valid[level]),
         .job_i        (node_job[level]),
         .job_busy_o   (node_busy[level]),
+        .job_refused_o(node_refused[level]),
         .write_gnt_o  (node_write_gnt[level]),
         .mnt_req_o    (mnt_req_o[level]),
         .mnt_lock_o   (mnt_lock_o[level]),

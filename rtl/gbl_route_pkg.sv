@@ -106,6 +106,7 @@ package gbl_route_pkg;
     logic                                    commit_half;
     logic                                    commit_rj;
     logic                                    commit_cj;
+    logic                                    sibling_check;
     logic [ChildBits-1:0]                    leak_bits;
     logic [ResultPtrWidth-1:0]               mod_entry;
     logic [FreeCount-1:0]                    free_mask;

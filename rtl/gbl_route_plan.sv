@@ -4,7 +4,9 @@
 // rebuild and a chain of new single nodes, with the word whose rewrite commits
 // the change and the blocks that the commit unlinks. The plan is loaded as the
 // walk is taken, counted on the next clock and its block orders on the one
-// after, and then holds still until the next load.
+// after, and then holds still until the next load. When a node that goes back
+// to a leaf beside siblings cannot, because a sibling has children or the
+// leaves find no block, a second load from the same walk keeps it full.
 module gbl_route_plan
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -14,6 +16,7 @@ module gbl_route_plan
     input  logic                                            load_i,
     input  logic                                            count_i,
     input  logic                                            order_i,
+    input  logic                                            leaf_siblings_i,
     input  logic            [              7:0]             walk_op_i,
     input  gbl_status_e                                     walk_status_i,
     input  gbl_fwd_t                                        walk_fwd_i,
@@ -77,6 +80,7 @@ module gbl_route_plan
   logic                                              commit_half_q;
   logic                                              commit_rj_q;
   logic                                              commit_cj_q;
+  logic                                              siblings_q;
   logic            [         Levels-1:0]             free_child_q;
   logic                                              free_result_q;
   logic            [      ChildBits-1:0]             leak_bits_q;
@@ -228,8 +232,9 @@ module gbl_route_plan
     end
   end
 
-  // A node that keeps prefixes but loses its last child goes back to a leaf when
-  // it is its parent's only child, so that the parent's new array is one leaf
+  // A node that keeps prefixes but loses its last child goes back to a leaf, and
+  // its parent's new array is leaves. Beside siblings that needs every sibling
+  // childless, which only the copy of the array reads.
   assign path_keep = path_table[keep_level];
   assign path_keep_parent = path_table[keep_level-1'b1];
   assign path_x_parent = path_table[walk_end_i-1'b1];
@@ -237,13 +242,14 @@ module gbl_route_plan
   always_comb begin
     keep_to_leaf = keep_level != '0
         && (path_keep.word.child_bitmap & ~(ChildBits'(1) << chunk_table[keep_level])) == '0
-        && path_keep_parent.child_count == ChildCountWidth'(1);
+        && (path_keep_parent.child_count == ChildCountWidth'(1) || leaf_siblings_i);
     if (walk_end_i == walk_last_i) begin
       x_to_leaf = path_x.word.child_bitmap != '0 && kept_entries[MatchBits-1:InternalBits] == '0;
     end else begin
       x_to_leaf = path_x.word.child_bitmap != '0 && kept_children == '0;
     end
-    x_to_leaf = x_to_leaf && walk_end_i != '0 && path_x_parent.child_count == ChildCountWidth'(1);
+    x_to_leaf = x_to_leaf && walk_end_i != '0
+        && (path_x_parent.child_count == ChildCountWidth'(1) || leaf_siblings_i);
   end
 
   // ---------------------------------------------------------------------------
@@ -287,6 +293,7 @@ module gbl_route_plan
       commit_level_q <= walk_target_i;
       commit_rj_q    <= 1'b0;
       commit_cj_q    <= 1'b0;
+      siblings_q     <= 1'b0;
       free_child_q   <= '0;
       free_result_q  <= 1'b0;
       leak_bits_q    <= '0;
@@ -402,7 +409,9 @@ module gbl_route_plan
           free_result_q  <= remove_entries != '0;
           free_child_q   <= (remove_children != '0) ? (Levels'(1) << walk_end_i) : '0;
           if (x_to_leaf) begin
-            // The node's leaf replaces it in its parent's array of one
+            // The node's leaf replaces it in its parent's array, whose other
+            // children become leaves too
+            siblings_q <= path_x_parent.child_count != ChildCountWidth'(1);
             cj_valid_q <= 1'b1;
             cj_level_q <= walk_end_i - 1'b1;
             cj_old_bits_q <= path_x_parent.word.child_bitmap;
@@ -442,7 +451,8 @@ module gbl_route_plan
                 || (LevelWidth'(level) == keep_level - 1'b1 && keep_to_leaf);
           end
           if (keep_to_leaf) begin
-            // The ancestor's leaf replaces it in its parent's array of one
+            // The ancestor's leaf replaces it in its parent's array
+            siblings_q     <= path_keep_parent.child_count != ChildCountWidth'(1);
             cj_level_q     <= keep_level - 1'b1;
             cj_old_bits_q  <= path_keep_parent.word.child_bitmap;
             cj_new_bits_q  <= path_keep_parent.word.child_bitmap;
@@ -546,6 +556,7 @@ module gbl_route_plan
   assign plan_o.commit_half = commit_half_q;
   assign plan_o.commit_rj = commit_rj_q;
   assign plan_o.commit_cj = commit_cj_q;
+  assign plan_o.sibling_check = siblings_q;
   assign plan_o.leak_bits = leak_bits_q;
   assign plan_o.mod_entry = mod_entry_q;
   assign plan_o.free_mask = {free_result_q, free_child_q};

@@ -5,7 +5,12 @@
 // builds are written and the previous commit's drain mark has passed, one
 // write of an existing word (or the result word of a modify) makes the change
 // visible, and the blocks it unlinked are freed with that write's mark. A
-// command that fails before its commit frees what it took.
+// command that fails before its commit frees what it took. The walk is
+// normally let go as the plan is counted, so that the next command walks
+// meanwhile. A plan that turns a node's siblings into leaves keeps the walk
+// until the copy has read them. If one has children, or the blocks for the
+// leaves are not there, the blocks are freed and the plan is loaded again from
+// the same walk without the reversion.
 module gbl_route_update
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -18,6 +23,7 @@ module gbl_route_update
     output logic                                        plan_load_o,
     output logic                                        plan_count_o,
     output logic                                        plan_order_o,
+    output logic                                        plan_siblings_o,
     input  gbl_route_plan_t                             plan_i,
     output logic                                        commit_valid_o,
     output logic                  [     LevelWidth-1:0] commit_level_o,
@@ -25,6 +31,7 @@ module gbl_route_update
     output logic                  [         Levels-1:0] node_job_valid_o,
     output gbl_route_node_job_t   [         Levels-1:0] node_job_o,
     input  logic                  [         Levels-1:0] node_busy_i,
+    input  logic                  [         Levels-1:0] node_refused_i,
     input  logic                  [         Levels-1:0] node_write_gnt_i,
     output logic                                        result_job_valid_o,
     output gbl_route_result_job_t                       result_job_o,
@@ -74,7 +81,8 @@ module gbl_route_update
     UpdCommit    = 4'd7,
     UpdCommitRun = 4'd8,
     UpdFree      = 4'd9,
-    UpdCpl       = 4'd10
+    UpdCpl       = 4'd10,
+    UpdReplan    = 4'd11
   } upd_e;
 
   typedef logic [Stride-1:0] chunk_t;
@@ -83,6 +91,10 @@ module gbl_route_update
 
   upd_e                                 state_q;
   logic                                 settle_q;
+  logic                                 walk_held_q;
+  logic                                 retry_q;
+  logic                                 jobs_done;
+  logic                                 siblings_refused;
 
   gbl_status_e                          status_q;
   logic           [      FreeCount-1:0] free_mask_q;
@@ -132,9 +144,10 @@ module gbl_route_update
   // Plan strobes and status
   // ---------------------------------------------------------------------------
 
-  assign plan_load_o  = state_q == UpdIdle && walk_ready_i;
+  assign plan_load_o = (state_q == UpdIdle && walk_ready_i) || state_q == UpdReplan;
   assign plan_count_o = state_q == UpdPlan;
   assign plan_order_o = state_q == UpdCount;
+  assign plan_siblings_o = !retry_q;
 
   always_ff @(posedge clk_i) begin
     if (state_q == UpdCount) begin
@@ -157,7 +170,26 @@ module gbl_route_update
     end
   end
 
-  assign walk_take_o = state_q == UpdPlan;
+  // A held walk goes once the copy has accepted the siblings, or as the
+  // command completes without its commit
+  assign walk_take_o = (state_q == UpdPlan && !plan_i.sibling_check)
+      || (walk_held_q && (state_q == UpdCommit || state_q == UpdCpl));
+
+  assign jobs_done = !settle_q && node_busy_i == '0 && !result_busy_i;
+  assign siblings_refused = walk_held_q && node_refused_i != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_held_q <= 1'b0;
+      retry_q     <= 1'b0;
+    end else begin
+      if (walk_take_o) walk_held_q <= 1'b0;
+      else if (state_q == UpdPlan) walk_held_q <= 1'b1;
+      if (state_q == UpdJobs && jobs_done && siblings_refused) retry_q <= 1'b1;
+      else if (state_q == UpdAlloc && alloc_fail_q && walk_held_q) retry_q <= 1'b1;
+      else if (state_q == UpdPlan) retry_q <= 1'b0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Allocation
@@ -505,13 +537,13 @@ module gbl_route_update
           end
         end
         UpdFreeNow: begin
-          if (alloc_ok_q == '0) state_q <= UpdCpl;
+          if (alloc_ok_q == '0) state_q <= retry_q ? UpdReplan : UpdCpl;
         end
         UpdBuild: begin
           state_q <= UpdJobs;
         end
         UpdJobs: begin
-          if (!settle_q && node_busy_i == '0 && !result_busy_i) state_q <= UpdCommit;
+          if (jobs_done) state_q <= siblings_refused ? UpdFreeNow : UpdCommit;
         end
         UpdCommit: begin
           if (commit_ready_q) begin
@@ -529,6 +561,9 @@ module gbl_route_update
         end
         UpdCpl: begin
           if (cpl_ready_i) state_q <= UpdIdle;
+        end
+        UpdReplan: begin
+          state_q <= UpdPlan;
         end
         default: state_q <= UpdIdle;
       endcase

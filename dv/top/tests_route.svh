@@ -39,11 +39,16 @@ int unsigned rt_key_id;
 // Units the allocator can hand out: it never hands out the last unit of a pool,
 // so POOL_FREE starts one below the pool's size
 longint rt_pool_units[PoolCount];
+// Prefix of each command since rt_setup, by command number. While rt_track_on
+// is set, half of the stream's keys fall in a prefix whose command is in flight.
+rt_prefix_t rt_track_q[$];
+bit rt_track_on;
 
 initial begin
   rt_stream_on = 1'b0;
   rt_stream_depth = 8;
   rt_key_id = 0;
+  rt_track_on = 1'b0;
 end
 
 // ---------------------------------------------------------------------------
@@ -67,6 +72,8 @@ task automatic rt_setup();
   log_results = 1'b0;
   lk_cmd_status_count.delete();
   lk_cmd_done = 0;
+  rt_track_on = 1'b0;
+  rt_track_q.delete();
   for (int p = 0; p < int'(PoolCount); p++) rt_pool_units[p] = gbl_pool_units(p) - 1;
 endtask
 
@@ -79,8 +86,19 @@ function automatic gbl_key_t rt_pick_key();
   rt_prefix_t prefix;
   int unsigned choice;
   bit [127:0] dst;
-  if (rt_pool.size() == 0) return rt_key(0, FamilyV4, lk_random_addr(FamilyV4));
-  prefix = rt_pool[$urandom_range(rt_pool.size()-1)];
+  int first;
+  int last;
+  int pick;
+  if (rt_track_on && longint'(rt_track_q.size()) > lk_cmd_done && $urandom_range(1)) begin
+    first = int'(lk_cmd_done);
+    last  = first + int'(lk_cmd_window) - 1;
+    if (last >= rt_track_q.size()) last = rt_track_q.size() - 1;
+    pick   = $urandom_range(last, first);
+    prefix = rt_track_q[pick];
+  end else begin
+    if (rt_pool.size() == 0) return rt_key(0, FamilyV4, lk_random_addr(FamilyV4));
+    prefix = rt_pool[$urandom_range(rt_pool.size()-1)];
+  end
   choice = $urandom_range(99);
   if (choice < 60) dst = lk_inside(prefix.family, prefix.len, prefix.addr);
   else if (choice < 75 && prefix.len > 0)
@@ -1710,6 +1728,761 @@ task automatic body_route_update_rate();
 endtask
 
 // ---------------------------------------------------------------------------
+// Dependent commands back to back
+// ---------------------------------------------------------------------------
+
+function automatic rt_prefix_t rt_prefix(int unsigned vrf, bit family, int unsigned len,
+                                         bit [127:0] addr);
+  rt_prefix_t prefix;
+  prefix.vrf = vrf;
+  prefix.family = family;
+  prefix.len = len;
+  prefix.addr = ref_prefix_mask(family, len, addr);
+  return prefix;
+endfunction
+
+// A command whose prefix the stream aims at while it is in flight
+function automatic gbl_status_e rt_track_op(logic [7:0] opcode, int unsigned vrf, bit family,
+                                            int unsigned len, bit [127:0] addr, gbl_fwd_t fwd = '0);
+  rt_track_q.push_back(rt_prefix(vrf, family, len, addr));
+  return rt_op(opcode, vrf, family, len, addr, fwd);
+endfunction
+
+// Prefix lengths held by the node of a level: its internal prefixes, and on
+// the family's last level the full-length ones too
+function automatic int rt_level_first(bit family, int unsigned level);
+  int first;
+  first = int'(level * Stride) - int'(ref_pad(family));
+  return (first < 0) ? 0 : first;
+endfunction
+
+function automatic int rt_level_last(bit family, int unsigned level);
+  if (level >= ref_last_level(family)) return int'(ref_trie_max_len(family));
+  return int'(level * Stride + Stride - 1) - int'(ref_pad(family));
+endfunction
+
+function automatic int unsigned rt_level_of(bit family, int unsigned len);
+  int unsigned level;
+  level = (len + ref_pad(family)) / Stride;
+  return (level > ref_last_level(family)) ? ref_last_level(family) : level;
+endfunction
+
+// An address bit, counted from the first, that the stride of a level consumes
+function automatic int unsigned rt_level_bit(bit family, int unsigned level, int unsigned least);
+  int first;
+  int last;
+  first = rt_level_first(family, level);
+  last  = int'(level * Stride + Stride - 1) - int'(ref_pad(family));
+  if (last > int'(ref_trie_max_len(family)) - 1) last = int'(ref_trie_max_len(family)) - 1;
+  if (first < int'(least)) first = int'(least);
+  if (first > last) first = last;
+  return $urandom_range(last, first);
+endfunction
+
+function automatic bit rt_present(rt_prefix_t prefix);
+  return lk_model.route_exists(VrfWidth'(prefix.vrf), prefix.family, prefix.len, prefix.addr);
+endfunction
+
+// Every route the model holds, deleted back to back in random order
+task automatic rt_delete_all(input string what);
+  rt_prefix_t doomed[$];
+  doomed = rt_live;
+  doomed.shuffle();
+  foreach (doomed[i]) begin
+    void'(rt_track_op(
+        OpRouteDelete, doomed[i].vrf, doomed[i].family, doomed[i].len, doomed[i].addr
+    ));
+    if (i % 128 == 127) rt_run(what);
+  end
+  rt_run(what);
+  lk_check(rt_live.size() == 0, $sformatf("%s: %0d routes left", what, rt_live.size()));
+endtask
+
+// With every route gone and limbo drained, the pools hold what they held
+// after initialization and nothing has leaked
+task automatic rt_check_pools_empty(input string what);
+  longint        allocated[PoolCount];
+  longint        free     [PoolCount];
+  longint        leaked   [PoolCount];
+  logic   [31:0] value;
+  repeat (1000) @(posedge clk_i);
+  rt_pool_read(allocated, free, leaked);
+  for (int p = 0; p < int'(PoolCount); p++) begin
+    lk_check(allocated[p] == 0 && free[p] == rt_pool_units[p] && leaked[p] == 0, $sformatf(
+             "%s: pool %0d allocated %0d free %0d leaked %0d, expected 0, %0d, 0",
+             what,
+             p,
+             allocated[p],
+             free[p],
+             leaked[p],
+             rt_pool_units[p]
+             ));
+  end
+  lk_reg_read(RtRegRouteLeak, value);
+  lk_check(value == 0, $sformatf("%s: ROUTE_LEAK %0d", what, value));
+endtask
+
+task automatic rt_dependent_checks(input string what, input int unsigned spanning);
+  vsb_report(what);
+  tb_info($sformatf(
+          "%s: %0d commands; status ok %0d, exists %0d, not found %0d",
+          what,
+          lk_cmd_done,
+          rt_status_count(
+              StOk
+          ),
+          rt_status_count(
+              StExists
+          ),
+          rt_status_count(
+              StNotFound
+          )
+          ));
+  rt_require_spanning(spanning, what);
+  lk_check(vsb_saw_newer > 0 && vsb_saw_older > 0, $sformatf(
+           "%s: keys in flight must have seen both the older and the newer state", what));
+  lk_require(RsnNone, 500, what);
+endtask
+
+// A prefix, then at once a longer one in its node and one in the next
+// level's node, which turns the new leaf into a full node
+task automatic body_route_dependent_convert();
+  int unsigned         rounds;
+  bit                  family;
+  int unsigned         vrf;
+  int unsigned         level;
+  int unsigned         len_p;
+  int unsigned         len_q;
+  int unsigned         len_r;
+  bit          [127:0] addr_p;
+  bit          [127:0] addr_q;
+  bit          [127:0] addr_r;
+  bit          [127:0] addr_s;
+  rt_loc_t             loc;
+  rt_prefix_t          doomed    [$];
+  int unsigned         converted;
+
+  rt_setup();
+  if (!$value$plusargs("RT_ROUNDS=%d", rounds)) rounds = 48;
+  // VRF 0 holds neighbours, so some paths branch off nodes in use
+  for (int n = 0; n < 40; n++) begin
+    family = n % 2;
+    len_p  = rt_random_len(family);
+    void'(rt_track_op(
+        OpRouteAdd, 0, family, len_p, rt_cluster_addr(0, family, len_p), rt_random_fwd()
+    ));
+  end
+  rt_run("neighbours");
+  rt_track_on = 1'b1;
+  rt_stream_start();
+  converted = 0;
+  for (int round = 0; round < int'(rounds); round++) begin
+    family = round % 2;
+    vrf = (round / 2) % 4;
+    level = $urandom_range(ref_last_level(family) - 1, 1);
+    len_p = $urandom_range(rt_level_last(family, level) - 1, rt_level_first(family, level));
+    len_q = $urandom_range(rt_level_last(family, level), len_p + 1);
+    len_r = $urandom_range(rt_level_last(family, level + 1), rt_level_first(family, level + 1));
+    addr_p = (vrf == 0) ? rt_cluster_addr(0, family, len_p) : lk_random_addr(family);
+    addr_q = lk_inside(family, len_p, addr_p);
+    addr_r = lk_inside(family, len_p, addr_p);
+    // Another child of the prefix's node
+    addr_s = lk_diverge(family, rt_level_bit(family, level, len_p), addr_r);
+    doomed.delete();
+    doomed.push_back(rt_prefix(vrf, family, len_p, addr_p));
+    doomed.push_back(rt_prefix(vrf, family, len_q, addr_q));
+    doomed.push_back(rt_prefix(vrf, family, len_r, addr_r));
+    rt_pool_add(vrf, family, len_p, addr_p);
+    case (round % 4)
+      0: begin
+        void'(rt_track_op(OpRouteAdd, vrf, family, len_p, addr_p, rt_random_fwd()));
+        void'(rt_track_op(OpRouteAdd, vrf, family, len_q, addr_q, rt_random_fwd()));
+        void'(rt_track_op(OpRouteAdd, vrf, family, len_r, addr_r, rt_random_fwd()));
+      end
+      1: begin
+        void'(rt_track_op(OpRouteAdd, vrf, family, len_p, addr_p, rt_random_fwd()));
+        void'(rt_track_op(OpRouteAdd, vrf, family, len_r, addr_r, rt_random_fwd()));
+        void'(rt_track_op(OpRouteAdd, vrf, family, len_q, addr_q, rt_random_fwd()));
+      end
+      2: begin
+        void'(rt_track_op(OpRouteAdd, vrf, family, len_p, addr_p, rt_random_fwd()));
+        void'(rt_track_op(OpRouteAdd, vrf, family, len_r, addr_r, rt_random_fwd()));
+        void'(rt_track_op(OpRouteAdd, vrf, family, len_r, addr_s, rt_random_fwd()));
+        void'(rt_track_op(OpRouteModify, vrf, family, len_p, addr_p, rt_random_fwd()));
+        doomed.push_back(rt_prefix(vrf, family, len_r, addr_s));
+      end
+      default: begin
+        // The prefix's leaf is in place before the pair arrives
+        void'(rt_track_op(OpRouteAdd, vrf, family, len_p, addr_p, rt_random_fwd()));
+        rt_run("prefix alone");
+        repeat ($urandom_range(120, 20)) @(posedge clk_i);
+        void'(rt_track_op(OpRouteAdd, vrf, family, len_q, addr_q, rt_random_fwd()));
+        void'(rt_track_op(OpRouteAdd, vrf, family, len_r, addr_r, rt_random_fwd()));
+        void'(rt_track_op(OpRouteModify, vrf, family, len_q, addr_q, rt_random_fwd()));
+      end
+    endcase
+    rt_run("prefix, then longer ones in its node and the next");
+    repeat ($urandom_range(100, 10)) @(posedge clk_i);
+
+    // The prefix's node now has a child on the longer prefix's path
+    rt_find(vrf, family, addr_r, level + 1, loc);
+    lk_check(loc.found, $sformatf(
+             "dependent convert: round %0d, no level-%0d node under /%0d for the /%0d of family %0d",
+             round,
+             level + 1,
+             len_p,
+             len_r,
+             family
+             ));
+    if (loc.found) converted++;
+
+    // Taken apart again back to back, in random order
+    doomed.shuffle();
+    foreach (doomed[i]) begin
+      void'(rt_track_op(OpRouteDelete, doomed[i].vrf, doomed[i].family, doomed[i].len,
+                        doomed[i].addr));
+    end
+    rt_run("prefixes deleted back to back");
+    repeat ($urandom_range(100, 10)) @(posedge clk_i);
+  end
+  rt_sweep("dependent convert, final state");
+  rt_delete_all("dependent convert, every route deleted");
+  rt_stream_stop();
+  rt_check_pools_empty("dependent convert");
+  tb_info($sformatf("dependent convert: %0d of %0d rounds reached the next level", converted, rounds
+          ));
+  rt_dependent_checks("dependent convert", 200);
+endtask
+
+// The only prefix of a deep path deleted, then at once a prefix added under
+// the same path
+task automatic body_route_dependent_collapse();
+  int unsigned         rounds;
+  bit                  family;
+  int unsigned         vrf;
+  int unsigned         top;
+  int unsigned         last_level;
+  int unsigned         keep;
+  int unsigned         len_t;
+  int unsigned         len_u;
+  int unsigned         split;
+  bit          [127:0] addr;
+  bit          [127:0] addr_u;
+  rt_prefix_t          anchor;
+  rt_prefix_t          added      [$];
+  rt_loc_t             loc;
+  bit                  has_anchor;
+  int unsigned         found;
+
+  rt_setup();
+  if (!$value$plusargs("RT_ROUNDS=%d", rounds)) rounds = 60;
+  rt_track_on = 1'b1;
+  rt_stream_start();
+  found = 0;
+  for (int round = 0; round < int'(rounds); round++) begin
+    family = round % 2;
+    vrf = 1 + (round / 2) % 4;
+    top = ref_trie_max_len(family);
+    last_level = ref_last_level(family);
+    len_t = $urandom_range(top, rt_level_first(family, last_level - 1));
+    addr = lk_random_addr(family);
+    rt_pool_add(vrf, family, len_t, addr);
+
+    // The level whose node survives: a covering prefix in it, another branch
+    // below it, or nothing but the root. A shorter prefix added after the
+    // delete must still lie below that node.
+    keep = $urandom_range(last_level - 2);
+    if (round % 5 == 1 || round % 5 == 4) keep = $urandom_range(rt_level_of(family, len_t - 1) - 1);
+    has_anchor = (round % 3 != 2) || (keep != 0);
+    if (round % 3 == 0) begin
+      anchor = rt_prefix(
+          vrf,
+          family,
+          $urandom_range(
+              rt_level_last(family, keep), rt_level_first(family, keep)
+          ),
+          addr
+      );
+    end else begin
+      split = rt_level_bit(family, keep, 0);
+      anchor =
+          rt_prefix(vrf, family, $urandom_range(top, split + 1), lk_diverge(family, split, addr));
+    end
+    if (has_anchor) begin
+      void'(rt_track_op(OpRouteAdd, vrf, family, anchor.len, anchor.addr, rt_random_fwd()));
+      rt_pool_add(vrf, family, anchor.len, anchor.addr);
+    end
+    void'(rt_track_op(OpRouteAdd, vrf, family, len_t, addr, rt_random_fwd()));
+    rt_run("deep path");
+    repeat ($urandom_range(200, 40)) @(posedge clk_i);
+
+    // Delete, then at once an add on the same path
+    added = {};
+    void'(rt_track_op(OpRouteDelete, vrf, family, len_t, addr));
+    case (round % 5)
+      0: begin
+        len_u  = len_t;
+        addr_u = lk_inside(family, len_t, addr);
+      end
+      1: begin
+        len_u  = $urandom_range(len_t - 1, rt_level_first(family, keep + 1));
+        addr_u = addr;
+      end
+      2: begin
+        len_u  = len_t;
+        addr_u = lk_diverge(family, len_t - 1, addr);
+      end
+      3: begin
+        len_u  = top;
+        addr_u = lk_inside(family, len_t, addr);
+      end
+      default: begin
+        len_u  = $urandom_range(len_t - 1, rt_level_first(family, keep + 1));
+        addr_u = addr;
+      end
+    endcase
+    void'(rt_track_op(OpRouteAdd, vrf, family, len_u, addr_u, rt_random_fwd()));
+    added.push_back(rt_prefix(vrf, family, len_u, addr_u));
+    rt_pool_add(vrf, family, len_u, addr_u);
+    if (round % 5 == 4) begin
+      // A third and a fourth command on the path
+      void'(rt_track_op(OpRouteAdd, vrf, family, len_t, addr, rt_random_fwd()));
+      void'(rt_track_op(OpRouteDelete, vrf, family, len_u, addr_u));
+      added.push_back(rt_prefix(vrf, family, len_t, addr));
+    end
+    rt_run("delete of a deep path, then an add under it");
+    repeat ($urandom_range(100, 10)) @(posedge clk_i);
+
+    // The node that holds the new prefix hangs on its path
+    rt_find(vrf, family, added[$].addr, rt_level_of(family, added[$].len), loc);
+    lk_check(loc.found, $sformatf(
+             "dependent collapse: round %0d, no level-%0d node for the new /%0d of family %0d",
+             round,
+             rt_level_of(
+                 family, added[$].len
+             ),
+             added[$].len,
+             family
+             ));
+    if (loc.found) found++;
+
+    rt_delete_all("round taken apart");
+    repeat ($urandom_range(100, 10)) @(posedge clk_i);
+  end
+  rt_stream_stop();
+  rt_check_pools_empty("dependent collapse");
+  tb_info($sformatf(
+          "dependent collapse: the new prefix's node found in %0d of %0d rounds", found, rounds));
+  rt_dependent_checks("dependent collapse", 200);
+endtask
+
+// Prefixes around a target that share its nodes
+function automatic void rt_siblings(rt_prefix_t target, ref rt_prefix_t siblings[$]);
+  int unsigned top;
+  int unsigned level;
+  int unsigned first_bit;
+  top = ref_trie_max_len(target.family);
+  level = rt_level_of(target.family, target.len);
+  first_bit = rt_level_first(target.family, level);
+  siblings = {};
+  if (target.len > 0) begin
+    siblings.push_back(rt_prefix(
+                       target.vrf,
+                       target.family,
+                       target.len,
+                       lk_diverge(
+                           target.family, target.len - 1, target.addr)
+                       ));
+    siblings.push_back(rt_prefix(target.vrf, target.family, target.len - 1, target.addr));
+  end
+  if (target.len > first_bit + 1) begin
+    siblings.push_back(rt_prefix(
+                       target.vrf,
+                       target.family,
+                       target.len,
+                       lk_diverge(
+                           target.family, $urandom_range(target.len - 2, first_bit), target.addr)
+                       ));
+  end
+  if (target.len < top) begin
+    siblings.push_back(
+        rt_prefix(
+        target.vrf, target.family, target.len + 1, lk_inside(target.family, target.len, target.addr)
+        ));
+    siblings.push_back(
+        rt_prefix(target.vrf, target.family, top, lk_inside(target.family, target.len, target.addr)
+        ));
+  end
+  if (level < ref_last_level(target.family)) begin
+    siblings.push_back(rt_prefix(
+                       target.vrf,
+                       target.family,
+                       rt_level_first(
+                           target.family, level + 1
+                       ),
+                       lk_inside(
+                           target.family, target.len, target.addr)
+                       ));
+  end
+endfunction
+
+// Add and delete of one prefix on consecutive commands, many times over in
+// one burst, between commands on prefixes that share its nodes
+task automatic body_route_dependent_flap();
+  int unsigned targets;
+  int unsigned repeats;
+  int          lengths [$];
+  rt_prefix_t  target;
+  rt_prefix_t  siblings[$];
+  rt_prefix_t  sibling;
+  int unsigned len;
+  bit          family;
+  int unsigned vrf;
+  int unsigned choice;
+  int unsigned others;
+
+  rt_setup();
+  if (!$value$plusargs("RT_ROUNDS=%d", targets)) targets = 16;
+  if (!$value$plusargs("RT_REPEATS=%d", repeats)) repeats = 12;
+  // A populated neighbourhood in VRFs 0 to 2
+  for (int n = 0; n < 60; n++) begin
+    family = n % 2;
+    len = rt_random_len(family);
+    void'(rt_track_op(
+        OpRouteAdd, n % 3, family, len, rt_cluster_addr(n % 3, family, len), rt_random_fwd()
+    ));
+  end
+  rt_run("neighbourhood");
+  rt_track_on = 1'b1;
+  rt_stream_start();
+  for (int t = 0; t < int'(targets); t++) begin
+    family = t % 2;
+    vrf = t % 3;
+    rt_boundary_lengths(family, lengths);
+    len = lengths[$urandom_range(lengths.size()-1)];
+    target = rt_prefix(vrf, family, len, rt_cluster_addr(vrf, family, len));
+    rt_siblings(target, siblings);
+    rt_pool_add(vrf, family, len, target.addr);
+    foreach (siblings[i]) rt_pool_add(vrf, family, siblings[i].len, siblings[i].addr);
+
+    // Some of the siblings are there before the burst
+    foreach (siblings[i]) begin
+      if (i % 2 == 0 && !rt_present(siblings[i]))
+        void'(rt_track_op(
+            OpRouteAdd, vrf, family, siblings[i].len, siblings[i].addr, rt_random_fwd()
+        ));
+    end
+    if (rt_present(target)) void'(rt_track_op(OpRouteDelete, vrf, family, len, target.addr));
+    rt_run("siblings before the burst");
+    repeat ($urandom_range(100, 20)) @(posedge clk_i);
+
+    for (int r = 0; r < int'(repeats); r++) begin
+      void'(rt_track_op(
+          OpRouteAdd, vrf, family, len, lk_inside(family, len, target.addr), rt_random_fwd()
+      ));
+      void'(rt_track_op(OpRouteDelete, vrf, family, len, lk_inside(family, len, target.addr)));
+      if (r == 3) begin
+        // Repeated add and delete
+        void'(rt_track_op(OpRouteAdd, vrf, family, len, target.addr, rt_random_fwd()));
+        void'(rt_track_op(OpRouteAdd, vrf, family, len, target.addr, rt_random_fwd()));
+        void'(rt_track_op(OpRouteDelete, vrf, family, len, target.addr));
+        void'(rt_track_op(OpRouteDelete, vrf, family, len, target.addr));
+      end
+      others = $urandom_range(2, 1);
+      for (int s = 0; s < int'(others); s++) begin
+        sibling = siblings[$urandom_range(siblings.size()-1)];
+        choice  = $urandom_range(99);
+        if (!rt_present(sibling))
+          void'(rt_track_op(OpRouteAdd, vrf, family, sibling.len, sibling.addr, rt_random_fwd()));
+        else if (choice < 50)
+          void'(rt_track_op(OpRouteDelete, vrf, family, sibling.len, sibling.addr));
+        else
+          void'(rt_track_op(
+              OpRouteModify, vrf, family, sibling.len, sibling.addr, rt_random_fwd()
+          ));
+      end
+    end
+    // The burst ends with the target in place
+    void'(rt_track_op(OpRouteAdd, vrf, family, len, target.addr, rt_random_fwd()));
+    rt_run("add and delete burst");
+    repeat ($urandom_range(100, 20)) @(posedge clk_i);
+  end
+  rt_sweep("dependent flap, final state");
+  rt_delete_all("dependent flap, every route deleted");
+  rt_stream_stop();
+  rt_check_pools_empty("dependent flap");
+  lk_check(
+      rt_status_count(StExists) >= int'(targets) && rt_status_count(StNotFound) >= int'(targets),
+      "dependent flap: every burst's repeated add and delete must complete exists and not found");
+  rt_dependent_checks("dependent flap", 200);
+endtask
+
+// Modify, delete and add of one prefix back to back, on nested prefixes of
+// every boundary length
+task automatic body_route_dependent_modify();
+  int unsigned         rounds;
+  int                  lengths[$];
+  bit          [127:0] chain  [2];
+  int unsigned         len_a;
+  int unsigned         len_b;
+  bit                  family;
+  int unsigned         vrf;
+
+  rt_setup();
+  if (!$value$plusargs("RT_ROUNDS=%d", rounds)) rounds = 60;
+  vrf = 0;
+  for (int f = 0; f < 2; f++) begin
+    chain[f] = lk_random_addr(f);
+    rt_boundary_lengths(f, lengths);
+    foreach (lengths[i]) begin
+      void'(rt_track_op(OpRouteAdd, vrf, f, lengths[i], chain[f], rt_random_fwd()));
+      // A neighbour at every other length
+      if (i % 2 == 1)
+        void'(rt_track_op(
+            OpRouteAdd, vrf, f, lengths[i], lk_diverge(f, lengths[i] - 1, chain[f]), rt_random_fwd()
+        ));
+    end
+  end
+  rt_run("nested prefixes");
+  rt_track_on = 1'b1;
+  rt_stream_start();
+  for (int round = 0; round < int'(rounds); round++) begin
+    family = round % 2;
+    rt_boundary_lengths(family, lengths);
+    len_a = lengths[$urandom_range(lengths.size()-1)];
+    len_b = lengths[$urandom_range(lengths.size()-1)];
+    case ((round / 2) % 4)
+      0: begin
+        // One prefix after the other
+        void'(rt_track_op(OpRouteModify, vrf, family, len_a, chain[family], rt_random_fwd()));
+        void'(rt_track_op(OpRouteDelete, vrf, family, len_a, chain[family]));
+        void'(rt_track_op(OpRouteAdd, vrf, family, len_a, chain[family], rt_random_fwd()));
+        void'(rt_track_op(OpRouteModify, vrf, family, len_b, chain[family], rt_random_fwd()));
+        void'(rt_track_op(OpRouteDelete, vrf, family, len_b, chain[family]));
+        void'(rt_track_op(OpRouteAdd, vrf, family, len_b, chain[family], rt_random_fwd()));
+      end
+      1: begin
+        // Two prefixes of one path interleaved
+        void'(rt_track_op(OpRouteModify, vrf, family, len_a, chain[family], rt_random_fwd()));
+        void'(rt_track_op(OpRouteModify, vrf, family, len_b, chain[family], rt_random_fwd()));
+        void'(rt_track_op(OpRouteDelete, vrf, family, len_a, chain[family]));
+        void'(rt_track_op(OpRouteDelete, vrf, family, len_b, chain[family]));
+        void'(rt_track_op(OpRouteAdd, vrf, family, len_a, chain[family], rt_random_fwd()));
+        void'(rt_track_op(OpRouteAdd, vrf, family, len_b, chain[family], rt_random_fwd()));
+      end
+      2: begin
+        // A modify right after the add
+        void'(rt_track_op(OpRouteModify, vrf, family, len_a, chain[family], rt_random_fwd()));
+        void'(rt_track_op(OpRouteDelete, vrf, family, len_a, chain[family]));
+        void'(rt_track_op(OpRouteAdd, vrf, family, len_a, chain[family], rt_random_fwd()));
+        void'(rt_track_op(OpRouteModify, vrf, family, len_a, chain[family], rt_random_fwd()));
+        void'(rt_track_op(OpRouteModify, vrf, family, len_a, chain[family], rt_random_fwd()));
+      end
+      default: begin
+        // A modify of the deleted prefix finds nothing
+        void'(rt_track_op(OpRouteModify, vrf, family, len_a, chain[family], rt_random_fwd()));
+        void'(rt_track_op(OpRouteDelete, vrf, family, len_a, chain[family]));
+        void'(rt_track_op(OpRouteModify, vrf, family, len_a, chain[family], rt_random_fwd()));
+        void'(rt_track_op(OpRouteAdd, vrf, family, len_a, chain[family], rt_random_fwd()));
+        void'(rt_track_op(OpRouteDelete, vrf, family, len_a, chain[family]));
+        void'(rt_track_op(OpRouteAdd, vrf, family, len_a, chain[family], rt_random_fwd()));
+      end
+    endcase
+    rt_run("modify, delete and add back to back");
+    repeat ($urandom_range(100)) @(posedge clk_i);
+  end
+  rt_sweep("dependent modify, final state");
+  rt_delete_all("dependent modify, every route deleted");
+  rt_stream_stop();
+  rt_check_pools_empty("dependent modify");
+  lk_check(rt_status_count(StNotFound) > 0,
+           "dependent modify: no modify of a just deleted prefix completed not found");
+  rt_dependent_checks("dependent modify", 200);
+endtask
+
+// Random commands over a few /16s of one VRF in both families, each often on
+// the path of the one before
+bit [127:0] rt_region_anchor[2][$];
+
+function automatic bit [127:0] rt_region_addr(bit family, int unsigned len);
+  bit [127:0] anchor;
+  anchor = rt_region_anchor[family][$urandom_range(rt_region_anchor[family].size()-1)];
+  if (len <= 16) return anchor;
+  return lk_inside(family, $urandom_range(len, 16), anchor);
+endfunction
+
+// Stride and node boundaries of the right-aligned layout and their
+// neighbours, now and then any length, now and then one that covers a /16
+function automatic int unsigned rt_region_len(bit family);
+  int          lengths[$];
+  int unsigned choice;
+  int unsigned pick;
+  choice = $urandom_range(99);
+  if (choice < 8) return $urandom_range(15, 8);
+  if (choice < 25) return $urandom_range(ref_trie_max_len(family), 16);
+  rt_boundary_lengths(family, lengths);
+  do pick = lengths[$urandom_range(lengths.size()-1)]; while (pick < 16);
+  return pick;
+endfunction
+
+function automatic rt_prefix_t rt_region_next(rt_prefix_t previous, bit have_previous,
+                                              int unsigned vrf);
+  int unsigned choice;
+  int unsigned top;
+  int unsigned delta;
+  int unsigned len;
+  bit          family;
+  choice = $urandom_range(99);
+  if (have_previous && choice < 55) begin
+    family = previous.family;
+    top = ref_trie_max_len(family);
+    if (choice < 15) return previous;
+    if (choice < 35) begin
+      // Above or below it on its path
+      delta = $urandom_range(Stride, 1);
+      if ($urandom_range(1) && previous.len + delta <= top)
+        return rt_prefix(
+            vrf, family, previous.len + delta, lk_inside(family, previous.len, previous.addr)
+        );
+      len = (previous.len > delta + 8) ? previous.len - delta : 8;
+      return rt_prefix(vrf, family, len, previous.addr);
+    end
+    // A sibling in its node
+    if (previous.len <= 16) return previous;
+    delta = rt_level_bit(family, rt_level_of(family, previous.len - 1), 16);
+    if (delta > previous.len - 1) delta = previous.len - 1;
+    return rt_prefix(vrf, family, previous.len, lk_diverge(family, delta, previous.addr));
+  end
+  if (rt_live.size() != 0 && (choice < 75 || rt_live.size() > 600))
+    return rt_live[$urandom_range(rt_live.size()-1)];
+  family = $urandom_range(1);
+  len = rt_region_len(family);
+  return rt_prefix(vrf, family, len, rt_region_addr(family, len));
+endfunction
+
+task automatic body_route_dependent_region();
+  int unsigned         ops;
+  int unsigned         vrf;
+  rt_prefix_t          prefix;
+  rt_prefix_t          previous;
+  int unsigned         choice;
+  int unsigned         batch;
+  bit          [127:0] anchor;
+  tb_lookup            last;
+  longint              start;
+  int unsigned         top;
+
+  rt_setup();
+  if (!$value$plusargs("RT_OPS=%d", ops)) ops = 3000;
+  vrf = 5 % VrfCount;
+  // Three IPv4 and two IPv6 /16s, with a few anchors in each
+  for (int f = 0; f < 2; f++) begin
+    rt_region_anchor[f].delete();
+    for (int block = 0; block < 3 - f; block++) begin
+      anchor = lk_random_addr(f);
+      if (f == FamilyV4) anchor[31:24] = 8'($urandom_range(223, 11));
+      else anchor[127:125] = 3'b001;
+      for (int a = 0; a < 2 + f; a++) rt_region_anchor[f].push_back(lk_inside(f, 16, anchor));
+    end
+    rt_pool_add(vrf, f, 16, rt_region_anchor[f][0]);
+  end
+  rt_track_on = 1'b1;
+  rt_stream_start();
+  batch = 0;
+  for (int n = 0; n < int'(ops); n++) begin
+    prefix = rt_region_next(previous, n > 0, vrf);
+    choice = $urandom_range(99);
+    if (rt_present(prefix)) begin
+      if (choice < 50)
+        void'(rt_track_op(
+            OpRouteDelete,
+            vrf,
+            prefix.family,
+            prefix.len,
+            lk_inside(
+                prefix.family, prefix.len, prefix.addr)
+        ));
+      else if (choice < 88)
+        void'(rt_track_op(
+            OpRouteModify,
+            vrf,
+            prefix.family,
+            prefix.len,
+            lk_inside(
+                prefix.family, prefix.len, prefix.addr
+            ),
+            rt_random_fwd()
+        ));
+      else
+        void'(rt_track_op(
+            OpRouteAdd, vrf, prefix.family, prefix.len, prefix.addr, rt_random_fwd()
+        ));
+    end else begin
+      if (choice < 86)
+        void'(rt_track_op(
+            OpRouteAdd,
+            vrf,
+            prefix.family,
+            prefix.len,
+            lk_inside(
+                prefix.family, prefix.len, prefix.addr
+            ),
+            rt_random_fwd()
+        ));
+      else if (choice < 94)
+        void'(rt_track_op(OpRouteDelete, vrf, prefix.family, prefix.len, prefix.addr));
+      else
+        void'(rt_track_op(
+            OpRouteModify, vrf, prefix.family, prefix.len, prefix.addr, rt_random_fwd()
+        ));
+    end
+    previous = prefix;
+    batch++;
+    if (batch == 128) begin
+      rt_run("region burst");
+      batch = 0;
+    end
+  end
+  rt_run("region burst");
+  tb_info($sformatf("dependent region: %0d routes in place after the burst", rt_live.size()));
+
+  // Final sweep: inside every route, in its other branch and just beside it
+  rt_sweep("dependent region, final state");
+  last = null;
+  foreach (rt_live[i]) begin
+    top = ref_trie_max_len(rt_live[i].family);
+    if (rt_live[i].len < top)
+      last = vsb_send(
+          rt_key(
+              vrf, rt_live[i].family, lk_diverge(rt_live[i].family, rt_live[i].len, rt_live[i].addr)
+          ),
+          "other branch of a route"
+      );
+    if (rt_live[i].len > 0)
+      last = vsb_send(
+          rt_key(
+              vrf,
+              rt_live[i].family,
+              lk_diverge(
+                  rt_live[i].family, rt_live[i].len - 1, rt_live[i].addr)
+          ),
+          "beside a route"
+      );
+    while (key_q.size() > 32) @(posedge clk_i);
+  end
+  start = cycle;
+  while (last != null && last.done_cycle < 0 && cycle - start < 200000) @(posedge clk_i);
+  lk_check(last == null || last.done_cycle >= 0, "dependent region: edge sweep results missing");
+
+  rt_delete_all("dependent region, every route deleted");
+  rt_stream_stop();
+  rt_check_pools_empty("dependent region");
+  lk_check(rt_status_count(StExists) > 0 && rt_status_count(StNotFound) > 0,
+           "dependent region: exists and not found must both occur");
+  rt_dependent_checks("dependent region", 1000);
+endtask
+
+// ---------------------------------------------------------------------------
 // Test list
 // ---------------------------------------------------------------------------
 
@@ -1744,3 +2517,8 @@ endtask
 `GBL_RT_TEST(route_commit_pair)
 `GBL_RT_TEST(route_update_rate)
 `GBL_RT_TEST(route_versions_nexthop)
+`GBL_RT_TEST(route_dependent_convert)
+`GBL_RT_TEST(route_dependent_collapse)
+`GBL_RT_TEST(route_dependent_flap)
+`GBL_RT_TEST(route_dependent_modify)
+`GBL_RT_TEST(route_dependent_region)

@@ -2,6 +2,7 @@
 module gbl_route_engine_chk
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
+  import gbl_route_pkg::*;
 (
     input logic                                 clk_i,
     input logic                                 rst_ni,
@@ -23,10 +24,23 @@ module gbl_route_engine_chk
     input gbl_mnt_rsp_t   [           Levels:0] mnt_rsp_i,
     input logic                                 commit_gnt,
     input logic                                 mark_live,
-    input logic           [DrainCountWidth-1:0] mark
+    input logic           [DrainCountWidth-1:0] mark,
+    input logic           [         Levels-1:0] walk_req,
+    input logic           [         Levels-1:0] walk_gnt,
+    input logic           [   MntAddrWidth-1:0] walk_row,
+    input logic                                 walk_ready,
+    input logic                                 walk_take,
+    input logic                                 commit_valid,
+    input logic           [     LevelWidth-1:0] commit_level,
+    input logic           [   MntAddrWidth-1:0] commit_row
 );
 
-  logic [7:0] open_q;
+  logic [       7:0]                   open_q;
+  logic [Levels-1:0]                   read_valid_q;
+  logic [Levels-1:0]                   read_dirty_q;
+  logic [Levels-1:0][MntAddrWidth-1:0] read_row_q;
+  logic [Levels-1:0]                   walk_read;
+  logic [Levels-1:0]                   row_written;
 
   // Commands accepted and not yet completed
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -36,6 +50,51 @@ module gbl_route_engine_chk
       open_q <= open_q + 8'(cmd_valid_i && cmd_ready_o) - 8'(cpl_valid_o && cpl_ready_i);
     end
   end
+
+  // Rows of the walk's current pass, and whether a commit or a whole-row write
+  // rewrote one after it was read. A read at a level forgets the levels below
+  // it. A read granted in the clock of a write on its bank reaches the table
+  // after that write. A locked write merges a leaf into a row and leaves the
+  // other half as it was, so only the commit among them counts.
+  assign walk_read = walk_req & walk_gnt;
+
+  always_comb begin
+    for (int unsigned level = 0; level < Levels; level++) begin
+      row_written[level] = (commit_valid && 32'(commit_level) == level
+                            && commit_row == read_row_q[level])
+          || (mnt_req_o[level].valid && mnt_req_o[level].we && mnt_gnt_i[level]
+              && !mnt_lock_o[level] && mnt_req_o[level].addr == read_row_q[level]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= '0;
+      read_dirty_q <= '0;
+      read_row_q   <= '0;
+    end else if (cmd_valid_i && cmd_ready_o) begin
+      read_valid_q <= '0;
+      read_dirty_q <= '0;
+    end else begin
+      for (int unsigned level = 0; level < Levels; level++) begin
+        if (walk_read[level]) begin
+          read_valid_q[level] <= 1'b1;
+          read_dirty_q[level] <= 1'b0;
+          read_row_q[level]   <= walk_row;
+        end else if ((walk_read & ((Levels'(1) << level) - 1'b1)) != '0) begin
+          read_valid_q[level] <= 1'b0;
+          read_dirty_q[level] <= 1'b0;
+        end else if (read_valid_q[level] && row_written[level]) begin
+          read_dirty_q[level] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // The back end never plans from a path that was rewritten after its read
+  a_walk_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_ready || walk_take |-> read_dirty_q == '0);
 
   // Completions: only the mark's valid bit may change while one waits, and
   // only by falling once the mark has passed

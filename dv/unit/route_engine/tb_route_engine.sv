@@ -269,6 +269,8 @@ module tb_route_engine;
   int unsigned free_count = 0;
   int unsigned free_now_count = 0;
   int unsigned refusals = 0;
+  int unsigned refusal_cycle = 0;
+  int unsigned replan_cycle = 0;
 
   function automatic int unsigned pool_top_order(int unsigned pool);
     int unsigned order;
@@ -428,6 +430,7 @@ module tb_route_engine;
           alloc_count++;
         end else if (!limbo_has(pool)) begin
           refusals++;
+          refusal_cycle = cycle;
           $display("ALLOC cycle %0d: pool %0d order %0d refused, %0d units free", cycle, pool,
                    order, free_units[pool]);
           alloc_done     <= 1'b1;
@@ -1132,10 +1135,11 @@ module tb_route_engine;
       last_status = cpl.status;
       last_mark_valid = cpl.mark_valid;
       // A command whose allocation the allocator refused must fail with no
-      // space and change nothing, so the reference forgets it
+      // space and change nothing, so the reference forgets it, unless it was
+      // planned again without turning an array into leaves
       if (refusals != refusals_seen) begin
         refusals_seen = refusals;
-        if (c.expect_status == StOk) begin
+        if (c.expect_status == StOk && replan_cycle <= refusal_cycle) begin
           if (pending.size() != 0) begin
             $fatal(1, "cycle %0d: command %0d ran out of space with later commands issued", cycle,
                    c.seq);
@@ -1270,6 +1274,70 @@ module tb_route_engine;
           walker(walker_vrf, walker_family, addr);
         join_none
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Overlap of the next walk with the back end, read from the engine's nets
+  // ---------------------------------------------------------------------------
+
+  int unsigned walk_reads = 0;
+  int unsigned walk_reads_held = 0;
+  int unsigned walk_reads_copying = 0;
+  int unsigned walks_ready_held = 0;
+  int unsigned walk_repeats = 0;
+  int unsigned walks_rewritten = 0;
+  int unsigned revert_tries = 0;
+  int unsigned revert_retries = 0;
+  int unsigned commits_seen = 0;
+  int unsigned commits_mid_walk = 0;
+  int unsigned commits_on_request = 0;
+  bit          back_held = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      back_held = 1'b0;
+    end else begin
+      if ((u_dut.walk_req & u_dut.walk_gnt) != '0) begin
+        walk_reads++;
+        if (back_held) walk_reads_held++;
+        if (u_dut.node_busy != '0 || u_dut.result_busy) walk_reads_copying++;
+      end
+      if (back_held && u_dut.walk_ready && !u_dut.u_walk.stale_q
+          && u_dut.u_walk.state_q == u_dut.u_walk.WalkReady
+          && $past(
+              u_dut.u_walk.state_q
+          ) != u_dut.u_walk.WalkReady) begin
+        walks_ready_held++;
+      end
+      if (u_dut.u_walk.stale_q && !$past(u_dut.u_walk.stale_q)) walk_repeats++;
+      // The checker's record of rows rewritten after the current walk read them
+      if (u_dut.u_route_engine_chk.read_dirty_q != '0 && $past(
+              u_dut.u_route_engine_chk.read_dirty_q
+          ) == '0 && u_dut.u_walk.state_q != u_dut.u_walk.WalkIdle) begin
+        walks_rewritten++;
+      end
+      if (u_dut.commit_valid) begin
+        commits_seen++;
+        if (u_dut.u_walk.state_q != u_dut.u_walk.WalkIdle
+            && u_dut.u_walk.state_q != u_dut.u_walk.WalkReady) begin
+          commits_mid_walk++;
+        end
+        if (u_dut.walk_req[u_dut.commit_level[$clog2(
+                Levels
+            )-1:0]] && u_dut.walk_row == u_dut.commit_row) begin
+          commits_on_request++;
+        end
+      end
+      // Arrays planned as leaves beside siblings, and plans loaded again
+      if (u_dut.plan_count && u_dut.plan.sibling_check) revert_tries++;
+      if (u_dut.plan_load && u_dut.u_update.state_q == u_dut.u_update.UpdReplan) begin
+        revert_retries++;
+        replan_cycle = cycle;
+      end
+      // The back end holds a command from taking its walk to its completion
+      if (u_dut.walk_take) back_held = 1'b1;
+      else if (cpl_valid && cpl_ready) back_held = 1'b0;
     end
   end
 
@@ -1693,7 +1761,8 @@ module tb_route_engine;
 
   // A node that keeps prefixes and loses its last child goes back to a leaf:
   // an ancestor whose only child empties, a last-level node that loses its
-  // last full-length route, and a node whose children are pruned
+  // last full-length route, a node whose children are pruned, and each of
+  // these beside siblings
   task automatic test_leaf_revert();
     for (int family = 0; family < 2; family++) begin
       int unsigned last;
@@ -1730,21 +1799,159 @@ module tb_route_engine;
       expect_form(14, family, addr, last - 1, 1'b1, "node after its children are pruned");
       chk_structure();
 
-      // A node with siblings keeps the array's form; only the trie's contents are checked
-      addr = random_addr();
-      other = addr;
-      other[127-length_at(family, last-2, 0)] = !other[127-length_at(family, last-2, 0)];
-      run(OpRouteAdd, 15, family, length_at(family, last - 1, Stride - 2), addr, random_fwd());
-      run(OpRouteAdd, 15, family, length_at(family, last, Stride - 2), addr, random_fwd());
-      run(OpRouteAdd, 15, family, length_at(family, last - 1, Stride - 2), other, random_fwd());
-      run(OpRouteDelete, 15, family, length_at(family, last, Stride - 2), addr);
-      chk_structure();
-      for (int vrf = 12; vrf <= 15; vrf++) begin
+      leaf_revert_siblings(family);
+      for (int vrf = 12; vrf <= 19; vrf++) begin
         route_key_t keys[$];
         foreach (routes[key]) if (key[146:137] == vrf && key[136] == family) keys.push_back(key);
         foreach (keys[idx]) run(OpRouteDelete, vrf, family, keys[idx][135:128], keys[idx][127:0]);
       end
       chk_structure();
+    end
+  endtask
+
+  // Fails unless the command just completed fell back from turning an array
+  // into leaves, or did not, as the test expects
+  function automatic void check_retry(int unsigned retries_before, bit retry_want, string what);
+    if ((revert_retries != retries_before) != retry_want) begin
+      $fatal(1, "%s: the reversion %s", what, retry_want ? "was not retried" : "was retried");
+    end
+  endfunction
+
+  // Beside siblings, a node that loses its last child turns its parent's array
+  // into leaves when every sibling is childless, and the array stays full
+  // nodes when a sibling has children or a bad row
+  task automatic leaf_revert_siblings(bit family);
+    int unsigned last;
+    int unsigned split;
+    int unsigned split_last;
+    int unsigned retries;
+    int unsigned refused;
+    addr_t       addr;
+    addr_t       other;
+    addr_t       many       [$];
+    last = family_levels(family) - 1;
+    split = length_at(family, last - 2, 0);
+    split_last = length_at(family, last - 1, 0);
+
+    // One sibling, childless and then with a child of its own
+    addr = random_addr();
+    other = addr;
+    other[127-split] = !other[127-split];
+    run(OpRouteAdd, 15, family, length_at(family, last - 1, Stride - 2), addr, random_fwd());
+    run(OpRouteAdd, 15, family, length_at(family, last, Stride - 2), addr, random_fwd());
+    run(OpRouteAdd, 15, family, length_at(family, last - 1, Stride - 2), other, random_fwd());
+    expect_form(15, family, other, last - 1, 1'b0, "sibling in an array of full nodes");
+    retries = revert_retries;
+    run(OpRouteDelete, 15, family, length_at(family, last, Stride - 2), addr);
+    check_retry(retries, 1'b0, "childless sibling");
+    expect_form(15, family, addr, last - 1, 1'b1, "node beside a childless sibling");
+    expect_form(15, family, other, last - 1, 1'b1, "childless sibling after the reversion");
+    chk_structure();
+    run(OpRouteAdd, 15, family, length_at(family, last, Stride - 2), addr, random_fwd());
+    run(OpRouteAdd, 15, family, length_at(family, last, Stride - 2), other, random_fwd());
+    retries = revert_retries;
+    run(OpRouteDelete, 15, family, length_at(family, last, Stride - 2), addr);
+    check_retry(retries, 1'b1, "sibling with a child");
+    expect_form(15, family, addr, last - 1, 1'b0, "node beside a sibling with a child");
+    expect_form(15, family, other, last - 1, 1'b0, "sibling with a child");
+    chk_structure();
+    run(OpRouteDelete, 15, family, length_at(family, last, Stride - 2), other);
+    expect_form(15, family, addr, last - 1, 1'b1, "node once its sibling's child goes");
+    expect_form(15, family, other, last - 1, 1'b1, "sibling once its child goes");
+    chk_structure();
+
+    // Six childless siblings
+    addr = random_addr();
+    for (int sib = 0; sib < 7; sib++) begin
+      other = addr;
+      other[127-split-:3] = 3'(sib);
+      many.push_back(other);
+      run(OpRouteAdd, 16, family, length_at(family, last - 1, Stride - 1), other, random_fwd());
+    end
+    run(OpRouteAdd, 16, family, length_at(family, last, 1), many[3], random_fwd());
+    expect_form(16, family, many[0], last - 1, 1'b0, "sibling in an array of seven full nodes");
+    run(OpRouteDelete, 16, family, length_at(family, last, 1), many[3]);
+    foreach (many[idx]) begin
+      expect_form(16, family, many[idx], last - 1, 1'b1, "array of seven after the reversion");
+    end
+    chk_structure();
+
+    // Last level: the last full-length route goes beside a sibling, which
+    // then gains a full-length route of its own
+    addr = random_addr();
+    other = addr;
+    other[127-split_last] = !other[127-split_last];
+    run(OpRouteAdd, 17, family, length_at(family, last, Stride - 2), addr, random_fwd());
+    run(OpRouteAdd, 17, family, family_width(family), addr, random_fwd());
+    run(OpRouteAdd, 17, family, length_at(family, last, Stride - 2), other, random_fwd());
+    expect_form(17, family, other, last, 1'b0, "last-level sibling in an array of full nodes");
+    run(OpRouteDelete, 17, family, family_width(family), addr);
+    expect_form(17, family, addr, last, 1'b1, "last-level node beside a childless sibling");
+    expect_form(17, family, other, last, 1'b1, "last-level sibling after the reversion");
+    run(OpRouteAdd, 17, family, family_width(family), addr, random_fwd());
+    run(OpRouteAdd, 17, family, family_width(family), other, random_fwd());
+    retries = revert_retries;
+    run(OpRouteDelete, 17, family, family_width(family), addr);
+    check_retry(retries, 1'b1, "last-level sibling with a full-length route");
+    expect_form(17, family, addr, last, 1'b0, "last-level node beside a full-length sibling");
+    chk_structure();
+
+    // Prune of every child under a node beside a childless sibling
+    addr = random_addr();
+    other = addr;
+    other[127-split] = !other[127-split];
+    run(OpRouteAdd, 18, family, length_at(family, last - 1, 1), addr, random_fwd());
+    run(OpRouteAdd, 18, family, length_at(family, last, Stride - 2), addr, random_fwd());
+    run(OpRouteAdd, 18, family, length_at(family, last - 1, 1), other, random_fwd());
+    run(OpRoutePrune, 18, family, length_at(family, last - 1, Stride - 1), addr);
+    expect_form(18, family, addr, last - 1, 1'b1, "node beside a sibling after a prune");
+    expect_form(18, family, other, last - 1, 1'b1, "sibling after a prune beside it");
+    chk_structure();
+
+    // No blocks for the leaves: the command is planned again and completes
+    // without them, as a delete that needs no new block
+    addr = random_addr();
+    other = addr;
+    other[127-split] = !other[127-split];
+    run(OpRouteAdd, 19, family, length_at(family, last - 1, Stride - 2), addr, random_fwd());
+    run(OpRouteAdd, 19, family, length_at(family, last, Stride - 2), addr, random_fwd());
+    run(OpRouteAdd, 19, family, length_at(family, last - 1, Stride - 2), other, random_fwd());
+    repeat (2 * RetireDelay) @(posedge clk);
+    pool_park(last - 2);
+    retries = revert_retries;
+    refused = refusals;
+    run(OpRouteDelete, 19, family, length_at(family, last, Stride - 2), addr);
+    pool_unpark(last - 2);
+    if (refusals == refused) $fatal(1, "the leaves' block was not refused");
+    check_retry(retries, 1'b1, "no block for the leaves");
+    expect_form(19, family, addr, last - 1, 1'b0, "node when the leaves find no block");
+    chk_structure();
+
+    // A sibling with a bad row stays a bad full node. Its routes stay in the
+    // trie, so lookups from here on may meet the bad word.
+    begin
+      bit          found;
+      int unsigned row;
+      bit          half;
+      bit          leaf;
+      look_t       got;
+      addr = random_addr();
+      other = addr;
+      other[127-split] = !other[127-split];
+      run(OpRouteAdd, 20, family, length_at(family, last - 1, Stride - 2), addr, random_fwd());
+      run(OpRouteAdd, 20, family, length_at(family, last, Stride - 2), addr, random_fwd());
+      run(OpRouteAdd, 20, family, length_at(family, last - 1, Stride - 2), other, random_fwd());
+      find_node(20, family, other, last - 1, found, row, half, leaf);
+      if (!found || leaf) $fatal(1, "sibling to corrupt is not a full node");
+      corrupt(last - 1, row, half, leaf);
+      allow_perr = 1'b1;
+      retries = revert_retries;
+      run(OpRouteDelete, 20, family, length_at(family, last, Stride - 2), addr);
+      check_retry(retries, 1'b1, "sibling with a bad row");
+      expect_form(20, family, addr, last - 1, 1'b0, "node beside a bad sibling");
+      lookup(20, family, other, got);
+      if (!got.perr) $fatal(1, "bad sibling lost its bad parity");
+      check_addr(20, family, addr);
     end
   endtask
 
@@ -2177,6 +2384,208 @@ module tb_route_engine;
     chk_structure();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Overlapped walks
+  // ---------------------------------------------------------------------------
+
+  // Back to back: each add on VRF 1 copies a child array of forty leaves, and
+  // the add on VRF 2 behind it is offered while that copy runs. Its walk must
+  // read and finish while the back end still holds the first add.
+  task automatic test_overlap();
+    addr_t       addr;
+    int unsigned reads_held;
+    int unsigned reads_copying;
+    int unsigned ready_held;
+    addr_t       second        [$];
+    addr = random_addr();
+    for (int child = 0; child < 40; child++) begin
+      addr_t other;
+      other = addr;
+      other[127-length_at(0, 2, 0)-:Stride] = Stride'(child);
+      run(OpRouteAdd, 1, 0, length_at(0, 3, 0), other, random_fwd());
+    end
+    reads_held    = walk_reads_held;
+    reads_copying = walk_reads_copying;
+    ready_held    = walks_ready_held;
+    for (int pair = 0; pair < 8; pair++) begin
+      addr_t other;
+      other = addr;
+      other[127-length_at(0, 2, 0)-:Stride] = Stride'(40 + pair);
+      second.push_back(random_addr());
+      srv_issue(make_cmd(OpRouteAdd, 1, 0, length_at(0, 3, 0), other, random_fwd()));
+      srv_issue(make_cmd(OpRouteAdd, 2, 1, length_at(1, Levels - 2, 2), second[pair], random_fwd()
+                ));
+    end
+    wait_idle();
+    $display(
+        "OVERLAP_PAIRS %0d walk reads beside a held command, %0d beside builds, %0d walks ready",
+        walk_reads_held - reads_held, walk_reads_copying - reads_copying,
+        walks_ready_held - ready_held);
+    if (walk_reads_copying == reads_copying) $fatal(1, "no walk read ran beside a copy");
+    if (walks_ready_held - ready_held < 8) begin
+      $fatal(1, "%0d of 8 walks finished while the back end held the add before them",
+             walks_ready_held - ready_held);
+    end
+    foreach (second[idx]) chk_around(2, 1, length_at(1, Levels - 2, 2), second[idx]);
+    chk_all(100);
+    chk_structure();
+  endtask
+
+  localparam int unsigned HazardKinds = 7;
+  localparam int unsigned HazardFirstHeld = 5;
+
+  // One case of a commit on the next walk's path: routes to set up and the
+  // pair of commands, the second offered some clocks after the first is taken.
+  //   0 both add into one node, whose word the first rewrites
+  //   1 the first turns a leaf into a node, so the leaf array that holds the
+  //     second's node is copied
+  //   2 the first adds a child beside the second's node, so the array that
+  //     holds it is copied
+  //   3 the first deletes a lone deep route, unlinking the path under the
+  //     nearest ancestor that keeps a route, and the second adds on that path
+  //   4 the first prunes the subtree in which the second modifies a route
+  //   5 the first turns a node and its childless sibling into leaves, and the
+  //     second adds into the sibling
+  //   6 as 5, but the sibling has a child, so the first is planned again and
+  //     rewrites the node, into which the second adds
+  // In 5 and 6 the first command keeps the walk until its copy has read the
+  // sibling and commits soon after, so the second walk does not read the
+  // rewritten row first here; these cases run the held walk and the plan
+  // loaded again with a command waiting.
+  // The levels are those of IPv4 in both families, so that the second walk
+  // reaches the rewritten row before a short first command commits.
+  function automatic void hazard_case(int unsigned kind, bit family, addr_t addr,
+                                      ref cmd_t setup[$], ref cmd_t pair[2]);
+    int unsigned last;
+    int unsigned mid;
+    int unsigned low;
+    addr_t       beside;
+    addr_t       third;
+    last = V4Levels - 1;
+    mid  = last - 1;
+    low  = last - 3;
+    setup.delete();
+    case (kind)
+      0: begin
+        beside = addr ^ (128'd1 << (128 - length_at(family, low, 4)));
+        setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, low, 2), addr, '0));
+        pair[0] = make_cmd(OpRouteAdd, 2, family, length_at(family, low, 4), addr, '0);
+        pair[1] = make_cmd(OpRouteAdd, 2, family, length_at(family, low, 4), beside, '0);
+      end
+      1: begin
+        beside = addr ^ (128'd1 << (128 - length_at(family, mid, 0)));
+        setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, mid, 2), addr, '0));
+        setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, mid, 2), beside, '0));
+        pair[0] = make_cmd(OpRouteAdd, 2, family, length_at(family, last, 2), addr, '0);
+        pair[1] = make_cmd(OpRouteAdd, 2, family, length_at(family, mid, 4), beside, '0);
+      end
+      2: begin
+        beside = addr ^ (128'd1 << (128 - length_at(family, low + 1, 0)));
+        third  = addr ^ (128'd1 << (129 - length_at(family, low + 1, 0)));
+        setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, last, 2), addr, '0));
+        setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, last, 2), beside, '0));
+        pair[0] = make_cmd(OpRouteAdd, 2, family, length_at(family, last, 2), third, '0);
+        pair[1] = make_cmd(OpRouteAdd, 2, family, length_at(family, low + 1, 2), addr, '0);
+      end
+      3: begin
+        setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, low, 2), addr, '0));
+        setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, last, 2), addr, '0));
+        pair[0] = make_cmd(OpRouteDelete, 2, family, length_at(family, last, 2), addr, '0);
+        pair[1] = make_cmd(OpRouteAdd, 2, family, length_at(family, last, 4), addr, '0);
+      end
+      5, 6: begin
+        beside = addr ^ (128'd1 << (128 - length_at(family, mid, 0)));
+        setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, mid, 2), addr, '0));
+        setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, last, 2), addr, '0));
+        setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, mid, 2), beside, '0));
+        if (kind == 6) begin
+          setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, last, 2), beside, '0));
+        end
+        pair[0] = make_cmd(OpRouteDelete, 2, family, length_at(family, last, 2), addr, '0);
+        pair[1] = make_cmd(OpRouteAdd, 2, family, length_at(family, mid, 4),
+                           (kind == 5) ? beside : addr, '0);
+      end
+      default: begin
+        setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, low, 2), addr, '0));
+        setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, low + 1, 3), addr, '0));
+        setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, last, 2), addr, '0));
+        pair[0] = make_cmd(OpRoutePrune, 2, family, length_at(family, low, 4), addr, '0);
+        pair[1] = make_cmd(OpRouteModify, 2, family, length_at(family, low + 1, 3), addr, '0);
+      end
+    endcase
+    foreach (setup[idx]) setup[idx].fwd = random_fwd();
+    pair[0].fwd = random_fwd();
+    pair[1].fwd = random_fwd();
+  endfunction
+
+  // Cases 0 to 4 run with the second command offered every delay from 0 to 47
+  // clocks after the first is taken, then every eighth up to 143, so the
+  // first's commit falls before, during and after the second walk's read of
+  // the row it rewrites. Some of these delays must see that row rewritten
+  // after the second walk read it, and some must not repeat the walk at all.
+  // Cases 5 and 6 run delays 0 to 15. The reference model checks every pair,
+  // and the checker's a_walk_fresh every walk the back end takes. +FAMILY
+  // picks one family. At least one commit must fall in a clock in which the
+  // walk requests the row being rewritten.
+  task automatic test_walk_hazard();
+    int unsigned on_request;
+    int unsigned family_only;
+    on_request = commits_on_request;
+    if (!$value$plusargs("FAMILY=%d", family_only)) family_only = 2;
+    for (int family = 0; family < 2; family++) begin
+      if (family_only < 2 && family != family_only) continue;
+      for (int unsigned kind = 0; kind < HazardKinds; kind++) begin
+        int unsigned repeated;
+        int unsigned fresh;
+        int unsigned rewritten;
+        repeated  = 0;
+        fresh     = 0;
+        rewritten = 0;
+        for (
+            int unsigned delay = 0;
+            delay < ((kind < HazardFirstHeld) ? 144 : 16);
+            delay += (delay < 48) ? 1 : 8
+        ) begin
+          cmd_t        setup            [$];
+          cmd_t        pair             [2];
+          int unsigned repeats_before;
+          int unsigned rewritten_before;
+          route_key_t  keys             [$];
+          hazard_case(kind, family, random_addr(), setup, pair);
+          foreach (setup[idx]) begin
+            run(setup[idx].op, 2, family, setup[idx].len, setup[idx].addr, setup[idx].fwd);
+          end
+          repeats_before   = walk_repeats;
+          rewritten_before = walks_rewritten;
+          srv_issue(pair[0]);
+          @(posedge clk iff u_dut.walk_take);
+          repeat (delay) @(posedge clk);
+          srv_issue(pair[1]);
+          wait_idle();
+          if (walk_repeats != repeats_before) repeated++;
+          else fresh++;
+          if (walks_rewritten != rewritten_before) rewritten++;
+          foreach (pair[idx]) chk_around(2, family, pair[idx].len, pair[idx].addr);
+          foreach (routes[key]) if (key[146:137] == 2 && key[136] == family) keys.push_back(key);
+          foreach (keys[idx]) run(OpRouteDelete, 2, family, keys[idx][135:128], keys[idx][127:0]);
+        end
+        $display(
+            "HAZARD family %0d case %0d: %0d walks rewritten after a read, %0d repeated, %0d not",
+            family, kind, rewritten, repeated, fresh);
+        if (kind < HazardFirstHeld && (rewritten == 0 || fresh == 0)) begin
+          $fatal(1, "family %0d case %0d: the commit never fell %s the second walk's read", family,
+                 kind, (rewritten == 0) ? "after" : "before");
+        end
+        chk_structure();
+      end
+    end
+    $display("HAZARD %0d commits on the row the walk requested in that clock",
+             commits_on_request - on_request);
+    if (commits_on_request == on_request) begin
+      $fatal(1, "no commit fell on the row the walk was requesting in that clock");
+    end
+  endtask
+
   // Every lookup across back-to-back commits sees the old or the new match
   task automatic test_atomic();
     random_commands(600, 2, 1'b0);
@@ -2209,6 +2618,8 @@ module tb_route_engine;
   `GBL_TB_TEST(empty_vrf)
   `GBL_TB_TEST(reset_mid)
   `GBL_TB_TEST(atomic)
+  `GBL_TB_TEST(overlap)
+  `GBL_TB_TEST(walk_hazard)
   `GBL_TB_TEST(mark_wrap)
   `GBL_TB_TEST(random)
   `GBL_TB_TEST(rate)
@@ -2248,6 +2659,14 @@ module tb_route_engine;
     finish_checks();
     $display("CHECKS %0d lookups compared, %0d commands completed, %0d allocations, %0d frees",
              compares, completions, alloc_count, free_count);
+    $display("OVERLAP %0d walk reads, %0d while the back end held a command, %0d during its builds",
+             walk_reads, walk_reads_held, walk_reads_copying);
+    $display("OVERLAP %0d walks ready while the back end held a command, %0d walks repeated",
+             walks_ready_held, walk_repeats);
+    $display("OVERLAP %0d commits, %0d during the next walk, %0d on the row it requested then",
+             commits_seen, commits_mid_walk, commits_on_request);
+    $display("REVERT %0d arrays planned as leaves beside siblings, %0d planned again as full nodes",
+             revert_tries, revert_retries);
     $display("TEST LENGTH %0d clocks, watchdog at %0d", cycle, watchdog_limit);
     $display("TEST PASSED");
     $finish;
@@ -2273,7 +2692,7 @@ module tb_route_engine;
       "boundaries": return 127_000;
       "leaf_convert": return 4_000;
       "collapse": return 1_000;
-      "leaf_revert": return 6_000;
+      "leaf_revert": return 23_000;
       "modify": return 13_000;
       "exhaust": return 17_000;
       "parity": return 2_000;
@@ -2282,6 +2701,8 @@ module tb_route_engine;
       "reset_mid": return 5_000;
       "atomic": return 68_000;
       "mark_wrap": return 74_000;
+      "overlap": return 33_000;
+      "walk_hazard": return 254_000;
       default: return 127_000;
     endcase
   endfunction
@@ -2295,7 +2716,8 @@ module tb_route_engine;
         "boundaries": return 126_000;
         "parity": return 2_000;
         "mark_wrap": return 74_000;
-        "leaf_revert": return 6_000;
+        "leaf_revert": return 23_000;
+        "walk_hazard": return 254_000;
         default: longest = 126_000;
       endcase
     end else if (VrfCount < 64) begin

@@ -35,8 +35,10 @@ Software uses `include/gbl_regs.h`.
   /65 to /127, parity on every word.
 - Route add, delete, modify and prune by command while lookups run, built
   copy-on-write and committed with one write, each commit after the previous
-  commit's drain mark. A binary buddy allocator per node bank and for the
-  result memory, with limbo until the drain mark.
+  commit's drain mark. The next command's walk runs during the current
+  command's copies and is repeated when the commit rewrites a row it has read.
+  A binary buddy allocator per node bank and for the result memory, with limbo
+  until the drain mark.
 - Host routes placed by one move where one will do, otherwise by cuckoo moves
   (at most eight), with overflow into the ternary table.
 - Forwarding to a next hop, an underlay group or an overlay group, and drop or
@@ -144,12 +146,15 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   the node pools cannot allocate there; only the result pool works. Stride 2
   leaves a 3-bit internal bitmap, so the record format has to change, not the
   configuration.
-- The route engine runs one command at a time after its walk, so the walk of
-  the next command does not overlap the copies of the current one.
-- A node that loses its last child goes back to a leaf only when it is its
-  parent's only child. With siblings it stays a full node, which is valid but
-  not the smallest layout (`route_engine leaf_revert` checks the converted
-  cases).
+- A node that loses its last child beside siblings goes back to a leaf only
+  when every sibling is childless. Otherwise, or when no block is free for the
+  leaves, the array stays full nodes, which is valid but not the smallest
+  layout. Most such attempts in the random runs fall back, and each fallback
+  costs one copy of the parent's array. A command that attempts it holds the
+  next command's walk until its copy ends.
+- A stale walk runs to its end before it is repeated, so it can report a
+  parity error on a bad word that the command before it has just pruned. This
+  has been reasoned out but not tested.
 - A route delete needs new memory for its copy-on-write arrays, so on a full
   table a delete can complete with no space.
 - A host route is placed with one move when one will do, and otherwise by a
