@@ -314,6 +314,20 @@ group's region with reads pipelined at one per free cycle. The aging scan runs
 beside the commands at the rate of ``AGING_INTERVAL``. It holds its candidate
 bucket in a register from the activity read to the write and drops the move
 when the overlay or underlay stage reports a hit on that bucket in between.
+A move or an idle mark is also kept off the table port in any clock in which
+the level reports a hit, so a hit in the write's own clock still cancels it.
+Only the hit's valid bit gates the request, which keeps the address compare
+out of the grant path. At the top a hit always comes with the lookup holding
+that port, so this costs no grant.
+
+The scan opens a group on a quota unit of its own, with its own below-quota
+map per level, so commands never disturb an opening. When a command has
+waited 256 clocks the opening is set aside. It issues no new reads, lets the
+issued ones return and resumes at its level's next step with its progress
+kept. A member command that completes on the group being opened has just
+rewritten every quota and backup choice, so its map is copied into the scan's
+and the group counts as open. A create, delete or swap of that group drops the
+opening and restarts the group's pass.
 Bucket and member regions of valid groups are recorded so that a create or a
 swap that overlaps another group is refused.
 

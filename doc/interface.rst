@@ -489,7 +489,7 @@ scan moves such buckets later, and only idle ones. When ``AGING_INTERVAL`` is
 not zero the scan of each level visits at most one bucket every
 ``AGING_INTERVAL`` clocks. A visit that writes needs two bucket-table cycles,
 so under full lookup load it takes at least 32 clocks, and opening a group
-reads every member's next hop once. It takes the valid resilient groups in index order and their buckets
+reads every member's next hop. It takes the valid resilient groups in index order and their buckets
 in ascending order, and starts again after the last group. At the start of a
 group it sets every member's backup choice by rule B from the current next-hop
 ports.
@@ -502,8 +502,19 @@ that is not moved gets its idle mark set, so that timer wrap cannot make an old
 entry look recent. For any bucket whose backup differs from the backup choice
 of its primary, the backup is rewritten, which is how a next-hop write that
 moves a member to another port is repaired. A lookup that hits the bucket
-between the scan's activity read and its write cancels the move and the mark.
-A backup rewrite goes ahead, because it moves no flow. A group whose pass ends with a member still above quota is
+after the scan's activity read, up to and including the clock of the write,
+cancels the move and the mark. A backup rewrite goes ahead, because it moves
+no flow.
+
+Commands and the scan share the engine. A command waits for at most one scan
+step, which is one bucket visit, or a group read and one turn of a group's
+opening. A turn ends once a command has waited 256 clocks and the table reads
+already issued have returned. The opening is then set aside and resumes where
+it stopped at its level's next step, so a stream of commands on other groups
+cannot keep a group from being opened. A member command that completes ok on
+the group being opened leaves that group open with the quotas and backup
+choices it has just written. A create, delete or swap of that group drops the
+opening and starts the group's pass again. A group whose pass ends with a member still above quota is
 counted in ``AGING_UNBALANCED`` until a later pass ends balanced or the group
 is deleted. Where the scan starts after ``AGING_INTERVAL`` leaves zero is not
 specified.

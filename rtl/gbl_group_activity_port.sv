@@ -79,7 +79,12 @@ module gbl_group_activity_port
     end
   end
 
-  assign act_req_o = act_req_q;
+  // A mark is hidden in a clock with a hit on our level, as the bucket port
+  // hides a move
+  always_comb begin
+    act_req_o       = act_req_q;
+    act_req_o.valid = act_req_q.valid && !(act_req_q.we && hit_i.valid);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -5,7 +5,7 @@
 // the step rather than from a free-running tick keeps two steps at least an
 // interval apart when commands delay one of them. An interval of zero holds
 // every step back. A step that opens a group yields to a command that has
-// waited for it too long.
+// waited for it too long, and the opening goes on at the level's next step.
 module gbl_group_aging_tick (
     input  logic        clk_i,
     input  logic        rst_ni,
@@ -18,9 +18,8 @@ module gbl_group_aging_tick (
     output logic        yield_o
 );
 
-  // A command waits this long for an opening before the opening is abandoned.
-  // Small groups still open under a stream of commands, and most of the remove
-  // bound's fixed allowance is left to the command.
+  // A command waits this long for an opening before the opening is set aside,
+  // which leaves most of the remove bound's fixed allowance to the command.
   localparam int unsigned YieldClocks = 256;
   localparam int unsigned YieldWidth = $clog2(YieldClocks + 1);
 

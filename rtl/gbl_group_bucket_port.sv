@@ -21,6 +21,7 @@ module gbl_group_bucket_port
     input  logic                                 wr_move_i,
     input  gbl_bucket_t                          wr_word_i,
     input  logic                                 scan_rd_want_i,
+    input  logic                                 hit_valid_i,
     input  logic                                 cand_hit_i,
     input  logic                                 cancel_i,
     input  gbl_bucket_t                          repair_word_i,
@@ -102,7 +103,15 @@ module gbl_group_bucket_port
     end
   end
 
-  assign bkt_req_o = bkt_req_q;
+  // A move is hidden in any clock in which the lookup reports a hit on our
+  // level, so a hit on the candidate in the grant clock itself still withdraws
+  // it. The lookup holds the table's port in that clock anyway, so this costs
+  // no grant, and the hit's valid alone keeps the bucket compare out of the
+  // request path.
+  always_comb begin
+    bkt_req_o       = bkt_req_q;
+    bkt_req_o.valid = bkt_req_q.valid && !(bkt_move_q && hit_valid_i);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

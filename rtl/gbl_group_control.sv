@@ -5,9 +5,10 @@
 // pass it needs, writes the group entry last and completes with the mark of
 // its last table write. Between commands the aging scan takes its turn: each
 // level's timer asks for one step, which either opens the next valid resilient
-// group (its entry and the member passes that set quotas and backups) or
-// visits one bucket of the open group. An opening that keeps a command waiting
-// too long is abandoned and starts again at a later step.
+// group (its entry and the member passes that set quotas and backups, run by a
+// quota unit of the scan's own) or visits one bucket of the open group. An
+// opening that keeps a command waiting too long is set aside with its progress
+// kept, and goes on at the level's next step.
 module gbl_group_control
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -33,7 +34,6 @@ module gbl_group_control
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                quota_start_o,
     output logic                                quota_clear_o,
-    output logic                                quota_abort_o,
     output logic         [                 1:0] quota_subst_o,
     output logic                                quota_ports_o,
     output logic                                quota_reset_counts_o,
@@ -46,12 +46,22 @@ module gbl_group_control
     output logic         [                15:0] job_target_o,
     output logic         [     WeightWidth-1:0] job_weight_o,
     input  logic                                quota_done_i,
-    input  logic                                quota_aborted_i,
     input  logic                                quota_parity_i,
     input  logic                                quota_slot_valid_i,
     input  logic                                quota_any_before_i,
     input  logic                                quota_any_after_i,
-    output logic                                above_load_o,
+    output logic                                scan_quota_start_o,
+    output logic                                scan_quota_run_o,
+    output logic                                scan_quota_pause_o,
+    output logic                                scan_quota_drop_o,
+    output logic                                scan_quota_level_o,
+    input  logic                                scan_quota_quiet_i,
+    input  logic                                scan_quota_done_i,
+    input  logic                                scan_quota_parity_i,
+    output logic                                cmd_above_load_o,
+    output logic                                scan_above_load_o,
+    output logic                                map_copy_o,
+    output logic                                map_copy_level_o,
     output logic                                bucket_start_o,
     output logic         [                 2:0] bucket_mode_o,
     input  logic                                bucket_done_i,
@@ -208,6 +218,7 @@ module gbl_group_control
   // ---------------------------------------------------------------------------
 
   logic       [ 1:0]                     tick_pending;
+  logic       [ 1:0]                     level_ready;
   logic       [ 1:0][ GroupIdxWidth-1:0] scan_group_q;
   logic       [ 1:0][GroupSizeWidth-1:0] scan_offset_q;
   logic       [ 1:0]                     scan_open_q;
@@ -219,7 +230,14 @@ module gbl_group_control
   logic                                  scan_advance;
   logic                                  scan_close;
   logic                                  scan_group_end;
+  logic                                  scan_yield;
   logic       [31:0]                     scan_level_groups;
+
+  // Opening held by the scan's quota unit, which may span several steps
+  logic                                  opening_busy_q;
+  logic                                  opening_level_q;
+  logic                                  opening_done_q;
+  logic                                  opening_end;
 
   gbl_group_aging_tick u_tick (
       .clk_i       (clk_i),
@@ -230,12 +248,19 @@ module gbl_group_control
       .pending_o   (tick_pending),
       .opening_i   (state_q == SQuota),
       .cmd_wait_i  (cmd_valid_i),
-      .yield_o     (quota_abort_o)
+      .yield_o     (scan_yield)
   );
 
+  // A level whose group is not open waits while the other level holds an
+  // opening, because there is one quota unit for the scan
+  for (genvar level = 0; level < 2; level++) begin : g_ready
+    assign level_ready[level] = tick_pending[level] &&
+        (scan_open_q[level] || !opening_busy_q || (opening_level_q == 1'(level)));
+  end
+
   // Levels take turns, and commands and scan steps alternate when both wait
-  assign scan_level_next = (tick_pending == 2'b11) ? !scan_level_q : tick_pending[1];
-  assign scan_take = (state_q == CIdle) && !cpl_valid_o && (tick_pending != '0) &&
+  assign scan_level_next = (level_ready == 2'b11) ? !scan_level_q : level_ready[1];
+  assign scan_take = (state_q == CIdle) && !cpl_valid_o && (level_ready != '0) &&
       (!cmd_valid_i || prefer_scan_q);
   assign cmd_ready_o = alive_q && (state_q == CIdle) && !scan_take;
 
@@ -319,8 +344,14 @@ module gbl_group_control
             job_overlay_q <= scan_level_next;
             job_group_q   <= scan_group_q[scan_level_next];
             prefer_scan_q <= 1'b0;
-            state_q       <= scan_open_q[scan_level_next] ? SBucket : SGroupRead;
             entry_q       <= scan_entry_q[scan_level_next];
+            if (scan_open_q[scan_level_next]) begin
+              state_q <= SBucket;
+            end else if (opening_busy_q) begin
+              state_q <= SQuota;
+            end else begin
+              state_q <= SGroupRead;
+            end
           end
         end
         CGroupRead: begin
@@ -435,7 +466,7 @@ module gbl_group_control
           end
         end
         SQuota: begin
-          if (quota_done_i) begin
+          if (opening_end || (scan_yield && scan_quota_quiet_i)) begin
             state_q <= CIdle;
           end
         end
@@ -465,8 +496,7 @@ module gbl_group_control
 
   assign enter_q = state_q != state_prev_q;
 
-  assign quota_start_o = enter_q && ((state_q == CQuota) || (state_q == CMembers) ||
-      (state_q == SQuota));
+  assign quota_start_o = enter_q && ((state_q == CQuota) || (state_q == CMembers));
   assign quota_clear_o = state_q == CMembers;
   assign quota_subst_o = (state_q != CQuota) ? SubstNone :
       (is_add ? SubstAdd : (is_remove ? SubstRemove : (is_weight ? SubstWeight : SubstNone)));
@@ -508,9 +538,7 @@ module gbl_group_control
     end
   end
 
-  assign above_load_o = quota_done_i && (((state_q == CQuota) && quota_ok) ||
-                                         ((state_q == SQuota) && !quota_parity_i &&
-                                          !quota_aborted_i));
+  assign cmd_above_load_o = quota_done_i && (state_q == CQuota) && quota_ok;
 
   // Occupancy record
   assign region_valid_o = enter_q &&
@@ -567,15 +595,27 @@ module gbl_group_control
 
   logic cmd_touches_scan;
   logic cmd_done_ok;
+  logic cmd_changed_scan;
+  logic cmd_adopt;
+  logic cmd_restart;
 
   assign scan_group_end = (state_q == SBucket) && bucket_done_i &&
       ((scan_offset_q[scan_level_q] + 1'b1) == (GroupSizeWidth'(1) << entry_q.log2_size));
+  assign opening_end = (state_q == SQuota) && (opening_done_q || scan_quota_done_i) &&
+      scan_quota_quiet_i;
   assign scan_advance = ((state_q == SGroupWait) && grp_back &&
                          (entry_bad || !rsp_entry.valid || !rsp_entry.resilient)) ||
-      ((state_q == SQuota) && quota_done_i && quota_parity_i) || scan_group_end;
+      (opening_end && scan_quota_parity_i) || scan_group_end;
   assign scan_close = scan_advance;
   assign cmd_done_ok = (state_q == CComplete) && cpl_ready_i;
   assign cmd_touches_scan = job_group_q == scan_group_q[job_overlay_q];
+
+  // A command that changed the scan's group has just set every quota and
+  // backup of it, as an opening would, so a member command opens the group
+  // with its own map. A create, delete or swap starts the group's pass again.
+  assign cmd_changed_scan = cmd_done_ok && (status_q == StOk) && cmd_touches_scan;
+  assign cmd_adopt = cmd_changed_scan && is_member && entry_q.resilient;
+  assign cmd_restart = cmd_changed_scan && (is_create || is_delete || is_swap);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -592,24 +632,59 @@ module gbl_group_control
         end else begin
           scan_group_q[scan_level_q] <= scan_group_q[scan_level_q] + 1'b1;
         end
-      end else if ((state_q == SQuota) && quota_done_i && !quota_aborted_i) begin
-        scan_open_q[scan_level_q]  <= 1'b1;
-        scan_entry_q[scan_level_q] <= entry_q;
-        if ((scan_offset_q[scan_level_q] >> entry_q.log2_size) != '0) begin
+      end else if ((state_q == SGroupWait) && grp_back) begin
+        scan_entry_q[scan_level_q] <= rsp_entry;
+      end else if (opening_end) begin
+        scan_open_q[scan_level_q] <= 1'b1;
+        if ((scan_offset_q[scan_level_q] >> scan_entry_q[scan_level_q].log2_size) != '0) begin
           scan_offset_q[scan_level_q] <= '0;
         end
       end else if ((state_q == SBucket) && bucket_done_i) begin
         scan_offset_q[scan_level_q] <= scan_offset_q[scan_level_q] + 1'b1;
       end
-      // A member pass of a command leaves the bitmap to its own group, and a
-      // create, delete or swap of the open group restarts it
-      if (!step_scan && quota_done_i && !(quota_ok && cmd_touches_scan && is_member)) begin
-        scan_open_q[job_overlay_q] <= 1'b0;
+      if (cmd_adopt) begin
+        scan_open_q[job_overlay_q]  <= 1'b1;
+        scan_entry_q[job_overlay_q] <= entry_q;
+        if ((scan_offset_q[job_overlay_q] >> entry_q.log2_size) != '0) begin
+          scan_offset_q[job_overlay_q] <= '0;
+        end
       end
-      if (cmd_done_ok && cmd_touches_scan && (is_create || is_delete || is_swap)) begin
+      if (cmd_restart) begin
         scan_open_q[job_overlay_q]   <= 1'b0;
         scan_offset_q[job_overlay_q] <= '0;
       end
+    end
+  end
+
+  // Opening on the scan's quota unit. It reaches the tables only in the SQuota
+  // state, keeps its place while commands run, and is dropped by a command
+  // that changes its group. On a yield it makes no new request and leaves once
+  // the ones it made are granted, because a port arbiter takes no withdrawn
+  // read. It may finish just after its last step, so the end is held.
+  assign scan_quota_start_o = (state_q == SQuota) && (state_prev_q == SGroupWait);
+  assign scan_quota_run_o = state_q == SQuota;
+  assign scan_quota_pause_o = (state_q != SQuota) || scan_yield;
+  assign scan_quota_drop_o  = cmd_changed_scan && opening_busy_q &&
+      (opening_level_q == job_overlay_q);
+  assign scan_quota_level_o = opening_level_q;
+  assign scan_above_load_o = opening_end && !scan_quota_parity_i;
+  assign map_copy_o = cmd_adopt;
+  assign map_copy_level_o = job_overlay_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      opening_busy_q  <= 1'b0;
+      opening_level_q <= 1'b0;
+      opening_done_q  <= 1'b0;
+    end else if (scan_quota_start_o) begin
+      opening_busy_q  <= 1'b1;
+      opening_level_q <= scan_level_q;
+      opening_done_q  <= 1'b0;
+    end else if (opening_end || scan_quota_drop_o) begin
+      opening_busy_q <= 1'b0;
+      opening_done_q <= 1'b0;
+    end else if (scan_quota_done_i && opening_busy_q) begin
+      opening_done_q <= 1'b1;
     end
   end
 

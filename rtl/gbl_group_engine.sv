@@ -4,9 +4,10 @@
 // swap) and the aging scan of resilient groups for both levels. The sequencer
 // runs one job at a time through the member passes, which set quotas and
 // backup choices, and the bucket pass, which rewrites buckets by rule A and
-// rule B. The two member tables are private to the engine and live here behind
-// their own port arbiters, shared only with initialization, raw access and the
-// scrubber.
+// rule B. The scan opens its groups on a quota unit of its own, so an opening
+// set aside for a command keeps its place. The two member tables are private
+// to the engine and live here behind their own port arbiters, shared only with
+// initialization, raw access and the scrubber.
 module gbl_group_engine
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -40,6 +41,7 @@ module gbl_group_engine
   localparam int unsigned MemberWordWidth = $bits(gbl_member_t) + 1;
   localparam int unsigned OvlTable = 0;
   localparam int unsigned UndTable = 1;
+  localparam logic [1:0] SubstNone = 2'd0;
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -51,7 +53,6 @@ module gbl_group_engine
   gbl_mnt_rsp_t                        grp_rsp;
   logic                                quota_start;
   logic                                quota_clear;
-  logic                                quota_abort;
   logic         [                 1:0] quota_subst;
   logic                                quota_ports;
   logic                                quota_reset_counts;
@@ -64,13 +65,23 @@ module gbl_group_engine
   logic         [                15:0] job_target;
   logic         [     WeightWidth-1:0] job_weight;
   logic                                quota_done;
-  logic                                quota_aborted;
   logic                                quota_parity;
   logic                                quota_slot_valid;
   logic                                quota_any_before;
   logic                                quota_any_after;
   logic         [MemberLimitWidth-1:0] quota_above_count;
-  logic                                above_load;
+  logic                                scan_quota_start;
+  logic                                scan_quota_run;
+  logic                                scan_quota_pause;
+  logic                                scan_quota_quiet;
+  logic                                scan_quota_drop;
+  logic                                scan_quota_level;
+  logic                                scan_quota_done;
+  logic                                scan_quota_parity;
+  logic                                cmd_above_load;
+  logic                                scan_above_load;
+  logic                                map_copy;
+  logic                                map_copy_level;
   logic                                bucket_start;
   logic         [                 2:0] bucket_mode;
   logic                                bucket_done;
@@ -86,6 +97,7 @@ module gbl_group_engine
   logic                                write_granted;
   gbl_perr_t                           control_perr;
   gbl_perr_t                           quota_perr;
+  gbl_perr_t                           scan_quota_perr;
   gbl_perr_t                           bucket_perr;
 
   gbl_group_control u_control (
@@ -107,7 +119,6 @@ module gbl_group_engine
       .grp_rsp_i             (grp_rsp),
       .quota_start_o         (quota_start),
       .quota_clear_o         (quota_clear),
-      .quota_abort_o         (quota_abort),
       .quota_subst_o         (quota_subst),
       .quota_ports_o         (quota_ports),
       .quota_reset_counts_o  (quota_reset_counts),
@@ -120,12 +131,22 @@ module gbl_group_engine
       .job_target_o          (job_target),
       .job_weight_o          (job_weight),
       .quota_done_i          (quota_done),
-      .quota_aborted_i       (quota_aborted),
       .quota_parity_i        (quota_parity),
       .quota_slot_valid_i    (quota_slot_valid),
       .quota_any_before_i    (quota_any_before),
       .quota_any_after_i     (quota_any_after),
-      .above_load_o          (above_load),
+      .scan_quota_start_o    (scan_quota_start),
+      .scan_quota_run_o      (scan_quota_run),
+      .scan_quota_pause_o    (scan_quota_pause),
+      .scan_quota_drop_o     (scan_quota_drop),
+      .scan_quota_level_o    (scan_quota_level),
+      .scan_quota_quiet_i    (scan_quota_quiet),
+      .scan_quota_done_i     (scan_quota_done),
+      .scan_quota_parity_i   (scan_quota_parity),
+      .cmd_above_load_o      (cmd_above_load),
+      .scan_above_load_o     (scan_above_load),
+      .map_copy_o            (map_copy),
+      .map_copy_level_o      (map_copy_level),
       .bucket_start_o        (bucket_start),
       .bucket_mode_o         (bucket_mode),
       .bucket_done_i         (bucket_done),
@@ -167,20 +188,35 @@ module gbl_group_engine
   // Member passes
   // ---------------------------------------------------------------------------
 
-  gbl_mnt_req_t                      quota_mem_req;
-  logic                              quota_mem_gnt;
-  gbl_mnt_req_t                      quota_nh_req;
-  logic                              map_clear;
-  logic                              map_set;
-  logic         [MemberIdxWidth-1:0] map_slot;
-  gbl_mnt_rsp_t                      member_rsp;
+  gbl_mnt_req_t                        quota_mem_req;
+  logic                                quota_mem_gnt;
+  gbl_mnt_req_t                        quota_nh_req;
+  logic                                quota_nh_gnt;
+  logic                                map_clear;
+  logic                                map_set;
+  logic         [  MemberIdxWidth-1:0] map_slot;
+  gbl_mnt_rsp_t                        member_rsp;
+  // The command's unit is never paused, so its quiet flag is left open
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                quota_quiet;
+  /* verilator lint_on UNUSEDSIGNAL */
+  gbl_mnt_req_t                        scan_mem_req;
+  logic                                scan_mem_gnt;
+  gbl_mnt_rsp_t                        scan_member_rsp;
+  gbl_mnt_req_t                        scan_nh_req;
+  logic                                scan_nh_gnt;
+  logic                                scan_map_clear;
+  logic                                scan_map_set;
+  logic         [  MemberIdxWidth-1:0] scan_map_slot;
+  logic         [MemberLimitWidth-1:0] scan_above_count;
 
   gbl_group_quota u_quota (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       (quota_start),
       .clear_i       (quota_clear),
-      .abort_i       (quota_abort),
+      .pause_i       (1'b0),
+      .drop_i        (1'b0),
       .subst_i       (quota_subst),
       .ports_i       (quota_ports),
       .reset_counts_i(quota_reset_counts),
@@ -195,19 +231,64 @@ module gbl_group_engine
       .mem_gnt_i     (quota_mem_gnt),
       .mem_rsp_i     (member_rsp),
       .nh_req_o      (quota_nh_req),
-      .nh_gnt_i      (mnt_gnt_i[GrpNexthop]),
+      .nh_gnt_i      (quota_nh_gnt),
       .nh_rsp_i      (mnt_rsp_i[GrpNexthop]),
       .map_clear_o   (map_clear),
       .map_set_o     (map_set),
       .map_slot_o    (map_slot),
+      .quiet_o       (quota_quiet),
       .done_o        (quota_done),
-      .aborted_o     (quota_aborted),
       .parity_o      (quota_parity),
       .slot_valid_o  (quota_slot_valid),
       .any_before_o  (quota_any_before),
       .any_after_o   (quota_any_after),
       .above_count_o (quota_above_count),
       .perr_o        (quota_perr)
+  );
+
+  // The scan's member passes: quotas and backups of the group it opens. Its
+  // requests reach the ports only in the sequencer's opening state, and the
+  // checks that only a command needs are left open.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic scan_slot_valid;
+  logic scan_any_before;
+  logic scan_any_after;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gbl_group_quota u_scan_quota (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (scan_quota_start),
+      .clear_i       (1'b0),
+      .pause_i       (scan_quota_pause),
+      .drop_i        (scan_quota_drop),
+      .subst_i       (SubstNone),
+      .ports_i       (1'b1),
+      .reset_counts_i(1'b0),
+      .overlay_i     (job_overlay),
+      .member_base_i (job_member_base),
+      .member_limit_i(job_member_limit),
+      .log2_size_i   (job_log2_size),
+      .slot_i        ('0),
+      .target_i      ('0),
+      .weight_i      ('0),
+      .mem_req_o     (scan_mem_req),
+      .mem_gnt_i     (scan_mem_gnt),
+      .mem_rsp_i     (scan_member_rsp),
+      .nh_req_o      (scan_nh_req),
+      .nh_gnt_i      (scan_nh_gnt),
+      .nh_rsp_i      (mnt_rsp_i[GrpNexthop]),
+      .map_clear_o   (scan_map_clear),
+      .map_set_o     (scan_map_set),
+      .map_slot_o    (scan_map_slot),
+      .quiet_o       (scan_quota_quiet),
+      .done_o        (scan_quota_done),
+      .parity_o      (scan_quota_parity),
+      .slot_valid_o  (scan_slot_valid),
+      .any_before_o  (scan_any_before),
+      .any_after_o   (scan_any_after),
+      .above_count_o (scan_above_count),
+      .perr_o        (scan_quota_perr)
   );
 
   // ---------------------------------------------------------------------------
@@ -224,37 +305,44 @@ module gbl_group_engine
   gbl_mnt_rsp_t bucket_act_rsp;
 
   gbl_group_bucket u_bucket (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (bucket_start),
-      .mode_i       (bucket_mode),
-      .overlay_i    (job_overlay),
-      .bucket_base_i(job_bucket_base),
-      .log2_size_i  (job_log2_size),
-      .member_base_i(job_member_base),
-      .slot_i       (job_slot),
-      .act_time_i   (act_time_i),
-      .idle_period_i(idle_period_i),
-      .ovl_hit_i    (ovl_hit_i),
-      .und_hit_i    (und_hit_i),
-      .map_overlay_i(job_overlay),
-      .map_clear_i  (map_clear),
-      .map_set_i    (map_set),
-      .map_slot_i   (map_slot),
-      .above_load_i (above_load),
-      .above_count_i(quota_above_count),
-      .above_any_o  (above_any),
-      .bkt_req_o    (bucket_bkt_req),
-      .bkt_gnt_i    (bucket_bkt_gnt),
-      .bkt_rsp_i    (bucket_bkt_rsp),
-      .act_req_o    (bucket_act_req),
-      .act_gnt_i    (bucket_act_gnt),
-      .act_rsp_i    (bucket_act_rsp),
-      .mem_req_o    (bucket_mem_req),
-      .mem_gnt_i    (bucket_mem_gnt),
-      .mem_rsp_i    (member_rsp),
-      .done_o       (bucket_done),
-      .perr_o       (bucket_perr)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (bucket_start),
+      .mode_i            (bucket_mode),
+      .overlay_i         (job_overlay),
+      .bucket_base_i     (job_bucket_base),
+      .log2_size_i       (job_log2_size),
+      .member_base_i     (job_member_base),
+      .slot_i            (job_slot),
+      .act_time_i        (act_time_i),
+      .idle_period_i     (idle_period_i),
+      .ovl_hit_i         (ovl_hit_i),
+      .und_hit_i         (und_hit_i),
+      .cmd_map_clear_i   (map_clear),
+      .cmd_map_set_i     (map_set),
+      .cmd_map_slot_i    (map_slot),
+      .cmd_above_load_i  (cmd_above_load),
+      .cmd_above_count_i (quota_above_count),
+      .scan_map_level_i  (scan_quota_level),
+      .scan_map_clear_i  (scan_map_clear),
+      .scan_map_set_i    (scan_map_set),
+      .scan_map_slot_i   (scan_map_slot),
+      .scan_above_load_i (scan_above_load),
+      .scan_above_count_i(scan_above_count),
+      .map_copy_i        (map_copy),
+      .map_copy_level_i  (map_copy_level),
+      .above_any_o       (above_any),
+      .bkt_req_o         (bucket_bkt_req),
+      .bkt_gnt_i         (bucket_bkt_gnt),
+      .bkt_rsp_i         (bucket_bkt_rsp),
+      .act_req_o         (bucket_act_req),
+      .act_gnt_i         (bucket_act_gnt),
+      .act_rsp_i         (bucket_act_rsp),
+      .mem_req_o         (bucket_mem_req),
+      .mem_gnt_i         (bucket_mem_gnt),
+      .mem_rsp_i         (member_rsp),
+      .done_o            (bucket_done),
+      .perr_o            (bucket_perr)
   );
 
   // ---------------------------------------------------------------------------
@@ -273,6 +361,7 @@ module gbl_group_engine
       mnt_req_o[GrpUndActivity] = bucket_act_req;
     end
     mnt_req_o[GrpNexthop] = quota_nh_req;
+    if (!quota_nh_req.valid && scan_quota_run) mnt_req_o[GrpNexthop] = scan_nh_req;
   end
 
   assign grp_gnt        = grp_overlay ? mnt_gnt_i[GrpOvlGroup] : mnt_gnt_i[GrpUndGroup];
@@ -281,6 +370,8 @@ module gbl_group_engine
   assign bucket_bkt_rsp = job_overlay ? mnt_rsp_i[GrpOvlBucket] : mnt_rsp_i[GrpUndBucket];
   assign bucket_act_gnt = job_overlay ? mnt_gnt_i[GrpOvlActivity] : mnt_gnt_i[GrpUndActivity];
   assign bucket_act_rsp = job_overlay ? mnt_rsp_i[GrpOvlActivity] : mnt_rsp_i[GrpUndActivity];
+  assign quota_nh_gnt   = mnt_gnt_i[GrpNexthop] && quota_nh_req.valid;
+  assign scan_nh_gnt    = mnt_gnt_i[GrpNexthop] && !quota_nh_req.valid && scan_quota_run;
 
   // Writes that lookups can see set the command's drain mark
   always_comb begin
@@ -296,18 +387,45 @@ module gbl_group_engine
   // Member tables
   // ---------------------------------------------------------------------------
 
-  gbl_mnt_req_t engine_mem_req;
-  logic         engine_mem_gnt;
+  gbl_mnt_req_t       engine_mem_req;
+  logic               engine_mem_gnt;
+  logic               scan_mem_pick;
+  logic         [1:0] scan_mem_rd_q;
 
-  assign engine_mem_req = quota_mem_req.valid ? quota_mem_req : bucket_mem_req;
+  // The scan's quota unit comes last, and only while it runs
+  assign scan_mem_pick = !quota_mem_req.valid && !bucket_mem_req.valid && scan_quota_run;
+
+  always_comb begin
+    engine_mem_req = bucket_mem_req;
+    if (quota_mem_req.valid) engine_mem_req = quota_mem_req;
+    else if (scan_mem_pick) engine_mem_req = scan_mem_req;
+  end
+
   assign quota_mem_gnt  = engine_mem_gnt && quota_mem_req.valid;
-  assign bucket_mem_gnt = engine_mem_gnt && !quota_mem_req.valid;
+  assign bucket_mem_gnt = engine_mem_gnt && !quota_mem_req.valid && bucket_mem_req.valid;
+  assign scan_mem_gnt   = engine_mem_gnt && scan_mem_pick;
 
   logic         [1:0] table_engine_gnt;
   gbl_mnt_rsp_t [1:0] table_engine_rsp;
 
   assign engine_mem_gnt = job_overlay ? table_engine_gnt[OvlTable] : table_engine_gnt[UndTable];
-  assign member_rsp = job_overlay ? table_engine_rsp[OvlTable] : table_engine_rsp[UndTable];
+
+  // A read of the scan's quota unit may return after the sequencer has moved
+  // on to a command, so its data is routed by its own grants and level
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_mem_rd_q <= '0;
+    end else begin
+      scan_mem_rd_q <= {scan_mem_rd_q[0], scan_mem_gnt && !scan_mem_req.we};
+    end
+  end
+
+  always_comb begin
+    member_rsp = job_overlay ? table_engine_rsp[OvlTable] : table_engine_rsp[UndTable];
+    member_rsp.rvalid = member_rsp.rvalid && !scan_mem_rd_q[1];
+    scan_member_rsp = scan_quota_level ? table_engine_rsp[OvlTable] : table_engine_rsp[UndTable];
+    scan_member_rsp.rvalid = scan_mem_rd_q[1];
+  end
 
   for (genvar tbl = 0; tbl < 2; tbl++) begin : g_member
     localparam int unsigned Rows = (tbl == OvlTable) ? OverlayBuckets : UnderlayBuckets;
@@ -383,6 +501,7 @@ module gbl_group_engine
     perr_o = '0;
     if (control_perr.valid) perr_o = control_perr;
     else if (quota_perr.valid) perr_o = quota_perr;
+    else if (scan_quota_perr.valid) perr_o = scan_quota_perr;
     else if (bucket_perr.valid) perr_o = bucket_perr;
   end
 

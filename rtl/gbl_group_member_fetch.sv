@@ -4,7 +4,9 @@
 // flight, and apply the command's change to its own slot as each row arrives.
 // For an underlay member whose port rule B needs, the item waits for its
 // next-hop read. Row writes of the passes share the member port and go first.
-// A flush drops the row and item and lets the reads in flight return.
+// A pause lets the requests already made be granted and makes no new ones. A
+// drop ends the walk at once: requests not yet granted and a pending row write
+// are discarded, and reads already granted return to nobody.
 module gbl_group_member_fetch
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -19,7 +21,8 @@ module gbl_group_member_fetch
     input  logic                                walking_i,
     input  logic                                reread_i,
     input  logic                                hold_i,
-    input  logic                                flush_i,
+    input  logic                                pause_i,
+    input  logic                                drop_i,
     input  logic         [                 1:0] subst_i,
     input  logic                                ports_i,
     input  logic                                overlay_i,
@@ -33,7 +36,7 @@ module gbl_group_member_fetch
     input  gbl_member_t                         wr_row_i,
     output logic                                wr_pend_o,
     output logic                                port_idle_o,
-    output logic                                flushed_o,
+    output logic                                quiet_o,
     input  logic                                item_take_i,
     output logic                                item_valid_o,
     output logic         [  MemberIdxWidth-1:0] item_slot_o,
@@ -79,15 +82,18 @@ module gbl_group_member_fetch
   logic         [MemberIdxWidth-1:0] row_slot_q;
   logic         [     MemberWidth:0] row_word_q;
   logic                              item_busy;
+  logic                              item_load;
 
   assign mem_port_free = !mem_req_q.valid || mem_gnt_i;
-  assign wr_load       = mem_port_free && wr_pend_q;
+  assign wr_load       = mem_port_free && wr_pend_q && !pause_i;
   assign rd_want       = walking_i && (rd_left_q != '0) && !rd_out_q && !row_valid_q && !hold_i;
-  assign rd_load       = mem_port_free && !wr_pend_q && rd_want;
+  assign rd_load       = mem_port_free && !wr_pend_q && rd_want && !pause_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mem_req_q <= '0;
+    end else if (drop_i) begin
+      mem_req_q.valid <= 1'b0;
     end else if (mem_port_free) begin
       mem_req_q.valid <= wr_load || rd_load;
       mem_req_q.we    <= wr_load;
@@ -110,6 +116,9 @@ module gbl_group_member_fetch
       rd_left_q     <= '0;
       rd_slot_q     <= '0;
       rd_slot_out_q <= '0;
+    end else if (drop_i) begin
+      rd_out_q  <= 1'b0;
+      rd_left_q <= '0;
     end else begin
       if (start_i || (reread_i && rd_left_q == '0)) begin
         rd_left_q <= start_i ? (clear_i ? '0 : start_limit_i) : member_limit_i;
@@ -135,13 +144,13 @@ module gbl_group_member_fetch
       row_slot_q  <= '0;
       row_word_q  <= '0;
     end else begin
-      if (flush_i) begin
+      if (drop_i) begin
         row_valid_q <= 1'b0;
       end else if (mem_rsp_i.rvalid && rd_out_q) begin
         row_valid_q <= 1'b1;
         row_slot_q  <= rd_slot_out_q;
         row_word_q  <= mem_rsp_i.rdata[MemberWidth:0];
-      end else if (row_valid_q && !item_busy) begin
+      end else if (item_load) begin
         row_valid_q <= 1'b0;
       end
     end
@@ -186,15 +195,13 @@ module gbl_group_member_fetch
   gbl_mnt_req_t                      nh_req_q;
   logic         [               1:0] nh_out_q;
   logic                              nh_back;
-  logic                              nh_busy;
   logic                              nh_bad;
   /* verilator lint_off UNUSEDSIGNAL */
   gbl_nexthop_t                      nh_word;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                              item_load;
 
   assign item_busy = item_valid_q || item_wait_q;
-  assign item_load = row_valid_q && !item_busy && !flush_i;
+  assign item_load = row_valid_q && !item_busy && !pause_i && !drop_i;
   assign nh_back   = item_wait_q && nh_out_q[1];
   assign nh_word   = gbl_nexthop_t'(nh_rsp_i.rdata[NexthopWidth-1:0]);
   assign nh_bad    = ^nh_rsp_i.rdata[NexthopWidth:0];
@@ -209,7 +216,7 @@ module gbl_group_member_fetch
       item_bad_q    <= 1'b0;
       item_key_q    <= '0;
     end else begin
-      if (flush_i) begin
+      if (drop_i) begin
         item_valid_q <= 1'b0;
         item_wait_q  <= 1'b0;
       end else if (item_load) begin
@@ -236,6 +243,9 @@ module gbl_group_member_fetch
     if (!rst_ni) begin
       nh_req_q <= '0;
       nh_out_q <= 2'b00;
+    end else if (drop_i) begin
+      nh_req_q.valid <= 1'b0;
+      nh_out_q       <= 2'b00;
     end else begin
       nh_out_q <= {nh_out_q[0], nh_req_q.valid && nh_gnt_i};
       if (item_load && row_needs_port && !row_bad) begin
@@ -250,7 +260,6 @@ module gbl_group_member_fetch
   end
 
   assign nh_req_o = nh_req_q;
-  assign nh_busy  = nh_req_q.valid || (nh_out_q != '0);
 
   // Parity reports
   gbl_perr_t perr_q;
@@ -280,6 +289,8 @@ module gbl_group_member_fetch
       wr_pend_q <= 1'b0;
       wr_addr_q <= '0;
       wr_row_q  <= '0;
+    end else if (drop_i) begin
+      wr_pend_q <= 1'b0;
     end else if (wr_set_i) begin
       wr_pend_q <= 1'b1;
       wr_addr_q <= wr_addr_i;
@@ -291,7 +302,7 @@ module gbl_group_member_fetch
 
   assign wr_pend_o     = wr_pend_q;
   assign port_idle_o   = !mem_req_q.valid;
-  assign flushed_o     = !mem_req_q.valid && !wr_pend_q && !rd_out_q && !nh_busy;
+  assign quiet_o       = !mem_req_q.valid && !nh_req_q.valid;
   assign item_valid_o  = item_valid_q;
   assign item_slot_o   = item_slot_q;
   assign item_row_o    = item_row_q;

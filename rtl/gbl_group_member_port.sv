@@ -50,7 +50,7 @@ module gbl_group_member_port
   gbl_mnt_req_t                       mem_req_q;
   logic                               mem_port_free;
   logic                               mem_wr_pend_q;
-  logic          [BucketPtrWidth-1:0] mem_wr_addr_q;
+  logic          [MemberIdxWidth-1:0] mem_wr_slot_q;
   gbl_member_t                        mem_wr_row_q;
   logic                               mem_wr_load;
   logic                               mem_rd_want;
@@ -72,7 +72,7 @@ module gbl_group_member_port
         mem_req_q.valid <= mem_wr_load || mem_rd_load;
         mem_req_q.we    <= mem_wr_load;
         if (mem_wr_load) begin
-          mem_req_q.addr  <= MntAddrWidth'(mem_wr_addr_q);
+          mem_req_q.addr  <= MntAddrWidth'(member_base_i + BucketPtrWidth'(mem_wr_slot_q));
           mem_req_q.wdata <= MntDataWidth'({^mem_wr_row_q, mem_wr_row_q});
         end else begin
           mem_req_q.addr  <= MntAddrWidth'(member_base_i + BucketPtrWidth'(mem_rd_slot));
@@ -88,11 +88,11 @@ module gbl_group_member_port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mem_wr_pend_q <= 1'b0;
-      mem_wr_addr_q <= '0;
+      mem_wr_slot_q <= '0;
       mem_wr_row_q  <= '0;
     end else if (wr_set_i) begin
       mem_wr_pend_q <= 1'b1;
-      mem_wr_addr_q <= member_base_i + BucketPtrWidth'(wr_slot_i);
+      mem_wr_slot_q <= wr_slot_i;
       mem_wr_row_q  <= wr_row_i;
     end else if (mem_wr_load) begin
       mem_wr_pend_q <= 1'b0;

@@ -7,9 +7,9 @@
 // derives the quota of the member above it, picks its backup and writes the rows
 // back, so a command that fails in the first pass has changed nothing. The
 // change a command makes to its own slot is applied to the rows as they are
-// read, and written in the second pass. An abort stops either pass where it
-// stands once the reads in flight are back, which leaves every row it has not
-// rewritten as it was.
+// read, and written in the second pass. A pause holds back the table requests
+// of either pass. A drop ends either pass at once and discards a row write not
+// yet granted, which leaves every row it has not rewritten as it was.
 module gbl_group_quota
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -18,7 +18,8 @@ module gbl_group_quota
     input  logic                                rst_ni,
     input  logic                                start_i,
     input  logic                                clear_i,
-    input  logic                                abort_i,
+    input  logic                                pause_i,
+    input  logic                                drop_i,
     input  logic         [                 1:0] subst_i,
     input  logic                                ports_i,
     input  logic                                reset_counts_i,
@@ -38,8 +39,8 @@ module gbl_group_quota
     output logic                                map_clear_o,
     output logic                                map_set_o,
     output logic         [  MemberIdxWidth-1:0] map_slot_o,
+    output logic                                quiet_o,
     output logic                                done_o,
-    output logic                                aborted_o,
     output logic                                parity_o,
     output logic                                slot_valid_o,
     output logic                                any_before_o,
@@ -66,7 +67,6 @@ module gbl_group_quota
     QPassWrite,
     QLast,
     QClear,
-    QAbort,
     QFinish
   } quota_state_e;
 
@@ -132,7 +132,6 @@ module gbl_group_quota
   gbl_member_t                      wr_set_row;
   logic                             wr_pend;
   logic                             port_idle;
-  logic                             fetch_flushed;
   logic                             item_valid;
   logic        [MemberIdxWidth-1:0] item_slot;
   gbl_member_t                      item_row;
@@ -153,7 +152,8 @@ module gbl_group_quota
       .walking_i     (walking),
       .reread_i      ((state_q == QPassRead) && pass_read_end),
       .hold_i        ((state_q == QPassWrite) && stop_after_read),
-      .flush_i       (state_q == QAbort),
+      .pause_i       (pause_i),
+      .drop_i        (drop_i),
       .subst_i       (subst_q),
       .ports_i       (ports_q),
       .overlay_i     (overlay_q),
@@ -167,7 +167,7 @@ module gbl_group_quota
       .wr_row_i      (wr_set_row),
       .wr_pend_o     (wr_pend),
       .port_idle_o   (port_idle),
-      .flushed_o     (fetch_flushed),
+      .quiet_o       (quiet_o),
       .item_take_i   (item_take),
       .item_valid_o  (item_valid),
       .item_slot_o   (item_slot),
@@ -278,6 +278,7 @@ module gbl_group_quota
 
   logic [WeightSumWidth-1:0] weight_above_q;
   logic [WeightSumWidth-1:0] weight_cum;
+  logic [      NumWidth-1:0] numerator_shift_q;
   logic [      NumWidth-1:0] numerator_q;
   logic [      DenWidth-1:0] denominator;
   logic                      div_start;
@@ -289,14 +290,16 @@ module gbl_group_quota
   assign weight_cum  = weight_sum_q - weight_above_q;
   assign denominator = {weight_sum_q, 1'b0};
 
-  // The numerator's shift and add take a clock of their own before the
-  // divider. Their inputs last changed with the previous member's take, at
-  // least a division earlier, so the register is current at every start.
+  // The numerator's shift and its add take a clock each before the divider.
+  // Their inputs last changed with the previous member's take, at least a
+  // division earlier, so the register is current at every start.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      numerator_q <= '0;
+      numerator_shift_q <= '0;
+      numerator_q       <= '0;
     end else begin
-      numerator_q <= (NumWidth'(weight_cum) << (32'(log2_size_q) + 1)) + NumWidth'(weight_sum_q);
+      numerator_shift_q <= NumWidth'(weight_cum) << (32'(log2_size_q) + 1);
+      numerator_q       <= numerator_shift_q + NumWidth'(weight_sum_q);
     end
   end
 
@@ -507,6 +510,9 @@ module gbl_group_quota
     if (!rst_ni) begin
       state_q <= QIdle;
       step_q  <= YTake;
+    end else if (drop_i) begin
+      state_q <= QIdle;
+      step_q  <= YTake;
     end else begin
       case (state_q)
         QIdle: begin
@@ -515,9 +521,7 @@ module gbl_group_quota
           end
         end
         QPassRead: begin
-          if (abort_i) begin
-            state_q <= QAbort;
-          end else if (pass_read_end) begin
+          if (pass_read_end) begin
             state_q <= QPassWrite;
             step_q  <= YTake;
           end
@@ -525,8 +529,6 @@ module gbl_group_quota
         QPassWrite: begin
           if (stop_after_read) begin
             state_q <= QFinish;
-          end else if (abort_i) begin
-            state_q <= QAbort;
           end else begin
             case (step_q)
               YTake: begin
@@ -563,11 +565,6 @@ module gbl_group_quota
             state_q <= QFinish;
           end
         end
-        QAbort: begin
-          if (fetch_flushed) begin
-            state_q <= QFinish;
-          end
-        end
         default: begin
           state_q <= QIdle;
         end
@@ -575,20 +572,7 @@ module gbl_group_quota
     end
   end
 
-  logic aborted_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aborted_q <= 1'b0;
-    end else if (start_i) begin
-      aborted_q <= 1'b0;
-    end else if (state_q == QAbort) begin
-      aborted_q <= 1'b1;
-    end
-  end
-
   assign done_o        = (state_q == QFinish);
-  assign aborted_o     = aborted_q;
   assign parity_o      = error_q;
   assign slot_valid_o  = slot_valid_q;
   assign any_before_o  = any_before_q;

@@ -43,6 +43,9 @@ module gbl_group_bucket_chk
   logic         bkt_waiting_q;
   logic         act_waiting_q;
   logic         mem_waiting_q;
+  gbl_hit_t     level_hit;
+
+  assign level_hit = overlay_q ? ovl_hit_i : und_hit_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -62,17 +65,20 @@ module gbl_group_bucket_chk
     end
   end
 
-  // An aging write may instead be withdrawn in the clock after a hit on its bucket
+  // An aging write may instead be withdrawn in the clock after a hit on its
+  // bucket, and hidden in a clock with any hit on its level
   a_bkt_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bkt_waiting_q |-> (bkt_req_o == bkt_prev_q) ||
-      ((mode_q == ModeScan) && bkt_prev_q.we && !bkt_req_o.valid && cand_hit_q))
+      ((mode_q == ModeScan) && bkt_prev_q.we && !bkt_req_o.valid &&
+       (cand_hit_q || level_hit.valid)))
   else $error("bucket request changed before its grant");
 
   a_act_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       act_waiting_q |-> (act_req_o == act_prev_q) ||
-      ((mode_q == ModeScan) && act_prev_q.we && !act_req_o.valid && cand_hit_q))
+      ((mode_q == ModeScan) && act_prev_q.we && !act_req_o.valid &&
+       (cand_hit_q || level_hit.valid)))
   else $error("activity request changed before its grant");
 
   a_mem_hold :
@@ -95,9 +101,6 @@ module gbl_group_bucket_chk
   logic                                               scan_hit_q;
   logic          [MntAddrWidth-1:0]                   scan_addr_q;
   logic                                               scan_armed_q;
-  gbl_hit_t                                           level_hit;
-
-  assign level_hit = overlay_q ? ovl_hit_i : und_hit_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -213,6 +216,25 @@ module gbl_group_bucket_chk
       (mode_q == ModeScan) && bkt_write && scan_hit_q |->
       new_word.primary == scan_old_q.primary)
   else $error("aging changed the primary of bucket %0d after a hit", scan_addr_q);
+
+  // Once a hit on the candidate has been seen after its activity read, no
+  // write that changes its primary and no idle mark is offered to the port,
+  // in the hit's own clock included
+  logic scan_hit_now;
+  logic scan_move_offered;
+  logic scan_mark_offered;
+
+  assign scan_hit_now = scan_armed_q && level_hit.valid &&
+      (MntAddrWidth'(level_hit.bucket) == scan_addr_q);
+  assign scan_move_offered = bkt_req_o.valid && bkt_req_o.we && (bkt_req_o.addr == scan_addr_q) &&
+      (new_word.primary != scan_old_q.primary);
+  assign scan_mark_offered = act_req_o.valid && act_req_o.we;
+
+  a_scan_hit_stops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (mode_q == ModeScan) && (scan_hit_q || scan_hit_now) |->
+      !scan_move_offered && !scan_mark_offered)
+  else $error("aging offered a move or mark of bucket %0d after a hit", scan_addr_q);
 
   a_scan_same_bucket :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -20,7 +20,13 @@ module gbl_group_control_chk
     input gbl_group_t          entry_q,
     input logic         [31:0] aging_interval_i,
     input logic                scan_take,
-    input logic                scan_level_next
+    input logic                scan_level_next,
+    input logic         [ 1:0] scan_open_q,
+    input logic                opening_busy_q,
+    input logic                opening_level_q,
+    input logic                scan_quota_run_o,
+    input logic                scan_quota_drop_o,
+    input logic                scan_quota_quiet_i
 );
 
   // Commands accepted and not yet completed
@@ -135,6 +141,33 @@ module gbl_group_control_chk
           aging_interval_i
       );
   end
+
+  // The scan's quota unit leaves the tables with no request waiting, is
+  // dropped only while set aside, and holds one level's opening at a time
+  a_opening_leaves_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+      scan_quota_run_o
+  ) |-> $past(
+      scan_quota_quiet_i
+  ))
+  else $error("scan opening set aside with a table request waiting");
+
+  a_opening_drop_aside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scan_quota_drop_o |-> !scan_quota_run_o && opening_busy_q)
+  else $error("scan opening dropped while running or while none is held");
+
+  a_opening_one_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scan_take && opening_busy_q && !scan_open_q[scan_level_next] |->
+      scan_level_next == opening_level_q)
+  else
+    $error(
+        "scan step on level %0d while level %0d holds an opening", scan_level_next, opening_level_q
+    );
+
+  c_opening_set_aside :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $fell(scan_quota_run_o) && opening_busy_q);
 
   c_remove :
   cover property (@(posedge clk_i) disable iff (!rst_ni) cpl_take && remove_q);

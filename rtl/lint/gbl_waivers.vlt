@@ -7,6 +7,3 @@ lint_off -rule UNUSEDPARAM -file "*/gbl_cfg_pkg.sv"
 // Delay-line valids are compared with the walk's valid by the bound top checker
 lint_off -rule UNUSEDSIGNAL -file "*/gbl_top.sv" -match "*key_dly_valid_c35*"
 lint_off -rule UNUSEDSIGNAL -file "*/gbl_top.sv" -match "*hash_dly_valid_c35*"
-
-// Bucket hits are for the group engine's aging scan, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*/gbl_top.sv" -match "*_grp_hit*"

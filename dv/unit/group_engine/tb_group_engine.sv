@@ -213,10 +213,68 @@ module tb_group_engine;
     end
   end
 
+  // A hit reported on one underlay row without the lookup taking the port,
+  // which the system never does, timed against the scan's move or idle mark
+  // of that row: in the clock before the write is offered, in the clock it is
+  // first offered, or in the clock after its grant. The timing is read from
+  // the engine's request registers, so the hit never feeds back on itself.
+  typedef enum int unsigned {
+    TimeBefore,
+    TimeSame,
+    TimeAfter
+  } report_time_e;
+
+  bit           report_armed;
+  bit           report_mark;
+  report_time_e report_time;
+  int unsigned  report_row;
+  int unsigned  reports;
+  logic         report_write_loading;
+  logic         report_write_offered;
+  logic         report_write_granted;
+  logic         report_after_q;
+  logic         report_now;
+
+  always_comb begin
+    if (report_mark) begin
+      report_write_loading = u_dut.u_bucket.u_activity_port.act_wr_pend_q &&
+          !u_dut.u_bucket.u_activity_port.act_req_q.valid &&
+          (u_dut.u_bucket.u_activity_port.bucket_i == BucketPtrWidth'(report_row));
+      report_write_offered = u_dut.u_bucket.u_activity_port.act_req_q.valid &&
+          u_dut.u_bucket.u_activity_port.act_req_q.we &&
+          (u_dut.u_bucket.u_activity_port.act_req_q.addr == MntAddrWidth'(report_row));
+      report_write_granted = eng_req[GrpUndActivity].valid && eng_req[GrpUndActivity].we &&
+          eng_gnt[GrpUndActivity] && (eng_req[GrpUndActivity].addr == MntAddrWidth'(report_row));
+    end else begin
+      report_write_loading = u_dut.u_bucket.u_bucket_port.bkt_wr_pend_q &&
+          u_dut.u_bucket.u_bucket_port.bkt_wr_move_q &&
+          !u_dut.u_bucket.u_bucket_port.bkt_req_q.valid &&
+          (u_dut.u_bucket.u_bucket_port.bkt_wr_addr_q == BucketPtrWidth'(report_row));
+      report_write_offered = u_dut.u_bucket.u_bucket_port.bkt_req_q.valid &&
+          u_dut.u_bucket.u_bucket_port.bkt_req_q.we && u_dut.u_bucket.u_bucket_port.bkt_move_q &&
+          (u_dut.u_bucket.u_bucket_port.bkt_req_q.addr == MntAddrWidth'(report_row));
+      report_write_granted = u_dut.u_bucket.bkt_moved &&
+          (eng_req[GrpUndBucket].addr == MntAddrWidth'(report_row));
+    end
+    case (report_time)
+      TimeBefore: report_now = report_armed && report_write_loading;
+      TimeSame: report_now = report_armed && report_write_offered;
+      default: report_now = report_armed && report_after_q;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    report_after_q <= report_armed && report_write_granted && !report_after_q;
+    if (report_now) begin
+      report_armed <= 1'b0;
+      reports++;
+    end
+  end
+
   assign ovl_hit.valid  = bucket_lk_req[Ovl];
   assign ovl_hit.bucket = bucket_lk_addr[Ovl];
-  assign und_hit.valid  = bucket_lk_req[Und];
-  assign und_hit.bucket = bucket_lk_addr[Und];
+  assign und_hit.valid  = bucket_lk_req[Und] || report_now;
+  assign und_hit.bucket = report_now ? BucketPtrWidth'(report_row) : bucket_lk_addr[Und];
 
   gbl_activity_t lookup_stamp;
   assign lookup_stamp.idle_mark = 1'b0;
@@ -2038,6 +2096,172 @@ module tb_group_engine;
     end
   endtask
 
+  // A hit in the clock before the scan's move or idle mark is offered, in the
+  // clock it is first offered (and would be granted), and in the clock after
+  // its grant. The first two cancel the move and the mark, the last comes too
+  // late. One pass is run, so the hit, which stamps no activity entry here,
+  // matters only to that pass.
+  task automatic scan_hit_timed_round(report_time_e when, bit mark);
+    gbl_bucket_t prior;
+    int unsigned g;
+    for (int n = 0; n < 8; n++) set_nexthop(n, n);
+    if (!mark) begin
+      // Slot 1 is below quota and bucket 0 is the first to move
+      g = 13;
+      do_create(Und, g, 0, 0, 4, 4, 1'b1);
+      do_add(Und, g, 0, 0, 1);
+      for (int b = 0; b < 16; b++) set_activity(Und, b, 1'b1);
+      do_add(Und, g, 1, 1, 1);
+      report_row = 0;
+    end else begin
+      // One member, so idle buckets only get marks
+      g = 14;
+      do_create(Und, g, 16, 16, 4, 4, 1'b1);
+      do_add(Und, g, 0, 2, 1);
+      for (int b = 16; b < 32; b++) set_activity(Und, b, 1'b1);
+      report_row = 19;
+    end
+    prior        = mb(Und, report_row);
+    reports      = 0;
+    report_mark  = mark;
+    report_time  = when;
+    report_armed = 1'b1;
+    run_scan(Und, g, 1, 1);
+    report_armed = 1'b0;
+    if (reports != 1) begin
+      fail($sformatf(
+           "%s hit on %s reported %0d times, expected 1",
+           when.name(),
+           mark ? "a mark" : "a move",
+           reports
+           ));
+    end
+    if (when != TimeAfter) m_idle[Und][report_row] = 1'b0;
+    model_scan_pass(Und, g);
+    if (!mark && ((mb(Und, report_row).primary != prior.primary) != (when == TimeAfter))) begin
+      fail("model and scenario disagree on the move of the hit bucket");
+    end
+    check_group(Und, g);
+    check_marks(Und, g);
+  endtask
+
+  task automatic test_scan_hit_timed();
+    report_time_e when;
+    for (int mark = 0; mark < 2; mark++) begin
+      for (int step = 0; step < 3; step++) begin
+        when = report_time_e'(step);
+        if (mark != 0 || step != 0) reset_all();
+        scan_hit_timed_round(when, mark != 0);
+        $display("SCAN_HIT_TIMED %s %s errors %0d", when.name(), (mark != 0) ? "mark" : "move",
+                 errors);
+      end
+    end
+  endtask
+
+  // Member commands on other groups, each kept waiting by the scan, neither
+  // close the scan's group nor keep it from opening. The scan first opens a
+  // group of every member row on its own and ends a pass over it. It then
+  // passes a second such group while weight writes that leave every quota as
+  // it was also go to that group, whose rows they rewrite as an opening would.
+  longint      member_stream_wait;
+  longint      member_stream_wait_max;
+  int unsigned member_stream_yields;
+  int unsigned member_stream_adoptions;
+  int unsigned member_stream_drops;
+
+  always @(posedge clk) begin
+    if (!cmd_valid || cmd_ready) member_stream_wait <= 0;
+    else member_stream_wait <= member_stream_wait + 1;
+    if (member_stream_wait > member_stream_wait_max) member_stream_wait_max = member_stream_wait;
+    if (rst_n && u_dut.u_control.state_q.name() == "SQuota" && u_dut.u_control.scan_yield &&
+        u_dut.u_control.scan_quota_quiet_i) begin
+      member_stream_yields++;
+    end
+    if (rst_n && u_dut.u_control.cmd_adopt) member_stream_adoptions++;
+    if (rst_n && u_dut.u_control.scan_quota_drop_o) member_stream_drops++;
+  end
+
+  function automatic int unsigned pass_count(int unsigned level, int unsigned g);
+    return pass_ends[level].exists(g) ? pass_ends[level][g] : 0;
+  endfunction
+
+  task automatic test_scan_member_stream();
+    localparam longint Bound = 200_000;
+    longint      start;
+    int unsigned commands;
+    int unsigned s;
+    bit          opening;
+    for (int n = 0; n < 8; n++) set_nexthop(n, n);
+    do_create(Und, 20, 0, 0, MemberCount, GroupLog2Min, 1'b1);
+    load_members(Und, 20, MemberCount);
+    do_create(Und, 22, 32, MemberCount, MemberCount, GroupLog2Min, 1'b1);
+    load_members(Und, 22, MemberCount);
+    for (int b = 0; b < 48; b++) set_activity(Und, b, 1'b1);
+    do_create(Und, 21, 1024, 2 * MemberCount, 4, GroupLog2Min, 1'b0);
+    for (int slot = 0; slot < 4; slot++) do_add(Und, 21, slot, slot, 1);
+    check_all();
+
+    // Member commands on group 21 only
+    member_stream_yields    = 0;
+    member_stream_adoptions = 0;
+    member_stream_drops     = 0;
+    aging_interval          = 1;
+    member_stream_wait_max  = 0;
+    commands                = 0;
+    start                   = cycle;
+    while (pass_count(
+        Und, 20
+    ) == 0 && cycle - start < Bound) begin
+      s = rnd(4);
+      if (rnd(3) == 0) begin
+        do_remove(Und, 21, s);
+        do_add(Und, 21, s, s, 1 + rnd(4));
+        commands++;
+      end else begin
+        do_weight(Und, 21, s, 1 + rnd(4));
+      end
+      commands++;
+    end
+    $display("SCAN_MEMBER_STREAM other group: members %0d commands %0d clocks %0d passes %0d",
+             MemberCount, commands, cycle - start, pass_count(Und, 20));
+    $display("SCAN_MEMBER_STREAM other group: openings set aside %0d", member_stream_yields);
+    if (pass_count(Und, 20) == 0) begin
+      fail($sformatf("the scan never ended a pass over group 20 in %0d clocks of commands", Bound));
+    end
+
+    // Commands on group 21 until the scan's opening of group 22 has been set
+    // aside, then on group 21 and on group 22 in turn
+    commands = 0;
+    opening  = 1'b0;
+    start    = cycle;
+    while (pass_count(
+        Und, 22
+    ) == 0 && cycle - start < Bound) begin
+      if (!opening || commands % 2 == 0) do_weight(Und, 21, rnd(4), 1 + rnd(4));
+      else do_weight(Und, 22, rnd(MemberCount), 1);
+      commands++;
+      if (u_dut.u_control.opening_busy_q && u_dut.u_control.scan_group_q[Und] == 22) begin
+        opening = 1'b1;
+      end
+    end
+    aging_interval = 0;
+    $display("SCAN_MEMBER_STREAM own group: commands %0d clocks %0d passes %0d", commands,
+             cycle - start, pass_count(Und, 22));
+    $display("SCAN_MEMBER_STREAM in all: openings set aside %0d, adopted %0d, dropped %0d",
+             member_stream_yields, member_stream_adoptions, member_stream_drops);
+    $display("SCAN_MEMBER_STREAM longest command wait %0d clocks", member_stream_wait_max);
+    if (pass_count(Und, 22) == 0) begin
+      fail($sformatf("the scan never ended a pass over group 22 in %0d clocks of commands", Bound));
+    end
+    if (member_stream_drops == 0) fail("no command dropped an opening of group 22");
+    repeat (200) @(posedge clk);
+    model_scan_pass(Und, 20);
+    model_scan_pass(Und, 22);
+    check_all();
+    check_marks(Und, 20);
+    check_marks(Und, 22);
+  endtask
+
   // Reset in the middle of a command, then a clean start
   task automatic test_reset_mid();
     for (int n = 0; n < 8; n++) set_nexthop(n, n);
@@ -2102,6 +2326,8 @@ module tb_group_engine;
   `GBL_TB_TEST(scan_pace)
   `GBL_TB_TEST(scan_hit_held)
   `GBL_TB_TEST(scan_stream)
+  `GBL_TB_TEST(scan_hit_timed)
+  `GBL_TB_TEST(scan_member_stream)
 `ifdef GBL_TB_ONLY
   `include "tb_only.svh"
 `endif
@@ -2124,6 +2350,8 @@ module tb_group_engine;
         "remove_bound": return 912_000;
         "remove_open": return 140_000;
         "scan_hit_held": return 258_000;
+        "scan_hit_timed": return 794_000;
+        "scan_member_stream": return 371_000;
         "scan_pace": return 184_000;
         "scan_restart": return 306_000;
         default: return 912_000;
@@ -2151,6 +2379,8 @@ module tb_group_engine;
       "scan_pace": return 71_000;
       "scan_hit_held": return 36_000;
       "scan_stream": return 218_000;
+      "scan_hit_timed": return 106_000;
+      "scan_member_stream": return 63_000;
       default: return 784_000;
     endcase
   endfunction
@@ -2181,6 +2411,10 @@ module tb_group_engine;
     pace_on          = 1'b0;
     steal_armed      = '0;
     steal_hold_q     = '0;
+    report_armed     = 1'b0;
+    report_mark      = 1'b0;
+    report_time      = TimeBefore;
+    report_row       = 0;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TRACE=%d", trace_on)) trace_on = 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "create_delete";

@@ -126,13 +126,10 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   until a swap (`top group_remove_parity`). The test injects one bad word
   per command, and the case where a weight change leaves a bad bucket unread,
   which the specification allows, has not been seen in a run.
-- A command that waits 256 clocks for the aging scan makes the scan abandon
-  a group's opening pass and start it again later, and any successful member
-  command on another group of the same level closes the scan's open group, so
-  a steady stream of commands can keep a group from ever being opened.
-  `group_engine small scan_stream` sends such a stream and fails (1,437
-  commands, no opening in 200,000 clocks); it is listed in
-  `dv/known_failures.txt`.
+- A steady stream of successful create, delete or swap commands on the group
+  that the aging scan is opening restarts that group's pass each time, so such
+  a stream can keep that one group from being opened. Member commands on any
+  group, and every command on other groups, cannot.
 - The top-level test of a hit on a held aging write makes the case likely
   (16 flows a round over 32 rounds) but cannot see from outside whether a
   hit fell between the scan's read and its write. The pacing test allows one
@@ -196,14 +193,12 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   proved. The allocator property is checked on the result pool only to depth
   32, which reaches one or two allocations after the free lists are built but
   no reuse after a free, because a node pool cannot allocate in the formal
-  build. The member-pass property is checked to depth 16. The property that a
+  build. The member-pass property is checked to depth 16, and the aging
+  visit's rule that only idle buckets with no hit up to the write's own clock
+  move is checked to depth 20, both on the bucket unit with free quota maps
+  and member rows. The property that a
   lookup across a commit sees the old or the new longest match has no proof,
   because no route add that creates nodes completes in the formal build.
-- The aging scan does not cancel a bucket move when a lookup hit on that bucket
-  is reported in the same clock as the move's write, while the specification
-  says a hit between the activity read and the write cancels it. The flow can
-  then move once. The bounded check `gbl_group_keep:scan` of `make formal`
-  finds it at depth 18 and is listed as failing.
 - Coverage is measured by `make coverage` but is not part of CI, because an
   instrumented build of every bench would add about as much compile time as
   the test stage itself. Its figure has not been taken on this tree.
