@@ -176,6 +176,17 @@ a hit between the scan's read and write  top group_hit_cancel; group_engine scan
                                          scan_hit_load
 a hit on an aging write held behind raw  top group_hit_cancel_held; group_engine
 access                                   scan_hit_held
+a hit one clock before, in and after     group_engine scan_hit_timed, checker
+the clock of the scan's write            a_scan_hit_stops; formal gbl_group_keep scan
+the scan opens groups under a stream of  top group_scan_stream_other,
+commands on other groups and on its own  group_scan_stream_own; group_engine
+                                         scan_stream, scan_member_stream
+an add moves only idle buckets, flows    top group_add_idle_only
+kept active below the idle period
+a remove keeps every surviving bucket,   top group_remove_keeps
+seen through lookups
+hits while buckets move see the old or   top group_candidate_hits
+the new owner only
 scan steps at most one per interval      top group_scan_pacing; group_engine scan_pace
 scan stopped and restarted               top group_weight_few_idle, group_scan_restart;
                                          group_engine scan_restart

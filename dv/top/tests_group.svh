@@ -3786,6 +3786,1142 @@ task automatic test_group_remove_bound_load();
   gp_flush_errors();
 endtask
 
+// ---------------------------------------------------------------------------
+// Pieces shared by the scan tests below
+// ---------------------------------------------------------------------------
+
+// The specification paces the scan but gives no time within which a group
+// must balance, so these tests allow this many clocks
+localparam longint GpScanBound = 200_000;
+
+// Writes AGING_INTERVAL zero at a set clock while the test waits in a command
+longint gp_scan_stop_at;
+longint gp_scan_stopped;
+
+initial begin : gp_scan_stopper
+  gp_scan_stop_at = -1;
+  gp_scan_stopped = -1;
+  forever begin
+    wait (gp_scan_stop_at >= 0);
+    while (cycle < gp_scan_stop_at) @(posedge clk_i);
+    lk_reg_write(RegAgingInterval, 32'd0);
+    gp_scan_stopped = cycle;
+    gp_scan_stop_at = -1;
+  end
+end
+
+// One key for every bucket of a group, by bucket offset
+gbl_key_t gp_keys_by_bucket[];
+
+function automatic void gp_bucket_keys(input int unsigned level, input int unsigned index);
+  gbl_key_t    keys            [$];
+  int unsigned offsets         [$];
+  gbl_group_t  entry;
+  int          overlay_bucket;
+  int          underlay_group;
+  int          underlay_bucket;
+  int          at;
+  entry = lk_model.group_at(level, index);
+  gp_keys_by_bucket = new[1 << entry.log2_size];
+  foreach (gp_keys_by_bucket[b]) offsets.push_back(b);
+  gp_keys_for(level, index, offsets, keys);
+  foreach (keys[i]) begin
+    grp_path(lk_model, keys[i], overlay_bucket, underlay_group, underlay_bucket);
+    at = ((level == LvlOverlay) ? overlay_bucket : underlay_bucket) - int'(entry.bucket_base);
+    if (at >= 0 && at < gp_keys_by_bucket.size()) gp_keys_by_bucket[at] = keys[i];
+  end
+endfunction
+
+// One lookup of each key under the running load. A result must match the
+// group model's state or, with models given, any one of them. The next hop
+// of each forwarded result comes back, -1 for any other result.
+gbl_ref_model gp_sweep_models[ $];
+int           gp_sweep_hops  [];
+
+task automatic gp_sweep(input gbl_key_t keys[], input string label);
+  tb_lookup    items [$];
+  tb_lookup    item;
+  gbl_key_t    key;
+  gbl_result_t care;
+  longint      start;
+  foreach (keys[b]) begin
+    key = keys[b];
+    key.key_id = KeyIdWidth'(lk_key_id++);
+    item = key_send(key);
+    item.label = label;
+    if (gp_sweep_models.size() == 0) begin
+      gp_expect(item);
+    end else begin
+      care = '1;
+      foreach (gp_sweep_models[m]) begin
+        item.add_expect(gp_sweep_models[m].predict(key, lk_live));
+        care &= gp_sweep_models[m].last_care;
+      end
+      item.mask &= care;
+    end
+    items.push_back(item);
+  end
+  start = cycle;
+  while (items[$].done_cycle < 0 && cycle - start < 20000) @(posedge clk_i);
+  gp_check(items[$].done_cycle >= 0, $sformatf(
+           "%s: the results of %0d keys did not come back", label, items.size()));
+  gp_sweep_hops = new[items.size()];
+  foreach (items[b])
+    gp_sweep_hops[b] = (items[b].done_cycle >= 0 && items[b].result.action == ActForward) ?
+      int'(items[b].result.nexthop) : -1;
+endtask
+
+// The lookup model with every bucket of a group on one member
+function automatic gbl_ref_model gp_model_owned(input int unsigned level, input gbl_ref_group group,
+                                                input int slot);
+  gbl_ref_model copy;
+  gbl_bucket_t  bucket;
+  copy = grp_model_copy(lk_model);
+  bucket.primary = gp_groups.reference(group, slot);
+  bucket.backup = gp_groups.reference(group, gp_groups.rule_b(level, group, slot));
+  for (int unsigned b = 0; b < group.size(); b++) begin
+    if (level == LvlOverlay) copy.ovl_bucket[group.bucket_base+b] = bucket;
+    else copy.und_bucket[group.bucket_base+b] = bucket;
+  end
+  return copy;
+endfunction
+
+// Valid member slot whose target is the given next hop or underlay group, or -1
+function automatic int gp_slot_of(input gbl_ref_group group, input int target);
+  foreach (group.member[s])
+  if (group.member[s].valid && int'(group.member[s].target) == target) return s;
+  return -1;
+endfunction
+
+// Member slot a forwarded result came through. Each underlay group under an
+// overlay group in these tests has members of its own next hops.
+function automatic int gp_owner_of(input int unsigned level, input gbl_ref_group group,
+                                   input int hop);
+  gbl_ref_group under;
+  if (hop < 0) return -1;
+  if (level == LvlUnderlay) return gp_slot_of(group, hop);
+  foreach (group.member[s]) begin
+    if (!group.member[s].valid) continue;
+    under = gp_groups.get(LvlUnderlay, group.member[s].target);
+    if (under != null && under.valid && gp_slot_of(under, hop) >= 0) return s;
+  end
+  return -1;
+endfunction
+
+// Each valid member of the model holds its quota of the bucket words
+function automatic bit gp_words_balanced(input gbl_ref_group group, input word_t words[$]);
+  int          held   [];
+  int          slot;
+  gbl_bucket_t bucket;
+  held = new[group.member_limit];
+  foreach (words[b]) begin
+    bucket = gbl_bucket_t'(words[b][$bits(gbl_bucket_t)-1:0]);
+    if (!bucket.primary.valid) return 1'b0;
+    slot = int'(bucket.primary.slot);
+    if (slot >= int'(group.member_limit) || !group.member[slot].valid) return 1'b0;
+    held[slot]++;
+  end
+  foreach (group.member[s])
+  if (group.member[s].valid && held[s] != int'(group.member[s].quota)) return 1'b0;
+  return 1'b1;
+endfunction
+
+// Bucket rows read every so often until the group is balanced; the clocks
+// that took, or -1 when the bound passed first
+longint gp_balanced_after;
+
+task automatic gp_wait_balanced(input int unsigned level, input int unsigned index,
+                                input longint bound, input longint every);
+  gbl_ref_group group;
+  longint       start;
+  group = gp_groups.get(level, index);
+  start = cycle;
+  gp_balanced_after = -1;
+  while (gp_balanced_after < 0 && cycle - start <= bound) begin
+    gp_read(grp_bucket_table(level), group.bucket_base, group.size());
+    if (gp_read_ok && gp_words_balanced(group, gp_read_words)) gp_balanced_after = cycle - start;
+    else repeat (every) @(posedge clk_i);
+  end
+endtask
+
+// The words read of a balanced group whose bucket owners the scan chose in a
+// way the test cannot predict: each valid member of the model holds its
+// quota, every bucket names a valid member with the backup rule B gives it,
+// and each member row holds the model's fields with the count at the quota.
+// With old owners given, a bucket holds its old owner or the new slot.
+function automatic int gp_check_balanced(input int unsigned level, input int unsigned index,
+                                         input gbl_ref_group group, input int old_owner[],
+                                         input int new_slot, input string what);
+  int           held        [];
+  int           errors;
+  int           slot;
+  int unsigned  width;
+  word_t        word;
+  gbl_bucket_t  bucket;
+  gbl_bucket_t  wanted;
+  gbl_ref_group full;
+  gbl_member_t  member;
+  gbl_member_t  member_mask;
+  errors = 0;
+  held   = new[group.member_limit];
+  if (gp_bucket_words.size() != group.size() || gp_member_words.size() != group.member_limit) begin
+    gp_fail($sformatf(
+            "%s: read %0d bucket and %0d member words of %s group %0d, expected %0d and %0d",
+            what,
+            gp_bucket_words.size(),
+            gp_member_words.size(),
+            grp_level_name(
+                level
+            ),
+            index,
+            group.size(),
+            group.member_limit
+            ));
+    return 1;
+  end
+
+  // Buckets
+  width = tb_table_width(grp_bucket_table(level));
+  foreach (gp_bucket_words[b]) begin
+    word   = gp_bucket_words[b];
+    bucket = gbl_bucket_t'(word[$bits(gbl_bucket_t)-1:0]);
+    slot   = bucket.primary.valid ? int'(bucket.primary.slot) : NoSlot;
+    wanted = '0;
+    if (slot >= 0 && slot < int'(group.member_limit) && group.member[slot].valid &&
+        (old_owner.size() == 0 || slot == old_owner[b] || slot == new_slot)) begin
+      held[slot]++;
+      wanted.primary = gp_groups.reference(group, slot);
+      wanted.backup  = gp_groups.reference(group, gp_groups.rule_b(level, group, slot));
+    end
+    if (!wanted.primary.valid || ((word ^ word_t'(wanted)) & tb_width_mask(
+            width - 1
+        )) != 0 || ^(word & tb_width_mask(
+            width
+        )) || (word & ~tb_width_mask(
+            width
+        )) != 0) begin
+      errors++;
+      if (errors <= 6)
+        gp_fail($sformatf(
+                "%s: %s group %0d bucket %0d reads %s, expected %s%s",
+                what,
+                grp_level_name(
+                    level
+                ),
+                index,
+                b,
+                gp_bucket_text(
+                    bucket
+                ),
+                wanted.primary.valid ? gp_bucket_text(
+                    wanted
+                ) : "a valid member",
+                (old_owner.size() != 0) ? $sformatf(
+                    " from old owner %0d or new slot %0d", old_owner[b], new_slot
+                ) : ""
+                ));
+    end
+  end
+
+  // Counts at the quotas
+  foreach (group.member[s]) begin
+    if (group.member[s].valid && held[s] != int'(group.member[s].quota)) begin
+      errors++;
+      gp_fail($sformatf(
+              "%s: slot %0d of %s group %0d holds %0d buckets, its quota is %0d",
+              what,
+              s,
+              grp_level_name(
+                  level
+              ),
+              index,
+              held[s],
+              group.member[s].quota
+              ));
+    end
+  end
+
+  // Member rows, without the backup choice
+  full = group.clone();
+  foreach (full.member[s]) full.member[s].count = full.member[s].quota;
+  width = tb_table_width(grp_member_table(level));
+  member_mask = '1;
+  member_mask.alt_valid = 1'b0;
+  member_mask.alt_slot = '0;
+  foreach (gp_member_words[s]) begin
+    member = gp_groups.member_of(full, s);
+    word   = gp_member_words[s];
+    if (((word ^ word_t'(member)) & word_t'(member_mask)) != 0 || ^(word & tb_width_mask(
+            width
+        )) || (word & ~tb_width_mask(
+            width
+        )) != 0) begin
+      errors++;
+      if (errors <= 10)
+        gp_fail($sformatf(
+                "%s: %s group %0d slot %0d reads %s, expected %s",
+                what,
+                grp_level_name(
+                    level
+                ),
+                index,
+                s,
+                gp_member_text(
+                    gbl_member_t'(word[$bits(gbl_member_t)-1:0])
+                ),
+                gp_member_text(
+                    member
+                )
+                ));
+    end
+  end
+  return errors;
+endfunction
+
+// One member command on a group: an add while a slot is free, a remove while
+// three or more members are valid, else a weight change. An add names a
+// target from the list, or the next hop target_base + slot when that is set.
+int gp_stream_ops[3];
+
+task automatic gp_member_op(input int unsigned level, input int unsigned index,
+                            input int unsigned targets[$], input int target_base,
+                            input string what);
+  gbl_ref_group group;
+  int           valid_slots[$];
+  int           free_slots [$];
+  int           slot;
+  int           choice;
+  int unsigned  target;
+  group = gp_groups.get(level, index);
+  foreach (group.member[s]) begin
+    if (group.member[s].valid) valid_slots.push_back(s);
+    else free_slots.push_back(s);
+  end
+  choice = $urandom_range(2);
+  if (choice == 0 && free_slots.size() == 0) choice = 1;
+  if (choice == 2 && valid_slots.size() < 3) choice = (free_slots.size() != 0) ? 0 : 1;
+  case (choice)
+    0: begin
+      slot   = free_slots[$urandom_range(free_slots.size()-1)];
+      target = (target_base >= 0) ? target_base + slot : targets[$urandom_range(targets.size()-1)];
+      gp_do(GpAdd, level, index, slot, target, 1 + $urandom_range(3), what);
+    end
+    1: begin
+      slot = valid_slots[$urandom_range(valid_slots.size()-1)];
+      gp_do(GpWeight, level, index, slot, 0, 1 + $urandom_range(3), what);
+    end
+    default: begin
+      slot = valid_slots[$urandom_range(valid_slots.size()-1)];
+      gp_do(GpRemove, level, index, slot, 0, 0, what);
+    end
+  endcase
+  gp_stream_ops[choice]++;
+endtask
+
+function automatic string gp_stream_text();
+  return $sformatf(
+      "%0d adds, %0d weight changes, %0d removes",
+      gp_stream_ops[0],
+      gp_stream_ops[1],
+      gp_stream_ops[2]
+  );
+endfunction
+
+// Members added at a staging region, then spread over the group's region by a
+// swap, which gives every member its quota
+task automatic gp_spread(input int unsigned level, input int unsigned index,
+                         input int unsigned bucket_base, input int unsigned log2_size,
+                         input string what);
+  gp_swap(level, index, bucket_base, log2_size, what);
+  gp_check_group(level, index, what);
+endtask
+
+// A group of 64 buckets at the start of the underlay level, with four
+// members of weight one on next hops hop_base + slot. Its member rows, from
+// row 1024 on, are the build's most, or +GP_SCANNED_ROWS, and the member
+// added later takes slot 40 or the last row.
+localparam int unsigned GpScanned = 50;
+localparam int unsigned GpScanStaging = 2048;
+localparam int unsigned GpScanMembers = 1024;
+int unsigned gp_scanned_rows;
+int unsigned gp_scanned_new_slot;
+
+task automatic gp_scanned_group(input int unsigned hop_base);
+  if (!$value$plusargs("GP_SCANNED_ROWS=%d", gp_scanned_rows)) gp_scanned_rows = MemberCount;
+  if (gp_scanned_rows < 5) gp_scanned_rows = 5;
+  if (gp_scanned_rows > MemberCount) gp_scanned_rows = MemberCount;
+  gp_scanned_new_slot = (gp_scanned_rows > 40) ? 40 : gp_scanned_rows - 1;
+  gp_create(LvlUnderlay, GpScanned, GpScanStaging, GpScanMembers, gp_scanned_rows, 6, 1, 1'b1,
+            "scanned group");
+  gp_check(gp_status == StOk, $sformatf("scanned group create: status %02h", gp_status));
+  for (int s = 0; s < 4; s++)
+    gp_do(GpAdd, LvlUnderlay, GpScanned, s, hop_base + s, 1, "scanned group");
+  gp_spread(LvlUnderlay, GpScanned, 0, 6, "scanned group spread");
+endtask
+
+// ---------------------------------------------------------------------------
+// Scan progress while a command stream keeps the engine busy with other groups
+// ---------------------------------------------------------------------------
+
+task automatic test_group_scan_stream_other();
+  localparam int unsigned NewHop = 64;
+  int unsigned  und_ids  [ $];
+  int unsigned  ovl_ids  [ $];
+  int unsigned  hops     [ $];
+  gbl_key_t     pool     [ $];
+  gbl_key_t     keys     [];
+  gbl_ref_group group;
+  gbl_bucket_t  bucket;
+  longint       bound;
+  longint       added;
+  int           commands;
+  int           held;
+  int           quota;
+
+  gp_setup();
+  if (!$value$plusargs("GP_SCAN_BOUND=%d", bound)) bound = GpScanBound;
+  und_ids = '{51, 52, 53, 54};
+  ovl_ids = '{10, 11};
+  for (int n = 1; n <= 50; n++) hops.push_back(n);
+  gp_route(LvlUnderlay, GpScanned);
+  foreach (und_ids[i]) gp_route(LvlUnderlay, und_ids[i]);
+  foreach (ovl_ids[i]) gp_route(LvlOverlay, ovl_ids[i]);
+  lk_load("scan stream");
+  gp_scanned_group(60);
+
+  // Three resilient groups and a plain one beside it, and two overlay groups over those
+  gp_create(LvlUnderlay, und_ids[0], 64, 64, 8, 4, 0, 1'b1);
+  gp_create(LvlUnderlay, und_ids[1], 128, 72, 8, 5, 2, 1'b1);
+  gp_create(LvlUnderlay, und_ids[2], 256, 80, 8, 6, 3, 1'b1);
+  gp_create(LvlUnderlay, und_ids[3], 384, 88, 8, 4, 1, 1'b0);
+  foreach (und_ids[i]) begin
+    for (int s = 0; s < 3; s++)
+    gp_do(GpAdd, LvlUnderlay, und_ids[i], s, hops[$urandom_range(hops.size()-1)],
+          1 + $urandom_range(2));
+  end
+  gp_create(LvlOverlay, ovl_ids[0], 0, 0, 8, 4, 2, 1'b1);
+  gp_create(LvlOverlay, ovl_ids[1], 32, 8, 8, 5, 0, 1'b1);
+  foreach (ovl_ids[i]) begin
+    for (int s = 0; s < 2; s++) gp_do(GpAdd, LvlOverlay, ovl_ids[i], s, und_ids[(i+s)%4], 1);
+  end
+  foreach (und_ids[i]) gp_check_group(LvlUnderlay, und_ids[i], "other group set-up");
+  foreach (ovl_ids[i]) gp_check_group(LvlOverlay, ovl_ids[i], "other group set-up");
+
+  // Full load on every bucket of the other groups. No key reads the scanned
+  // group, so with the time stopped all of its buckets are idle.
+  foreach (und_ids[i]) begin
+    gp_bucket_keys(LvlUnderlay, und_ids[i]);
+    foreach (gp_keys_by_bucket[b]) pool.push_back(gp_keys_by_bucket[b]);
+  end
+  foreach (ovl_ids[i]) begin
+    gp_bucket_keys(LvlOverlay, ovl_ids[i]);
+    foreach (gp_keys_by_bucket[b]) pool.push_back(gp_keys_by_bucket[b]);
+  end
+  lk_reg_write(RegIdlePeriod, 32'd1);
+  gp_freeze_time();
+  gp_pool = pool;
+  gp_pool_cyclic = 1'b1;
+  gp_traffic(GpTrafficFixed);
+  gp_run(600);
+  foreach (pool[i]) gp_mark_hot(pool[i]);
+  lk_reg_write(RegAgingInterval, 32'd1);
+
+  // One command in flight at a time, the levels taking turns, with the add among them
+  commands = 0;
+  for (int n = 0; n < 4; n++) begin
+    if (n % 2 == 0)
+      gp_member_op(LvlUnderlay, und_ids[$urandom_range(3)], hops, -1, $sformatf(
+                   "stream command %0d", commands));
+    else
+      gp_member_op(LvlOverlay, ovl_ids[$urandom_range(1)], und_ids, -1, $sformatf(
+                   "stream command %0d", commands));
+    commands++;
+  end
+  gp_do(GpAdd, LvlUnderlay, GpScanned, gp_scanned_new_slot, NewHop, 1,
+        "add that unbalances the scanned group");
+  added = cycle;
+  group = gp_groups.get(LvlUnderlay, GpScanned);
+  quota = group.member[gp_scanned_new_slot].quota;
+  gp_scan_stopped = -1;
+  gp_scan_stop_at = added + bound;
+  while (gp_scan_stopped < 0) begin
+    if (commands % 2 == 0)
+      gp_member_op(LvlUnderlay, und_ids[$urandom_range(3)], hops, -1, $sformatf(
+                   "stream command %0d", commands));
+    else
+      gp_member_op(LvlOverlay, ovl_ids[$urandom_range(1)], und_ids, -1, $sformatf(
+                   "stream command %0d", commands));
+    commands++;
+  end
+  gp_run(200);
+
+  // When the scan stopped, the group must be in a state the scan settles in
+  gp_before = null;
+  gp_level = LvlUnderlay;
+  gp_index = GpScanned;
+  gp_what = "scanned group when the scan stopped";
+  gp_settle_wait = 0;
+  gp_settle_tries = 0;
+  gp_settle_remove = -1;
+  gp_serve(GpServeSettle);
+  held = 0;
+  foreach (gp_bucket_words[b]) begin
+    bucket = gbl_bucket_t'(gp_bucket_words[b][$bits(gbl_bucket_t)-1:0]);
+    if (bucket.primary.valid && bucket.primary.slot == gp_scanned_new_slot) held++;
+  end
+  $display(
+      "SCAN stream on other groups: the added member holds %0d of its quota of %0d buckets when the scan stops %0d clocks after the add (bound %0d, none specified), %0d commands (%s)",
+      held, quota, gp_scan_stopped - added, bound, commands, gp_stream_text());
+
+  if (gp_settled) begin
+    // The moves as lookups see them
+    gp_bucket_keys(LvlUnderlay, GpScanned);
+    keys = gp_keys_by_bucket;
+    gp_sweep(keys, "scanned group");
+    held = 0;
+    foreach (gp_sweep_hops[b]) if (gp_sweep_hops[b] == int'(NewHop)) held++;
+    gp_check(held == quota, $sformatf(
+             "lookups of every bucket reach the added member in %0d buckets, its quota is %0d",
+             held,
+             quota
+             ));
+  end else begin
+    // How long the scan takes once the stream has stopped
+    lk_reg_write(RegAgingInterval, 32'd1);
+    gp_wait_balanced(LvlUnderlay, GpScanned, bound, 1000);
+    $display(
+        "SCAN stream on other groups: with the stream stopped the scanned group is balanced after %0d clocks (-1: not within %0d)",
+        gp_balanced_after, bound);
+  end
+
+  // The other groups as the scan leaves them: owners from the model, backups by rule B
+  lk_reg_write(RegAgingInterval, 32'd1);
+  gp_before = null;
+  foreach (und_ids[i]) gp_settle(LvlUnderlay, und_ids[i], "other group after the stream", 300, 8);
+  foreach (ovl_ids[i]) gp_settle(LvlOverlay, ovl_ids[i], "other group after the stream", 300, 8);
+  lk_reg_write(RegAgingInterval, 32'd0);
+  gp_quiet();
+  gp_summary("scan stream on other groups");
+  gp_flush_errors();
+endtask
+
+// ---------------------------------------------------------------------------
+// A command stream on the scanned group itself, then balance once it stops
+// ---------------------------------------------------------------------------
+
+task automatic test_group_scan_stream_own();
+  localparam int HopBase = 20;
+  int unsigned         no_targets   [ $];
+  int                  no_owners    [];
+  gbl_key_t            background   [ $];
+  gbl_key_t            keys         [];
+  gbl_ref_group        group;
+  gbl_bucket_t         bucket;
+  longint              bound;
+  longint              stream_start;
+  logic         [31:0] value;
+  int                  commands;
+  int                  held         [];
+  int                  slot;
+
+  gp_setup();
+  if (!$value$plusargs("GP_SCAN_BOUND=%d", bound)) bound = GpScanBound;
+  if (!$value$plusargs("GP_COMMANDS=%d", commands)) commands = 24;
+  gp_route(LvlUnderlay, GpScanned);
+  gp_route(LvlUnderlay, GpBackground);
+  lk_load("scan stream own");
+  gp_background(1000, 200);
+  background = gp_pool;
+  gp_scanned_group(HopBase);
+
+  // Full load on another group, so the scanned group's buckets stay idle
+  lk_reg_write(RegIdlePeriod, 32'd1);
+  gp_freeze_time();
+  gp_pool = background;
+  gp_pool_cyclic = 1'b1;
+  gp_traffic(GpTrafficFixed);
+  gp_run(400);
+  lk_reg_write(RegAgingInterval, 32'd1);
+
+  // An add unbalances the group, then commands on it follow with gaps for the scan
+  stream_start = cycle;
+  gp_do(GpAdd, LvlUnderlay, GpScanned, gp_scanned_new_slot, HopBase + gp_scanned_new_slot, 1,
+        "add that unbalances the scanned group");
+  for (int n = 0; n < commands; n++) begin
+    gp_run($urandom_range(3000));
+    gp_member_op(LvlUnderlay, GpScanned, no_targets, HopBase, $sformatf("own stream command %0d", n
+                 ));
+  end
+
+  // Balanced within the bound once the stream has stopped
+  gp_wait_balanced(LvlUnderlay, GpScanned, bound, 1000);
+  $display(
+      "SCAN stream on the scanned group: %0d commands (%s) in %0d clocks, then balanced after %0d clocks (-1: not within %0d, none specified)",
+      commands + 1, gp_stream_text(), cycle - stream_start, gp_balanced_after, bound);
+  gp_check(gp_balanced_after >= 0, $sformatf(
+           "the scanned group is not balanced %0d clocks after a stream of %0d commands on it",
+           bound,
+           commands + 1
+           ));
+  if (gp_balanced_after >= 0) begin
+    gp_run(2 * gp_pass_clocks(LvlUnderlay));
+    lk_reg_read(RegAgingUnbalanced, value);
+    gp_check(value == 0, $sformatf(
+             "own stream: AGING_UNBALANCED reads %0d two passes after the group balanced", value));
+  end
+
+  // Words with the scan stopped
+  lk_reg_write(RegAgingInterval, 32'd0);
+  gp_run(200);
+  group = gp_groups.get(LvlUnderlay, GpScanned);
+  gp_read_group(LvlUnderlay, GpScanned, group);
+  void'(gp_check_balanced(
+      LvlUnderlay, GpScanned, group, no_owners, NoSlot, "scanned group after its stream"
+  ));
+
+  // Lookups of every bucket each reach a valid member, which holds its quota
+  foreach (group.member[s])
+    if (group.member[s].valid) gp_sweep_models.push_back(gp_model_owned(LvlUnderlay, group, s));
+  gp_bucket_keys(LvlUnderlay, GpScanned);
+  keys = gp_keys_by_bucket;
+  gp_sweep(keys, "scanned group after its stream");
+  gp_sweep_models.delete();
+  held = new[group.member_limit];
+  foreach (gp_sweep_hops[b]) begin
+    slot = gp_slot_of(group, gp_sweep_hops[b]);
+    if (slot >= 0) held[slot]++;
+    if (b < gp_bucket_words.size()) begin
+      bucket = gbl_bucket_t'(gp_bucket_words[b][$bits(gbl_bucket_t)-1:0]);
+      gp_check(slot >= 0 && bucket.primary.valid && int'(bucket.primary.slot) == slot, $sformatf(
+               "bucket %0d: the lookup reached next hop %0d (slot %0d), the bucket word names %s",
+               b,
+               gp_sweep_hops[b],
+               slot,
+               gp_bucket_text(
+                   bucket
+               )
+               ));
+    end
+  end
+  foreach (group.member[s]) begin
+    if (group.member[s].valid)
+      gp_check(held[s] == int'(group.member[s].quota), $sformatf(
+               "lookups reach slot %0d in %0d buckets, its quota is %0d",
+               s,
+               held[s],
+               group.member[s].quota
+               ));
+  end
+  gp_quiet();
+  gp_summary("scan stream on the scanned group");
+  gp_flush_errors();
+endtask
+
+// ---------------------------------------------------------------------------
+// A member add moves idle buckets up to the quota and no bucket that flows read
+// ---------------------------------------------------------------------------
+
+task automatic test_group_add_idle_only();
+  localparam int unsigned Group = 55;
+  localparam int unsigned IdlePeriod = 2048;
+  localparam int unsigned NewSlot = 2;
+  localparam int unsigned NewHop = 13;
+  gbl_key_t            background   [ $];
+  gbl_key_t            keys         [];
+  gbl_ref_group        spread_state;
+  gbl_ref_group        group;
+  bit                  active       [];
+  int                  owned        [ 2] [$];
+  longint              start;
+  longint              accepted;
+  logic         [31:0] value;
+  int                  moved;
+  int                  kept;
+  int                  idle_left;
+
+  gp_setup();
+  gp_route(LvlUnderlay, Group);
+  gp_route(LvlUnderlay, GpBackground);
+  lk_load("add idle only");
+  gp_background(1000, 200);
+  background = gp_pool;
+  gp_create(LvlUnderlay, Group, GpScanStaging, 0, 8, 6, 3, 1'b1);
+  gp_do(GpAdd, LvlUnderlay, Group, 0, 11, 1);
+  gp_do(GpAdd, LvlUnderlay, Group, 1, 12, 1);
+  gp_spread(LvlUnderlay, Group, 0, 6, "two members spread");
+  gp_bucket_keys(LvlUnderlay, Group);
+  keys  = gp_keys_by_bucket;
+
+  // Flows on 10 buckets of slot 0 and 24 of slot 1, the other 30 idle
+  group = gp_groups.get(LvlUnderlay, Group);
+  foreach (group.primary[b]) if (group.primary[b] >= 0) owned[group.primary[b]].push_back(b);
+  owned[0].shuffle();
+  owned[1].shuffle();
+  active = new[group.size()];
+  for (int i = 0; i < 10 && i < owned[0].size(); i++) active[owned[0][i]] = 1'b1;
+  for (int i = 0; i < 24 && i < owned[1].size(); i++) active[owned[1][i]] = 1'b1;
+
+  // The activity time runs a unit a clock. The flows ride in the cyclic pool
+  // with the load, well within the idle period.
+  lk_reg_write(RegTimeTick, 32'd1);
+  lk_reg_write(RegIdlePeriod, IdlePeriod);
+  gp_pool = background;
+  foreach (active[b]) if (active[b]) gp_pool.push_back(keys[b]);
+  gp_pool_cyclic = 1'b1;
+  gp_traffic(GpTrafficFixed);
+  lk_reg_write(RegAgingInterval, 32'd1);
+  start = cycle;
+  accepted = keys_accepted;
+  gp_run(IdlePeriod + gp_pass_clocks(LvlUnderlay));
+  tb_info($sformatf(
+          "add idle only: %0d keys in the pool, so each flow's bucket is read about every %0d clocks (idle period %0d)",
+          gp_pool.size(),
+          longint'(gp_pool.size()) * (cycle - start) / (keys_accepted - accepted + 1),
+          IdlePeriod
+          ));
+  gp_hot[LvlUnderlay].delete();
+  foreach (gp_pool[i]) gp_mark_hot(gp_pool[i]);
+
+  // Quotas 16, 16 and 32
+  spread_state = gp_groups.get(LvlUnderlay, Group).clone();
+  gp_do(GpAdd, LvlUnderlay, Group, NewSlot, NewHop, 2, "add with active flows");
+  gp_settle(LvlUnderlay, Group, "add with active flows", 3000, 8);
+  group = gp_groups.get(LvlUnderlay, Group);
+  gp_run(2 * gp_pass_clocks(LvlUnderlay));
+  lk_reg_read(RegAgingUnbalanced, value);
+  gp_check(value == gp_groups.unbalanced(), $sformatf(
+           "add idle only: AGING_UNBALANCED reads %0d, the model has %0d unbalanced groups",
+           value,
+           gp_groups.unbalanced()
+           ));
+  lk_reg_write(RegAgingInterval, 32'd0);
+
+  // Every bucket through lookups: flows keep their owners, idle buckets move as modelled
+  gp_sweep(keys, "every bucket after the add");
+  moved = 0;
+  kept = 0;
+  idle_left = 0;
+  foreach (gp_sweep_hops[b]) begin
+    if (active[b]) begin
+      kept++;
+      gp_check(gp_sweep_hops[b] == int'(spread_state.member[spread_state.primary[b]].target),
+               $sformatf(
+               "bucket %0d, read by a flow, moved from slot %0d to next hop %0d",
+               b,
+               spread_state.primary[b],
+               gp_sweep_hops[b]
+               ));
+    end else if (gp_sweep_hops[b] == int'(NewHop)) begin
+      moved++;
+    end else if (group.primary[b] == 0) begin
+      idle_left++;
+    end
+  end
+  $display(
+      "ADD %0d flows kept their owners; %0d of %0d idle buckets moved to the added member (model %0d, quota %0d); slot 0 at %0d of quota %0d with %0d idle buckets left, slot 1 at %0d of quota %0d with only flows left",
+      kept, moved, group.size() - kept, group.member[NewSlot].count, group.member[NewSlot].quota,
+      group.member[0].count, group.member[0].quota, idle_left, group.member[1].count,
+      group.member[1].quota);
+  gp_check(moved == int'(group.member[NewSlot].count), $sformatf(
+           "lookups reach the added member in %0d buckets, the model moved %0d",
+           moved,
+           group.member[NewSlot].count
+           ));
+  // Both limits must have held something back: the quota and the flows
+  gp_check(group.member[0].count == group.member[0].quota && idle_left > 0, $sformatf(
+           "model: slot 0 at %0d of quota %0d with %0d idle buckets left, the test needs the quota to stop its moves",
+           group.member[0].count,
+           group.member[0].quota,
+           idle_left
+           ));
+  gp_check(
+      group.member[1].count > group.member[1].quota &&
+      group.member[NewSlot].count < group.member[NewSlot].quota,
+      $sformatf(
+      "model: slot 1 at %0d of quota %0d, the added member at %0d of %0d; the test needs flows to hold back moves",
+      group.member[1].count,
+      group.member[1].quota,
+      group.member[NewSlot].count,
+      group.member[NewSlot].quota
+      ));
+  gp_quiet();
+  gp_summary("add idle only");
+  gp_flush_errors();
+endtask
+
+// ---------------------------------------------------------------------------
+// A member remove changes no surviving member's bucket, seen by lookups
+// ---------------------------------------------------------------------------
+
+task automatic test_group_remove_keeps();
+  localparam int unsigned Resilient = 56;
+  localparam int unsigned Plain = 57;
+  localparam int unsigned Overlay = 12;
+  localparam int unsigned FirstUnder = 58;
+  localparam int unsigned IdlePeriod = 4096;
+  gbl_key_t     keys_resilient[];
+  gbl_key_t     keys_plain    [];
+  gbl_key_t     keys_overlay  [];
+  gbl_key_t     keys          [];
+  gbl_ref_group group;
+  int unsigned  level;
+  int unsigned  index;
+  int unsigned  target;
+  int           weights       [5 ];
+  int           owners_before [];
+  int           owners_after  [];
+  int           valid_slots   [$ ];
+  int           slot;
+  int           owner;
+  int           rounds;
+  int           survivors;
+  int           moved;
+  int           added_checked;
+  string        what;
+
+  gp_setup();
+  if (!$value$plusargs("GP_ROUNDS=%d", rounds)) rounds = 9;
+  gp_route(LvlUnderlay, Resilient);
+  gp_route(LvlUnderlay, Plain);
+  gp_route(LvlOverlay, Overlay);
+  lk_load("remove keeps");
+
+  // A resilient and a plain underlay group, and a resilient overlay group
+  // over four underlay groups of one next hop each
+  weights = '{1, 1, 2, 1, 3};
+  gp_create(LvlUnderlay, Resilient, 2048, 0, 8, 6, 0, 1'b1);
+  for (int s = 0; s < 5; s++) gp_do(GpAdd, LvlUnderlay, Resilient, s, 21 + s, weights[s]);
+  gp_spread(LvlUnderlay, Resilient, 0, 6, "resilient group spread");
+  gp_create(LvlUnderlay, Plain, 2112, 8, 8, 5, 2, 1'b0);
+  for (int s = 0; s < 4; s++) gp_do(GpAdd, LvlUnderlay, Plain, s, 31 + s, 1);
+  gp_spread(LvlUnderlay, Plain, 64, 5, "plain group spread");
+  for (int k = 0; k < 4; k++) begin
+    gp_create(LvlUnderlay, FirstUnder + k, 128 + 16 * k, 16 + 2 * k, 2, 4, 1, 1'b0);
+    gp_do(GpAdd, LvlUnderlay, FirstUnder + k, 0, 41 + k, 1);
+  end
+  gp_create(LvlOverlay, Overlay, 64, 0, 8, 5, 3, 1'b1);
+  for (int s = 0; s < 4; s++) gp_do(GpAdd, LvlOverlay, Overlay, s, FirstUnder + s, 1 + s % 2);
+  gp_spread(LvlOverlay, Overlay, 0, 5, "overlay group spread");
+
+  // Every bucket read about every 140 clocks, so none is idle and the scan moves none
+  gp_bucket_keys(LvlUnderlay, Resilient);
+  keys_resilient = gp_keys_by_bucket;
+  gp_bucket_keys(LvlUnderlay, Plain);
+  keys_plain = gp_keys_by_bucket;
+  gp_bucket_keys(LvlOverlay, Overlay);
+  keys_overlay = gp_keys_by_bucket;
+  foreach (keys_resilient[b]) gp_pool.push_back(keys_resilient[b]);
+  foreach (keys_plain[b]) gp_pool.push_back(keys_plain[b]);
+  foreach (keys_overlay[b]) gp_pool.push_back(keys_overlay[b]);
+  lk_reg_write(RegTimeTick, 32'd1);
+  lk_reg_write(RegIdlePeriod, IdlePeriod);
+  gp_pool_cyclic = 1'b1;
+  gp_traffic(GpTrafficFixed);
+  gp_run(1000);
+  foreach (gp_pool[i]) gp_mark_hot(gp_pool[i]);
+  lk_reg_write(RegAgingInterval, 32'd1);
+
+  survivors = 0;
+  moved = 0;
+  added_checked = 0;
+  for (int round = 0; round < rounds; round++) begin
+    case (round % 3)
+      0: begin
+        level = LvlUnderlay;
+        index = Resilient;
+        keys  = keys_resilient;
+      end
+      1: begin
+        level = LvlUnderlay;
+        index = Plain;
+        keys  = keys_plain;
+      end
+      default: begin
+        level = LvlOverlay;
+        index = Overlay;
+        keys  = keys_overlay;
+      end
+    endcase
+    group = gp_groups.get(level, index);
+    valid_slots.delete();
+    foreach (group.member[s]) if (group.member[s].valid) valid_slots.push_back(s);
+    slot = valid_slots[$urandom_range(valid_slots.size()-1)];
+    target = group.member[slot].target;
+    what = $sformatf("round %0d, %s group %0d slot %0d", round, grp_level_name(level), index, slot);
+
+    // Every bucket before and after the remove
+    gp_sweep(keys, "before the remove");
+    owners_before = new[keys.size()];
+    foreach (gp_sweep_hops[b]) owners_before[b] = gp_owner_of(level, group, gp_sweep_hops[b]);
+    gp_do(GpRemove, level, index, slot, 0, 0, {what, ", remove"});
+    gp_sweep(keys, "after the remove");
+    owners_after = new[keys.size()];
+    foreach (gp_sweep_hops[b]) owners_after[b] = gp_owner_of(level, group, gp_sweep_hops[b]);
+    foreach (owners_before[b]) begin
+      if (owners_before[b] < 0) begin
+        gp_fail($sformatf("%s: bucket %0d reached next hop of no member before the remove", what, b
+                ));
+      end else if (owners_before[b] != slot) begin
+        survivors++;
+        gp_check(owners_after[b] == owners_before[b], $sformatf(
+                 "%s: bucket %0d of surviving slot %0d reaches slot %0d after the remove",
+                 what,
+                 b,
+                 owners_before[b],
+                 owners_after[b]
+                 ));
+      end else begin
+        moved++;
+        gp_check(owners_after[b] >= 0 && owners_after[b] != slot, $sformatf(
+                 "%s: bucket %0d of the removed slot reaches slot %0d after the remove",
+                 what,
+                 b,
+                 owners_after[b]
+                 ));
+      end
+    end
+    gp_settle(level, index, {what, ", remove"}, 300, 8);
+
+    // Back in with another weight; every bucket has an owner, so none moves
+    gp_do(GpAdd, level, index, slot, target, 1 + $urandom_range(2), {what, ", add back"});
+    owners_before = owners_after;
+    gp_sweep(keys, "after the add");
+    foreach (gp_sweep_hops[b]) begin
+      owner = gp_owner_of(level, group, gp_sweep_hops[b]);
+      added_checked++;
+      gp_check(owner == owners_before[b], $sformatf(
+               "%s: bucket %0d went from slot %0d to slot %0d on the add",
+               what,
+               b,
+               owners_before[b],
+               owner
+               ));
+    end
+    gp_settle(level, index, {what, ", add back"}, 300, 8);
+  end
+  $display(
+      "REMOVE %0d rounds: %0d buckets of surviving members kept their owner through a remove and %0d buckets of removed members moved, as lookups saw them; %0d buckets kept their owner through an add",
+      rounds, survivors, moved, added_checked);
+  gp_check(survivors > 0 && moved > 0, $sformatf(
+           "remove keeps: %0d surviving and %0d moved buckets seen, the test needs both",
+           survivors,
+           moved
+           ));
+  lk_reg_write(RegAgingInterval, 32'd0);
+  gp_quiet();
+  gp_summary("remove keeps");
+  gp_flush_errors();
+endtask
+
+// ---------------------------------------------------------------------------
+// Hits on buckets the scan may hold as candidates see the old or the new owner
+// ---------------------------------------------------------------------------
+
+task automatic test_group_candidate_hits();
+  localparam int unsigned Group = 62;
+  localparam int unsigned IdlePeriod = 128;
+  localparam int unsigned NewSlot = 2;
+  localparam int unsigned NewHop = 16;
+  localparam longint Tail = 5000;
+  gbl_key_t     background     [ $];
+  gbl_key_t     keys           [];
+  gbl_key_t     key;
+  gbl_ref_group group;
+  gbl_ref_model old_model;
+  gbl_ref_model new_model;
+  gbl_result_t  care;
+  gbl_bucket_t  bucket;
+  tb_lookup     hits           [ $];
+  tb_lookup     item;
+  int           hit_bucket     [ $];
+  int           old_owner      [];
+  bit           seen_new       [];
+  int           old_hits       [];
+  int           from_slot      [ 2];
+  int           above          [ 2];
+  longint       bound;
+  longint       added;
+  longint       tail_end;
+  longint       drain_start;
+  bit           sending;
+  int           need;
+  int           moved_seen;
+  int           owner;
+  int           sent;
+  int           old_total;
+  int           new_total;
+  int           candidate_hits;
+  int           back;
+  int           bucket_index;
+
+  gp_setup();
+  if (!$value$plusargs("GP_SCAN_BOUND=%d", bound)) bound = GpScanBound;
+  gp_route(LvlUnderlay, Group);
+  gp_route(LvlUnderlay, GpBackground);
+  lk_load("candidate hits");
+  gp_background(1000, 200);
+  background = gp_pool;
+  gp_create(LvlUnderlay, Group, GpScanStaging, 0, 8, 6, 0, 1'b1);
+  gp_do(GpAdd, LvlUnderlay, Group, 0, 14, 1);
+  gp_do(GpAdd, LvlUnderlay, Group, 1, 15, 1);
+  gp_spread(LvlUnderlay, Group, 0, 6, "two members spread");
+  gp_bucket_keys(LvlUnderlay, Group);
+  keys = gp_keys_by_bucket;
+
+  // The time runs a unit a clock and a hit keeps its bucket busy for 128 clocks
+  lk_reg_write(RegTimeTick, 32'd1);
+  lk_reg_write(RegIdlePeriod, IdlePeriod);
+  gp_pool = background;
+  gp_pool_cyclic = 1'b1;
+  gp_traffic(GpTrafficFixed);
+  lk_reg_write(RegAgingInterval, 32'd1);
+  gp_run(1000);
+
+  // Quotas 16, 16 and 32: every move goes from slot 0 or 1 to the added slot
+  gp_do(GpAdd, LvlUnderlay, Group, NewSlot, NewHop, 2, "add before the hits");
+  added = cycle;
+  group = gp_groups.get(LvlUnderlay, Group);
+  old_owner = group.primary;
+  need = 0;
+  for (int s = 0; s < 2; s++) begin
+    above[s] = int'(group.member[s].count) - int'(group.member[s].quota);
+    need += above[s];
+  end
+  gp_check(gp_groups.rule_a(group) == int'(NewSlot), $sformatf(
+           "model: rule A gives slot %0d, expected the added slot", gp_groups.rule_a(group)));
+  old_model = grp_model_copy(lk_model);
+  new_model = gp_model_owned(LvlUnderlay, group, NewSlot);
+  seen_new = new[group.size()];
+  old_hits = new[group.size()];
+
+  // A hit every 4 to 16 clocks on a random bucket, each bucket idle most of
+  // the time between its hits, until every move has been seen and a while after
+  sending = 1'b1;
+  tail_end = -1;
+  sent = 0;
+  moved_seen = 0;
+  old_total = 0;
+  new_total = 0;
+  candidate_hits = 0;
+  back = 0;
+  drain_start = -1;
+  while (sending || hits.size() != 0) begin
+    if (sending) begin
+      repeat ($urandom_range(16, 4)) @(posedge clk_i);
+      bucket_index = $urandom_range(group.size() - 1);
+      key = keys[bucket_index];
+      key.key_id = KeyIdWidth'(lk_key_id++);
+      item = key_send(key);
+      item.label = "hit";
+      item.add_expect(old_model.predict(key, lk_live));
+      care = old_model.last_care;
+      item.add_expect(new_model.predict(key, lk_live));
+      care &= new_model.last_care;
+      item.mask &= care;
+      hits.push_back(item);
+      hit_bucket.push_back(bucket_index);
+      sent++;
+      if (tail_end < 0 && moved_seen == need) tail_end = cycle + Tail;
+      if ((tail_end >= 0 && cycle >= tail_end) || cycle - added > bound) begin
+        sending = 1'b0;
+        drain_start = cycle;
+      end
+    end else begin
+      @(posedge clk_i);
+      if (cycle - drain_start > 20000) begin
+        gp_fail($sformatf("%0d hits did not come back", hits.size()));
+        break;
+      end
+    end
+
+    while (hits.size() != 0 && hits[0].done_cycle >= 0) begin
+      item = hits.pop_front();
+      bucket_index = hit_bucket.pop_front();
+      owner = (item.result.action == ActForward) ? gp_slot_of(group, int'(item.result.nexthop)) :
+          -1;
+      if (owner == int'(NewSlot)) begin
+        new_total++;
+        if (!seen_new[bucket_index]) begin
+          seen_new[bucket_index] = 1'b1;
+          moved_seen++;
+          candidate_hits += old_hits[bucket_index];
+        end
+      end else if (owner == old_owner[bucket_index]) begin
+        old_total++;
+        old_hits[bucket_index]++;
+        if (seen_new[bucket_index]) begin
+          back++;
+          if (back <= 4)
+            gp_fail($sformatf(
+                    "bucket %0d went back from the added slot to slot %0d at the hit accepted in clock %0d",
+                    bucket_index,
+                    owner,
+                    item.accept_cycle
+                    ));
+        end
+      end
+    end
+  end
+
+  // Moves never took a member below its quota
+  from_slot = '{0, 0};
+  foreach (seen_new[b])
+    if (seen_new[b] && old_owner[b] >= 0 && old_owner[b] < 2) from_slot[old_owner[b]]++;
+  $display(
+      "HITS %0d hits on the group's buckets over %0d clocks: %0d saw the old owner, %0d the added one; %0d hits saw the old owner of a bucket that moved later; %0d of %0d moves seen (%0d from slot 0, %0d from slot 1), %0d buckets went back",
+      sent, cycle - added, old_total, new_total, candidate_hits, moved_seen, need, from_slot[0],
+      from_slot[1], back);
+  gp_check(moved_seen == need, $sformatf(
+           "hits saw %0d of the %0d moves within %0d clocks of the add", moved_seen, need, bound));
+  for (int s = 0; s < 2; s++)
+    gp_check(from_slot[s] <= above[s], $sformatf(
+             "hits saw %0d buckets leave slot %0d, which was %0d above its quota",
+             from_slot[s],
+             s,
+             above[s]
+             ));
+  gp_check(candidate_hits > 0 && new_total > 0, $sformatf(
+           "candidate hits: %0d hits on buckets before they moved and %0d after, the test needs both",
+           candidate_hits,
+           new_total
+           ));
+
+  // Balanced once the hits stop, every backup rewritten by a later pass
+  gp_wait_balanced(LvlUnderlay, Group, bound, 1000);
+  gp_check(gp_balanced_after >= 0, $sformatf(
+           "candidate hits: the group is not balanced %0d clocks after the hits stopped", bound));
+  gp_run(gp_pass_clocks(LvlUnderlay));
+  lk_reg_write(RegAgingInterval, 32'd0);
+  gp_run(200);
+  gp_read_group(LvlUnderlay, Group, group);
+  void'(gp_check_balanced(LvlUnderlay, Group, group, old_owner, NewSlot, "after the hits"));
+
+  // Lookups of every bucket agree with its word and with the moves the hits saw
+  gp_sweep_models.push_back(old_model);
+  gp_sweep_models.push_back(new_model);
+  gp_sweep(keys, "every bucket after the hits");
+  gp_sweep_models.delete();
+  foreach (gp_sweep_hops[b]) begin
+    owner = gp_slot_of(group, gp_sweep_hops[b]);
+    if (b >= gp_bucket_words.size()) break;
+    bucket = gbl_bucket_t'(gp_bucket_words[b][$bits(gbl_bucket_t)-1:0]);
+    gp_check(owner >= 0 && bucket.primary.valid && int'(bucket.primary.slot) == owner, $sformatf(
+             "bucket %0d: the lookup reached next hop %0d (slot %0d), the bucket word names %s",
+             b,
+             gp_sweep_hops[b],
+             owner,
+             gp_bucket_text(
+                 bucket
+             )
+             ));
+    gp_check(!seen_new[b] || owner == int'(NewSlot), $sformatf(
+             "bucket %0d: hits saw it on the added slot, the last lookup on slot %0d", b, owner));
+  end
+  gp_quiet();
+  gp_summary("candidate hits");
+  gp_flush_errors();
+endtask
+
 `GBL_TB_TEST(group_random)
 `GBL_TB_TEST(group_random_aging)
 `GBL_TB_TEST(group_last_member)
@@ -3804,3 +4940,8 @@ endtask
 `GBL_TB_TEST(group_scan_pacing)
 `GBL_TB_TEST(group_scan_restart)
 `GBL_TB_TEST(group_remove_bound_load)
+`GBL_TB_TEST(group_scan_stream_other)
+`GBL_TB_TEST(group_scan_stream_own)
+`GBL_TB_TEST(group_add_idle_only)
+`GBL_TB_TEST(group_remove_keeps)
+`GBL_TB_TEST(group_candidate_hits)
