@@ -355,7 +355,9 @@ Route commands
 
 A route add installs a prefix (exists if it is already present, no space if a
 bank or the result memory is full). A route delete removes one (not found if
-absent). A route modify changes the forwarding index of an existing prefix. A
+absent). A delete builds its smaller arrays in free memory too, so on a full
+bank or result memory it can also complete with no space, and then it changes
+nothing. A route modify changes the forwarding index of an existing prefix. A
 route prune detaches the subtree under a prefix and leaks its memory, which is
 how software recovers a range whose words have bad parity before adding its
 routes again. IPv4 lengths 0 to 32 and IPv6 lengths 0 to 64 go to the trie.
