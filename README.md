@@ -105,9 +105,9 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
 | failover after a liveness fall | within 16 clocks | 3 clocks | `make test` (`top small lookup_failover`) |
 | route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 106 to 116 clocks per update | `make test` (`route_engine small rate`, `route_engine large rate`) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
-| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns | +12 ps by the layout estimate, +60 ps by ideal-clock timing (500,876 cells, no failing path) | `make synth` |
-| worst setup slack, group engine alone, large build, slow corner | at least 0 at 3.0 ns | +19 ps by ideal-clock timing, +3 ps by the layout estimate (54,404 cells) | `make synth-units SYN_UNITS=gbl_group_engine` |
-| worst setup slack, route unit with the allocator, large build, slow corner | at least 0 at 3.0 ns | +119 ps by the layout estimate, +178 ps by ideal-clock timing | `make synth-units SYN_UNITS=gbl_route_unit` |
+| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns | +6 ps by the layout estimate, +73 ps by ideal-clock timing (510,071 cells, no failing path) | `make synth` |
+| worst setup slack, group engine alone, large build, slow corner | at least 0 at 3.0 ns | +30 ps by the layout estimate, +90 ps by ideal-clock timing (55,894 cells) | `make synth-units SYN_UNITS=gbl_group_engine` |
+| worst setup slack, route unit with the allocator, large build, slow corner | at least 0 at 3.0 ns | +84 ps by the layout estimate, +112 ps by ideal-clock timing (213,069 cells) | `make synth-units SYN_UNITS=gbl_route_unit` |
 | member remove in a 4,096-bucket group of 512 members under full lookup load | within the specification's bound (427,008 clocks) | 136,385 clocks | `make test-long` (`top large group_remove_bound`) |
 | initialization after reset | none set | 2,089 clocks (large), 2,083 (small) | `make test` (every top-level log) |
 | worst setup slack, long-prefix unit alone, slow corner | at least 0 at 3.0 ns | +801 ps (large), +795 ps (small), estimate without layout | the synthesis script of `make synth-units`, run for this unit alone |
@@ -169,10 +169,12 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   The node banks keep at least a quarter free.
 - The large build's update-rate load (`top large measure_update_rate`) has not
   been run.
-- The whole top meets 3.0 ns at the slow corner with 12 ps to spare by the
-  layout estimate (`make synth`), so the margin is thin. Its worst path runs
-  from the command executor's slot table into the route engine's leak counter
-  through the commit grant. No layout has been run.
+- The whole top meets 3.0 ns at the slow corner with 6 ps to spare by the
+  layout estimate (`make synth`), so the margin is thin. Between runs on
+  intermediate versions of this tree, paths whose logic had not changed moved
+  by up to about 100 ps. The worst path runs from the command executor's slot
+  table into the route engine's leak counter through the commit grant. No
+  layout has been run.
 - `gbl_node_alloc_pool` (591 lines of logic, after its usage counters and
   bad-record report moved to `gbl_node_alloc_report`), `gbl_group_bucket`
   (572), `gbl_group_control` (585) and `gbl_long_prefix_engine` (595) sit
