@@ -2021,6 +2021,29 @@ task automatic lk_test_parity_bucket();
   lk_require(RsnParity, 10, "parity buckets");
 endtask
 
+// Next hops: a backup is read from copy B, a primary from copy A
+task automatic lk_test_parity_nexthop();
+  lk_setup();
+  for (int n = 10; n < 13; n++) lk_model.nexthop[n] = lk_hop(n - 9, 20'h00100 + n, n % 16);
+  for (int n = 20; n < 22; n++) lk_model.nexthop[n] = lk_hop(n - 16, 20'h00200 + n, n % 16);
+  lk_model.und_group[7] = lk_group(4, 32, 0);
+  for (int b = 0; b < 16; b++) lk_model.und_bucket[32+b] = lk_bucket(10 + b % 3, 20 + b % 2);
+  lk_model.add_route(0, FamilyV4, 8, 128'h0A00_0000, lk_fwd(FwdUnderlay, 7));
+  lk_load("parity next hops");
+  lk_send_inside(0, FamilyV4, 8, 128'h0A00_0000, 100, "before the fault");
+  lk_wait();
+
+  // Copy B of backup 20 only, so primaries read from copy A stay good
+  lk_queue_raw(TblNexthopB, 20, img_nexthop_word(lk_model.nexthop[20]), RawParityFlip);
+  lk_run_cmds("bad backup next hop");
+  lk_model.bad_nexthop_b[20] = 1'b1;
+  lk_send_inside(0, FamilyV4, 8, 128'h0A00_0000, 200, "bad backup next hop");
+  lk_wait();
+  lk_check_perr_log(TblNexthopB, 20, "parity backup next hop");
+  lk_require(RsnParity, 40, "parity backup next hop");
+  lk_require(RsnNone, 40, "buckets whose backup is good");
+endtask
+
 // Group entries and seeds: every lookup that reads them traps
 task automatic lk_test_parity_group();
   lk_setup();
@@ -2309,6 +2332,7 @@ endtask
 `GBL_LK_TEST(lookup_parity_result, lk_test_parity_result())
 `GBL_LK_TEST(lookup_parity_bucket, lk_test_parity_bucket())
 `GBL_LK_TEST(lookup_parity_group, lk_test_parity_group())
+`GBL_LK_TEST(lookup_parity_nexthop, lk_test_parity_nexthop())
 `GBL_LK_TEST(lookup_latency, lk_test_latency())
 `GBL_LK_TEST(lookup_bucket_empty, lk_test_bucket_empty())
 `GBL_LK_TEST(lookup_last_vrf, lk_test_last_vrf())
