@@ -201,9 +201,16 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   and member rows. The property that a
   lookup across a commit sees the old or the new longest match has no proof,
   because no route add that creates nodes completes in the formal build.
-- Coverage is measured by `make coverage` but is not part of CI, because an
-  instrumented build of every bench would add about as much compile time as
-  the test stage itself. Its figure has not been taken on this tree.
+- Coverage is measured by `make coverage` but is not part of CI. Building the
+  test stage with coverage adds 7 to 14 CPU-minutes by measurement, which
+  would take CI over its budget of 100 CPU-minutes. `make coverage` on the tree
+  before this change set (commit 9a9a26e) gave 99.4 % of lines and 97.6 % of
+  branches with the exclusions of `dv/coverage_waivers.tsv` (95.2 % and
+  95.9 % with only the checkers left out), and 15 of 16 cover points. The
+  missed point, a parity error in a backup's next-hop word, is reached by the
+  new `top small lookup_parity_nexthop`. The figure has not been taken again
+  on this tree. Verilator records no hit for a branch of the form
+  `if (...) return ...;`, so seven such lines are excluded with that reason.
 - Place and route, equivalence checking and gate-level simulation (`make pnr`)
   are not built. The synthesis slack figures are estimates without layout.
 - The synthesis library for the RAM macros exists only at the typical corner,
