@@ -201,6 +201,11 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   and member rows. The property that a
   lookup across a commit sees the old or the new longest match has no proof,
   because no route add that creates nodes completes in the formal build.
+  In simulation it is checked by the top-level scoreboard, which accepts for
+  a key in flight across commits only a state between the oldest and the
+  newest command in flight. No concurrent assertion states it, and the
+  route engine's checker asserts only that no walk is used after a row it
+  read was rewritten.
 - Coverage is measured by `make coverage` but is not part of CI. Building the
   test stage with coverage adds 7 to 14 CPU-minutes by measurement, which
   would take CI over its budget of 100 CPU-minutes. `make coverage` on the tree
