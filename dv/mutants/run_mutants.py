@@ -66,6 +66,9 @@ def prove_one(row, out_dir, proof_timeout):
     return row, "error", f"proof did not close: {last}"
 
 
+OPTIMIZED_BENCHES = {"node_alloc", "group_engine"}
+
+
 def run_one(row, out_dir, timeout):
     tree = os.path.join(out_dir, f"m{row['id']}")
     shutil.rmtree(tree, ignore_errors=True)
@@ -84,8 +87,12 @@ def run_one(row, out_dir, timeout):
     cmd = [sys.executable, os.path.join(REPO, "dv/run_tests.py"), "--root", tree,
            "--out", os.path.join(tree, "sim"), "--jobs", "4", "--timeout", str(timeout),
            "--subset"]
-    # A build at -O0 compiles in a third of the time, and a row's few runs are short
-    cmd += ["--cxx-opt=-O0"]
+    # A build at -O0 compiles in a third of the time, and most rows' runs are
+    # short. The allocator and group benches' killing runs take two minutes at
+    # -O0 and a tenth of that at -O1, so those benches keep the runner's level.
+    benches = {test.split(":")[0] for test in row["test"].split(",")}
+    if not benches & OPTIMIZED_BENCHES:
+        cmd += ["--cxx-opt=-O0"]
     for test in row["test"].split(","):
         cmd += ["--only", test]
     result = subprocess.run(cmd, capture_output=True, text=True)

@@ -87,9 +87,9 @@ names.
 | `make elab` | synthesis reads each shipped build whole and refuses latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs and bounded checks of the formal build (`formal/`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` |
-| `make test-long` | the top-level runs of `dv/top/long.list`, a minute or more of simulation each (outside CI) |
+| `make test-long` | the runs of `dv/top/long.list` and `dv/unit/*/long.list` (outside CI): top-level runs of a minute or more, the large-build runs of the dependent-route and aging-scan tests, the allocator's large-build runs and the formal-size runs of the unit benches |
 | `make measure` | long loads through the command port that measure memory per prefix, capacity and the update rate (outside CI) |
-| `make coverage` | line and branch coverage of `rtl/` over every test (outside CI for now) |
+| `make coverage` | line and branch coverage of `rtl/` and the checkers' cover points over every test, against 90 % (outside CI) |
 | `make synth-units`, `make synth` | synthesis and timing at the slow corner, per unit and whole |
 | `make test-sim2` | five top-level tests in the second simulator (outside CI) |
 
