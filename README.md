@@ -225,9 +225,10 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
 - Verilator 5.052 misjudges some assertions on nets declared inside generate
   blocks, so several checkers assert on ports and flops only.
 - CI takes longer than its ten-minute aim. A run of `.ci/run` in a fresh
-  clone with an empty HOME on 8 cores took 19.5 minutes of wall time and 97
-  CPU-minutes (399 tests passed, one listed failure, 29 mutant rows passed,
-  five formal tasks as listed). The C++ compile of the two top-level
+  clone with an empty HOME on 8 cores, on commit a2864f0 with the machine
+  otherwise idle, took 12.2 minutes of wall time and 80.5 CPU-minutes: 372
+  tests passed with none failed, all five formal tasks passed, and all 29
+  mutant rows passed (25 killed, 2 proved, 2 waived). The C++ compile of the two top-level
   testbenches is the largest single cost, because Verilator flattens the
   design and the tests into one module.
 - The allocator bench's `small random.1` run (`+BUSY=2`) draws its background
