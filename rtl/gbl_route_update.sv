@@ -156,8 +156,7 @@ module gbl_route_update
                  && alloc_fail_q) begin
       // Status of a command that fails late
       status_q <= StNoSpace;
-    end else if (state_q == UpdCommitRun && !settle_q && node_busy_i == '0 && !result_busy_i
-                 && plan_i.modify && result_bad_i) begin
+    end else if (state_q == UpdCommitRun && jobs_done && plan_i.modify && result_bad_i) begin
       status_q <= StParity;
     end
   end
@@ -552,7 +551,7 @@ module gbl_route_update
           end
         end
         UpdCommitRun: begin
-          if (!settle_q && node_busy_i == '0 && !result_busy_i) begin
+          if (jobs_done) begin
             state_q <= (plan_i.modify && result_bad_i) ? UpdCpl : UpdFree;
           end
         end
@@ -587,8 +586,7 @@ module gbl_route_update
       if (commit_gnt && plan_i.prune) begin
         leak_count_q <= leak_count_q + 32'(gbl_route_count64(plan_i.leak_bits));
       end
-      perr_q.valid    <= state_q == UpdCommitRun && !settle_q && node_busy_i == '0
-          && !result_busy_i && plan_i.modify && result_bad_i;
+      perr_q.valid    <= state_q == UpdCommitRun && jobs_done && plan_i.modify && result_bad_i;
       perr_q.table_id <= TblResult;
       perr_q.addr <= MntAddrWidth'(plan_i.mod_entry >> 1);
     end
