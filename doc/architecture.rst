@@ -125,18 +125,67 @@ node of its /20, so the /24s of a populated /20 share one node. IPv4 node
 boundaries fall at /2, /8, /14, /20 and /26.
 
 Most nodes have no children, so a childless node is stored as a leaf of half a
-row: internal bitmap, result base and parity. A node's child array is either
-all full nodes or all leaves, marked by a flag in the node, and child pointers
-count half rows. A result word holds two entries, and result pointers count
-entries. A node that keeps prefixes but loses its last child goes back to a
-leaf by a copy of the parent's array committed at the parent. When it has
-siblings, the whole array must become leaves, and the walk has not read the
-siblings. The copier therefore turns each full sibling into a leaf as it
-copies it and reports any sibling that still has children. Then the new
-blocks are freed at once and the command is planned again from the same walk,
-keeping the array as full nodes. The same fallback is taken when no block is
-free for the leaves. A full node without children is valid, only not the
-smallest layout.
+row. A node's child array is either all full nodes or all leaves, marked by a
+flag in the node, and child pointers count half rows. A result word holds two
+entries, and result pointers count entries.
+
+A leaf comes in two forms, told apart by its bit 0. An array leaf holds an
+internal bitmap and a result base, like a full node without children, and its
+bit 0 is the low bit of the result base, which is always 0 because result
+arrays start on a word. An inline leaf has bit 0 set and holds up to three
+prefixes itself, each as its position in the node and its forwarding index,
+so it needs no result array. Most /24 prefixes of the internet mix sit alone
+or in twos and threes in the node of their /20, so most leaves are inline and
+most of the result memory that leaves took goes away. Bit 1 of an inline leaf
+is always 0, which keeps it apart from an allocator free record (whose low
+result-base bits are all ones).
+
+=============  ===============  ===============================================
+Field          Bits             Meaning
+=============  ===============  ===============================================
+is_inline      0                1 for an inline leaf
+zero           1                always 0
+count          3:2              prefixes held, 0 to 3
+entry[i]       i x 25 + 4 up    position (7 bits, top) and forwarding index
+                                (18 bits) of prefix i
+=============  ===============  ===============================================
+
+A position is ``2^j - 1 + b`` for a prefix of ``j`` bits ``b`` inside the node
+(0 to 62), or ``63 + c`` for a full-length prefix on the family's last level
+(63 to 126). Entries are kept in ascending position, which is ascending length,
+and unused entries are zero. On the last level an inline leaf can therefore
+hold /32 and /64 prefixes, which an array leaf cannot. The inline form fits
+the large build's 82-bit leaf with three bits to spare and the small build's
+79-bit leaf exactly. The formal build's leaf has room for none, so the formal
+build keeps array leaves only.
+
+The level stage matches an inline leaf without a popcount. The key's chunk
+``c`` at the level is known a clock early, so we precompute its seven path
+positions (``2^j - 1 + (c >> (stride - j))`` for ``j`` = 0 to 5, and ``63 +
+c``). In the compute clock each entry's position is compared with the path
+position of its own length, and the last matching entry is the longest match
+of the leaf. Its forwarding index and length ride with the key in place of
+the result base and bitmap, and the result stage then uses the carried index
+instead of the word it reads, so the latency does not change.
+
+The route engine writes a leaf inline whenever its prefixes fit, and in array
+form otherwise. A change to one leaf is a rewrite of that leaf's half row,
+which is the commit write, so an add that takes an inline leaf to four
+prefixes builds the new result array first and then commits the array leaf,
+and a delete that brings an array leaf down to three commits the inline leaf
+and frees the old array. A new leaf made by an add, at the end of a chain of
+new nodes, is inline. A leaf that gains a child becomes a full node in a copy
+of its parent's child array, as before, and its inline prefixes are written
+into a new result array for the full node. A node that loses its last child
+goes back to a leaf, inline where its prefixes fit.
+
+When a node that keeps prefixes loses its last child beside siblings, the
+whole array must become leaves, and the walk has not read the siblings. The
+copier therefore turns each full sibling into a leaf as it copies it and
+reports any sibling that still has children. Then the new blocks are freed at
+once and the command is planned again from the same walk, keeping the array
+as full nodes. The same fallback is taken when no block is free for the
+leaves. A full node without children is valid, only not the smallest layout.
 
 Group indirection
 -----------------
@@ -279,15 +328,28 @@ different pools work at once. A node pool counts half rows and the result pool
 counts result words. The last unit of every pool is never handed out. Each free
 block's first unit holds a tagged record with its order and the links of its
 order's free list, and the list heads and block counts are kept in flops. The
-tag is a pattern that no live word can hold: the low 19 bits all ones in a node
-pool (a live leaf's result base is even), or an entry's reserved bit in the
-result pool.
+tag is a pattern that no live word can hold: the low result-base bits all ones
+in a node pool (a live array leaf's result base is even, and an inline leaf
+has bit 1 clear), or an entry's reserved bit in the result pool. A link is as
+wide as the pool's unit address, so it names every unit of the pool.
 
-An allocation takes the head of the smallest list that fits and splits it. The
-upper halves go onto the empty smaller lists, and the handed-out block's tag
-is cleared. A free reads its buddy's first unit. While the buddy is free with
-the same order, we unlink it and merge one order up, then put the block on its
-list. Every record the allocator reads is parity-checked. A bad record read
+Blocks are handed out at their exact size. A request for ``n`` units takes the
+head of the smallest list whose order ``k`` has ``2^k >= n`` and splits it as
+far as order ``ceil(log2 n)``, putting the upper halves on the smaller lists as
+before. It then hands out the first ``n`` units and gives the tail of ``2^k -
+n`` units back as its aligned power-of-two pieces. For example a request for
+five units from a block of eight hands out units 0 to 4 and gives back unit 5
+at order 0 and units 6 and 7 at order 1. A tail piece's buddy lies inside the
+block just handed out, so tail pieces go straight onto their lists without a
+buddy read. A free of ``n`` units at base ``b`` frees the aligned pieces of
+``n`` from ``b`` up, smallest last, and each piece merges with its buddy as
+before. So a child array of 40 leaves takes 40 half rows instead of 64, and a
+result array of three words takes three words instead of four.
+
+A free reads its buddy's first unit. While the buddy is free with the same
+order, we unlink it and merge one order up, then put the block on its list. A
+buddy that lies past the end of the pool is never free. Every record the
+allocator reads is parity-checked. A bad record read
 through a list head abandons that list, counts the list's units as leaked and
 reports the row. A buddy, or a buddy's neighbour, that is bad or does not link
 back is left alone: nothing is written around it and the block is freed at
@@ -297,12 +359,34 @@ with the list head until reset, so blocks left behind by the abandoned list
 are never unlinked or merged into service. The allocator acts on a record's
 checks one clock after its last word arrives, and the usage counters (free,
 allocated and leaked units) take their step one clock after the decision, to
-meet the clock. Freed blocks wait in a limbo FIFO until their drain mark has passed, and
-blocks of an aborted command skip it. Every waiting mark is watched every
-clock and flagged once it has passed, so a block may wait in limbo across any
-number of admission-count wraps. An allocation that finds
-nothing waits while its pool has blocks in limbo, and otherwise fails with no
-space.
+meet the clock.
+
+A pool may be any whole number of units. After reset it is built as the
+binary decomposition of its size: one free block for each set bit of the unit
+count, the largest at unit 0. A bank can therefore be any whole number of RAM
+tiles, and the sizes below are set from measured use rather than rounded up to
+a power of two.
+
+Freed blocks wait in a limbo FIFO until their drain mark has passed, and
+blocks of an aborted command skip it. A block in limbo is not on any list, so
+a free whose buddy is in limbo does not merge with it, and the buddy merges
+when it leaves limbo. Every waiting mark is watched every clock and flagged
+once it has passed, so a block may wait in limbo across any number of
+admission-count wraps. An allocation that finds nothing waits while its pool
+has blocks in limbo, and otherwise fails with no space.
+
+Each pool keeps a reserve so that a route delete never fails for lack of
+space. A delete changes at most one array on each pool (its result array, the
+child array of the level that loses a node, and the copy that turns a node back
+into a leaf), so the reserve is one block large enough for the largest array
+of the pool: 128 half rows for a node pool (64 full nodes) and 64 words for
+the result pool (127 entries). An add's request fails with no space when
+granting it would leave the pool with no free block of the reserve's order or
+above, while a delete or prune request may take that last block. The
+engine marks every request of a delete and prune command with a reserve bit.
+Once a delete has taken the reserve, adds on that pool fail until frees have
+rebuilt a block of the reserve's order, and further deletes wait for limbo or
+take what the lists hold.
 
 Group engine
 ------------
@@ -365,15 +449,14 @@ section of the interface specification.
 
 The small build's node bank and result memory depths are set from a
 random-order load of its stated tables (16K IPv4, 4K IPv6 and 2K host routes,
-``top small measure_capacity`` in ``make measure``). Each depth is the power
-of two that leaves at least 30 percent of its units free at that load, which
-covers the copies that copy-on-write holds while a command runs. The large
-build's depths are set the same way from a random-order load of its stated
-tables (256K IPv4, 64K IPv6 and 16K host routes, ``top large
-measure_capacity``), each the smallest power of two at least 1.25 times the
-units in use. The result memory is the exception. Its free-list links are 18
-bits wide, so it cannot pass 262,144 words, and at that load it is 95 percent
-used. The measured use of every bank is in the sizing document.
+``top small measure_capacity`` in ``make measure``), and the large build's from
+a random-order load of its stated tables (256K IPv4, 64K IPv6 and 16K host
+routes, ``top large measure_capacity``). Each depth is the smallest whole
+number of RAM tiles (2,048 rows, or fewer rows for a bank below one tile) that
+is at least 1.25 times the units in use at that load. The quarter covers the
+copies that copy-on-write holds while a command runs, the split blocks that a
+random load order leaves behind and the reserve. The measured use of every
+bank and the provisioned bits per prefix are in the sizing document.
 
 ======  =======  ==============  ========
 Level   Rows     Units in use    Use
@@ -393,5 +476,7 @@ result  32,768   15,578 words    48 %
 
 Node units are half rows. Level 0 is the root table, 128 rows for 64 VRFs and
 two families. The wider result pointer of the small build (16 bits) makes its
-node row 160 bits, so the child pointer is 15 bits to keep the row even. In the formal build a leaf is too
-narrow to hold a node pool's free record, so only the result pool works there.
+node row 160 bits, so the child pointer is 15 bits to keep the row even. The
+formal build's leaf (10 bits) is too narrow for a node pool's free record, so
+there a node record spans the first two units of a free block and every node
+block is rounded up to an even number of units.

@@ -124,6 +124,34 @@ package gbl_pkg;
   localparam int unsigned RowWidth = NodeWidth + 1;
   localparam int unsigned HalfWidth = LeafWidth + 1;
 
+  // Inline leaf: up to three prefixes held in the leaf, no result array. Bit 0
+  // sits where an array leaf keeps result_base[0], which is always 0, and bit 1
+  // stays 0 so an inline leaf never looks like a free record.
+  localparam int unsigned InlinePosWidth = Stride + 1;
+  localparam int unsigned InlineFullPos = ChildBits - 1;
+
+  typedef struct packed {
+    logic [InlinePosWidth-1:0] pos;
+    gbl_fwd_t                  fwd;
+  } gbl_inline_entry_t;
+
+  localparam int unsigned InlineEntryWidth = $bits(gbl_inline_entry_t);
+  localparam int unsigned InlineHeadWidth = 4;
+  localparam int unsigned InlineSlotsFit = (LeafWidth > InlineHeadWidth) ?
+      (LeafWidth - InlineHeadWidth) / InlineEntryWidth : 0;
+  localparam int unsigned InlineSlots = (InlineSlotsFit > 3) ? 3 : InlineSlotsFit;
+  localparam int unsigned InlineTypeSlots = (InlineSlots > 0) ? InlineSlots : 1;
+  localparam bit InlineLeaves = InlineSlots > 0;
+
+  typedef struct packed {
+    gbl_inline_entry_t [InlineTypeSlots-1:0] entry;
+    logic [1:0]                              count;
+    logic                                    zero;
+    logic                                    is_inline;
+  } gbl_leaf_inline_t;
+
+  localparam int unsigned LeafInlineWidth = $bits(gbl_leaf_inline_t);
+
   // Result memory: two entries and one parity bit a word
   typedef struct packed {
     logic     rsvd;
