@@ -129,12 +129,15 @@ row. A node's child array is either all full nodes or all leaves, marked by a
 flag in the node, and child pointers count half rows. A result word holds two
 entries, and result pointers count entries.
 
-A leaf comes in two forms, told apart by its bit 0. An array leaf holds an
-internal bitmap and a result base, like a full node without children, and its
-bit 0 is the low bit of the result base, which is always 0 because result
-arrays start on a word. An inline leaf has bit 0 set and holds up to three
-prefixes itself, each as its position in the node and its forwarding index,
-so it needs no result array. Most /24 prefixes of the internet mix sit alone
+The low half of a full node, its prefix part, is laid out exactly like a
+leaf, and the child bitmap, child base and leaf flag sit above it. The prefix
+part comes in two forms, told apart by its bit 0. The array form holds an
+internal bitmap and a result base, and its bit 0 is the low bit of the result
+base, which is always 0 because result arrays start on a word. The inline
+form has bit 0 set and holds up to three prefixes itself, each as its
+position in the node and its forwarding index, so it needs no result array.
+Leaves and full nodes use both forms, and an interior node without prefixes
+is inline with a count of 0. Most /24 prefixes of the internet mix sit alone
 or in twos and threes in the node of their /20, so most leaves are inline and
 most of the result memory that leaves took goes away. Bit 1 of an inline leaf
 is always 0, which keeps it apart from an allocator free record (whose low
@@ -153,8 +156,11 @@ entry[i]       i x 25 + 4 up    position (7 bits, top) and forwarding index
 A position is ``2^j - 1 + b`` for a prefix of ``j`` bits ``b`` inside the node
 (0 to 62), or ``63 + c`` for a full-length prefix on the family's last level
 (63 to 126). Entries are kept in ascending position, which is ascending length,
-and unused entries are zero. On the last level an inline leaf can therefore
-hold /32 and /64 prefixes, which an array leaf cannot. The inline form fits
+unused entries are zero, and only the first ``count`` entries take part in a
+match. On the last level an inline prefix part can therefore hold /32 and /64
+prefixes, which an array leaf cannot. There the child bitmap of a full node
+marks the full-length prefixes of an array-form prefix part, and with an
+inline prefix part it is zero and lookups ignore it. The inline form fits
 the large build's 82-bit leaf with three bits to spare and the small build's
 79-bit leaf exactly. The formal build's leaf has room for none, so the formal
 build keeps array leaves only.
@@ -164,28 +170,39 @@ The level stage matches an inline leaf without a popcount. The key's chunk
 positions (``2^j - 1 + (c >> (stride - j))`` for ``j`` = 0 to 5, and ``63 +
 c``). In the compute clock each entry's position is compared with the path
 position of its own length, and the last matching entry is the longest match
-of the leaf. Its forwarding index and length ride with the key in place of
-the result base and bitmap, and the result stage then uses the carried index
-instead of the word it reads, so the latency does not change.
+of the node. Its forwarding index and length ride with the key in place of
+the result base and bitmap, and the result stage uses the carried index and
+does not read the result memory, so a bad result word that the lookup does
+not need can't trap it and the latency does not change.
 
-The route engine writes a leaf inline whenever its prefixes fit, and in array
-form otherwise. A change to one leaf is a rewrite of that leaf's half row,
-which is the commit write, so an add that takes an inline leaf to four
-prefixes builds the new result array first and then commits the array leaf,
-and a delete that brings an array leaf down to three commits the inline leaf
-and frees the old array. A new leaf made by an add, at the end of a chain of
-new nodes, is inline. A leaf that gains a child becomes a full node in a copy
-of its parent's child array, as before, and its inline prefixes are written
-into a new result array for the full node. A node that loses its last child
-goes back to a leaf, inline where its prefixes fit.
+The route engine writes a prefix part inline whenever its prefixes fit, and in
+array form otherwise. A change to one node's prefixes is a rewrite of that
+node's row or half row, which is the commit write. So an add that takes an
+inline part to four prefixes builds the new result array first and then
+commits the array form, and a delete that brings an array part down to three
+commits the inline form and frees the old array. New nodes made by an add are
+inline. A leaf that gains a child becomes a full node in a copy of its
+parent's child array. Because a leaf and the low half of a full node have the
+same layout, the copy turns every leaf of the array into a full node by
+moving its half row as it is and adding an empty child part, so no sibling
+needs a result array. On the last level an inline leaf that holds a
+full-length prefix and grows past three prefixes becomes a full node the same
+way, with an array-form prefix part and the full-length prefixes in its child
+bitmap.
 
-When a node that keeps prefixes loses its last child beside siblings, the
-whole array must become leaves, and the walk has not read the siblings. The
-copier therefore turns each full sibling into a leaf as it copies it and
-reports any sibling that still has children. Then the new blocks are freed at
-once and the command is planned again from the same walk, keeping the array
-as full nodes. The same fallback is taken when no block is free for the
-leaves. A full node without children is valid, only not the smallest layout.
+A delete never allocates on a node bank. A node whose last prefix is deleted
+keeps its place in its parent's array and gets an empty inline prefix part,
+written in place, and its bit in the parent's child bitmap stays set. A walk
+through it finds nothing and keeps the best match it had. So a node never
+loses a child by a delete, and a delete needs new memory only for a smaller
+result array of five or more entries. Empty nodes stay until an add copies
+their array, which may drop them.
+
+Every word the engine decodes is parity-checked: the walk's nodes, the node
+it changes and the result words whose entries it moves between the two forms.
+A bad one stops the command before any write, the new blocks are returned at
+once and the command completes with status parity. A word that is only copied
+as it is, such as a sibling in a copied array, keeps its bad parity.
 
 Group indirection
 -----------------
@@ -329,17 +346,18 @@ counts result words. The last unit of every pool is never handed out. Each free
 block's first unit holds a tagged record with its order and the links of its
 order's free list, and the list heads and block counts are kept in flops. The
 tag is a pattern that no live word can hold: the low result-base bits all ones
-in a node pool (a live array leaf's result base is even, and an inline leaf
-has bit 1 clear), or an entry's reserved bit in the result pool. A link is as
+in a node pool (the prefix part in a live unit has an even result base, or
+bit 1 clear when it is inline), or an entry's reserved bit in the result pool. A link is as
 wide as the pool's unit address, so it names every unit of the pool.
 
 Blocks are handed out at their exact size. A request for ``n`` units takes the
 head of the smallest list whose order ``k`` has ``2^k >= n`` and splits it as
 far as order ``ceil(log2 n)``, putting the upper halves on the smaller lists as
-before. It then hands out the first ``n`` units and gives the tail of ``2^k -
-n`` units back as its aligned power-of-two pieces. For example a request for
-five units from a block of eight hands out units 0 to 4 and gives back unit 5
-at order 0 and units 6 and 7 at order 1. A tail piece's buddy lies inside the
+before. It then hands out the first ``n`` units of the block of order ``m =
+ceil(log2 n)`` and gives the tail of ``2^m - n`` units back as its aligned
+power-of-two pieces. For example a request for five units with only units 16
+to 31 free splits off 24 to 31 at order 3, hands out 16 to 20, and gives back
+unit 21 at order 0 and units 22 and 23 at order 1. A tail piece's buddy lies inside the
 block just handed out, so tail pieces go straight onto their lists without a
 buddy read. A free of ``n`` units at base ``b`` frees the aligned pieces of
 ``n`` from ``b`` up, smallest last, and each piece merges with its buddy as
@@ -361,9 +379,11 @@ checks one clock after its last word arrives, and the usage counters (free,
 allocated and leaked units) take their step one clock after the decision, to
 meet the clock.
 
-A pool may be any whole number of units. After reset it is built as the
-binary decomposition of its size: one free block for each set bit of the unit
-count, the largest at unit 0. A bank can therefore be any whole number of RAM
+A pool may be any whole number of units ``N``. After reset it is built as the
+binary decomposition of ``N - 1``: one free block for each set bit, the largest
+at unit 0. Unit ``N - 1`` is never handed out, and a buddy that contains it or
+lies past the end is never free, which is decided from the address without a
+read. A bank can therefore be any whole number of RAM
 tiles, and the sizes below are set from measured use rather than rounded up to
 a power of two.
 
@@ -375,18 +395,17 @@ once it has passed, so a block may wait in limbo across any number of
 admission-count wraps. An allocation that finds nothing waits while its pool
 has blocks in limbo, and otherwise fails with no space.
 
-Each pool keeps a reserve so that a route delete never fails for lack of
-space. A delete changes at most one array on each pool (its result array, the
-child array of the level that loses a node, and the copy that turns a node back
-into a leaf), so the reserve is one block large enough for the largest array
-of the pool: 128 half rows for a node pool (64 full nodes) and 64 words for
-the result pool (127 entries). An add's request fails with no space when
-granting it would leave the pool with no free block of the reserve's order or
-above, while a delete or prune request may take that last block. The
-engine marks every request of a delete and prune command with a reserve bit.
-Once a delete has taken the reserve, adds on that pool fail until frees have
-rebuilt a block of the reserve's order, and further deletes wait for limbo or
-take what the lists hold.
+A delete allocates only a smaller result array, so only the result pool keeps
+a reserve: the last free block of order 6 (64 words, the largest array of 127
+entries) or above. An add's request that would take or split that last block
+is refused, while a request with the reserve bit, which the engine sets for
+every delete, may take it. A refused add waits while the pool has blocks in
+limbo, like a request that finds nothing, and completes with no space only
+when limbo is empty. When no block of order 6 is left, adds take smaller
+blocks as usual. A delete can still find no space in one case: a second
+shrink of a result array of more than 32 words while the memory is full and
+so fragmented that the first shrink's freed array could not merge back into
+a block of order 6.
 
 Group engine
 ------------
