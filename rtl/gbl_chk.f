@@ -16,6 +16,7 @@ rtl/chk/gbl_route_engine_chk.sv
 rtl/chk/gbl_node_alloc_chk.sv
 rtl/chk/gbl_node_alloc_pool_chk.sv
 rtl/chk/gbl_group_control_chk.sv
+rtl/chk/gbl_group_scan_walk_chk.sv
 rtl/chk/gbl_group_region_chk.sv
 rtl/chk/gbl_group_bucket_chk.sv
 rtl/chk/gbl_mnt_share_chk.sv

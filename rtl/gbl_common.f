@@ -51,6 +51,7 @@ rtl/gbl_group_bucket.sv
 rtl/gbl_group_region.sv
 rtl/gbl_group_decode.sv
 rtl/gbl_group_unbalanced.sv
+rtl/gbl_group_scan_walk.sv
 rtl/gbl_group_aging_tick.sv
 rtl/gbl_group_control.sv
 rtl/gbl_group_engine.sv

@@ -8,7 +8,9 @@
 // or repairs the bucket. A hit before the write is granted turns a move into a
 // repair and drops the mark. A word with bad parity in a member add, remove or
 // weight pass cannot be decoded, so we report it and give the bucket a primary
-// as if it had no owner; its former owner's count keeps the lost bucket.
+// as if it had no owner; its former owner's count keeps the lost bucket. An
+// add or weight pass ends once no member is below quota, because no bucket
+// after that point can change.
 module gbl_group_bucket
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -209,6 +211,8 @@ module gbl_group_bucket
   logic                        bkt_moved;
   logic                        bkt_rd_load;
   logic                        bkt_rd_back;
+  logic                        bkt_rd_busy;
+  logic                        stream_on;
   logic                        buf_pop;
   logic                        head_valid;
   logic        [BucketWidth:0] head_word;
@@ -220,14 +224,16 @@ module gbl_group_bucket
   gbl_bucket_t                 scan_repair_q;
   logic                        scan_repair_need_q;
 
-  assign level_hit   = overlay_q ? ovl_hit_i : und_hit_i;
+  assign level_hit = overlay_q ? ovl_hit_i : und_hit_i;
   assign scan_cancel = cancel_q || cand_hit;
+  assign stream_on   = reads_bucket &&
+      ((state_q == BNext) || (state_q == BCursor) || (state_q == BBackup));
 
   gbl_group_bucket_port u_bucket_port (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       (start_i),
-      .stream_on_i   ((state_q != BIdle) && !scan_mode && reads_bucket),
+      .stream_on_i   (stream_on),
       .reads_bucket_i(reads_bucket),
       .scan_mode_i   (scan_mode),
       .size_i        (size_q),
@@ -248,6 +254,7 @@ module gbl_group_bucket
       .move_granted_o(bkt_moved),
       .rd_load_o     (bkt_rd_load),
       .rd_back_o     (bkt_rd_back),
+      .rd_busy_o     (bkt_rd_busy),
       .head_valid_o  (head_valid),
       .head_word_o   (head_word),
       .bkt_req_o     (bkt_req_o),
@@ -411,9 +418,10 @@ module gbl_group_bucket
   logic head_ready;
   logic pass_end;
 
-  assign head_ready = (state_q == BNext) && (proc_offset_q != size_q) && head_valid &&
-      !bkt_wr_pend_q && !mem_wr_pend_q;
-  assign pass_end = (state_q == BNext) && (proc_offset_q == size_q);
+  assign pass_end = (state_q == BNext) && ((proc_offset_q == size_q) ||
+                                           ((mode_q == ModeAdd) && !below_any && !cur_valid_q));
+  assign head_ready = (state_q == BNext) && !pass_end && head_valid && !bkt_wr_pend_q &&
+      !mem_wr_pend_q;
 
   always_comb begin
     bkt_wr_set      = 1'b0;
@@ -599,7 +607,7 @@ module gbl_group_bucket
           if (bkt_wr_set) state_q <= BNext;
         end
         BDrain: begin
-          if (!(cur_valid_q && cur_dirty_q) && writes_idle) begin
+          if (!(cur_valid_q && cur_dirty_q) && writes_idle && !bkt_rd_busy) begin
             state_q <= BDone;
           end
         end

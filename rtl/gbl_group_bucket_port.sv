@@ -32,6 +32,7 @@ module gbl_group_bucket_port
     output logic                                 move_granted_o,
     output logic                                 rd_load_o,
     output logic                                 rd_back_o,
+    output logic                                 rd_busy_o,
     output logic                                 head_valid_o,
     output logic         [$bits(gbl_bucket_t):0] head_word_o,
     output gbl_mnt_req_t                         bkt_req_o,
@@ -191,5 +192,6 @@ module gbl_group_bucket_port
   assign move_granted_o = bkt_req_o.valid && bkt_req_o.we && bkt_gnt_i && bkt_move_q;
   assign rd_load_o      = bkt_rd_load;
   assign rd_back_o      = bkt_rd_pipe_q[1];
+  assign rd_busy_o      = in_flight_q != '0;
 
 endmodule

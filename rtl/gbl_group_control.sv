@@ -8,7 +8,8 @@
 // group (its entry and the member passes that set quotas and backups, run by a
 // quota unit of the scan's own) or visits one bucket of the open group. An
 // opening that keeps a command waiting too long is set aside with its progress
-// kept, and goes on at the level's next step.
+// kept, and goes on at the level's next step. The scan's position is kept in
+// gbl_group_scan_walk, and no command sends it back.
 module gbl_group_control
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -65,6 +66,7 @@ module gbl_group_control
     output logic                                bucket_start_o,
     output logic         [                 2:0] bucket_mode_o,
     input  logic                                bucket_done_i,
+    input  logic                                bucket_perr_i,
     input  logic         [                 1:0] above_any_i,
     output logic                                region_valid_o,
     output logic         [                 1:0] region_op_o,
@@ -115,7 +117,8 @@ module gbl_group_control
     SGroupRead,
     SGroupWait,
     SQuota,
-    SBucket
+    SBucket,
+    SEnd
   } control_state_e;
 
   control_state_e state_q;
@@ -217,27 +220,23 @@ module gbl_group_control
   // Aging scan state, one per level (index 1 is the overlay)
   // ---------------------------------------------------------------------------
 
-  logic       [ 1:0]                     tick_pending;
-  logic       [ 1:0]                     level_ready;
-  logic       [ 1:0][ GroupIdxWidth-1:0] scan_group_q;
-  logic       [ 1:0][GroupSizeWidth-1:0] scan_offset_q;
-  logic       [ 1:0]                     scan_open_q;
-  gbl_group_t [ 1:0]                     scan_entry_q;
-  logic                                  scan_level_q;
-  logic                                  prefer_scan_q;
-  logic                                  scan_take;
-  logic                                  scan_level_next;
-  logic                                  scan_advance;
-  logic                                  scan_close;
-  logic                                  scan_group_end;
-  logic                                  scan_yield;
-  logic       [31:0]                     scan_level_groups;
+  logic       [1:0]                     tick_pending;
+  logic       [1:0]                     level_ready;
+  logic       [1:0][ GroupIdxWidth-1:0] scan_group;
+  logic       [1:0][GroupSizeWidth-1:0] scan_offset;
+  logic       [1:0]                     scan_open;
+  logic       [1:0]                     scan_beyond;
+  gbl_group_t [1:0]                     scan_entry;
+  logic                                 scan_level_q;
+  logic                                 prefer_scan_q;
+  logic                                 scan_take;
+  logic                                 scan_level_next;
+  logic                                 scan_yield;
 
   // Opening held by the scan's quota unit, which may span several steps
-  logic                                  opening_busy_q;
-  logic                                  opening_level_q;
-  logic                                  opening_done_q;
-  logic                                  opening_end;
+  logic                                 opening_busy;
+  logic                                 opening_level;
+  logic                                 opening_end;
 
   gbl_group_aging_tick u_tick (
       .clk_i       (clk_i),
@@ -255,7 +254,7 @@ module gbl_group_control
   // opening, because there is one quota unit for the scan
   for (genvar level = 0; level < 2; level++) begin : g_ready
     assign level_ready[level] = tick_pending[level] &&
-        (scan_open_q[level] || !opening_busy_q || (opening_level_q == 1'(level)));
+        (scan_open[level] || !opening_busy || (opening_level == 1'(level)));
   end
 
   // Levels take turns, and commands and scan steps alternate when both wait
@@ -263,8 +262,6 @@ module gbl_group_control
   assign scan_take = (state_q == CIdle) && !cpl_valid_o && (level_ready != '0) &&
       (!cmd_valid_i || prefer_scan_q);
   assign cmd_ready_o = alive_q && (state_q == CIdle) && !scan_take;
-
-  assign scan_level_groups = scan_level_q ? OverlayGroups : UnderlayGroups;
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -284,7 +281,7 @@ module gbl_group_control
   gbl_perr_t                          perr_q;
 
   assign step_scan = (state_q == SGroupRead) || (state_q == SGroupWait) ||
-      (state_q == SQuota) || (state_q == SBucket);
+      (state_q == SQuota) || (state_q == SBucket) || (state_q == SEnd);
   assign quota_ok = !quota_parity_i &&
       !(is_add && quota_slot_valid_i) && !((is_remove || is_weight) && !quota_slot_valid_i);
   assign group_write_done = grp_req_q.valid && grp_req_q.we && grp_gnt_i;
@@ -303,7 +300,7 @@ module gbl_group_control
         if ((state_q == CGroupRead && group_in_range) || state_q == SGroupRead) begin
           grp_req_q.valid <= 1'b1;
           grp_req_q.we <= 1'b0;
-          grp_req_q.addr  <= MntAddrWidth'(state_q == SGroupRead ? scan_group_q[scan_level_q] :
+          grp_req_q.addr  <= MntAddrWidth'(state_q == SGroupRead ? scan_group[scan_level_q] :
                                                                    cmd_group);
           grp_req_q.wdata <= '0;
         end else if (state_q == CGroupWrite) begin
@@ -342,12 +339,12 @@ module gbl_group_control
           end else if (scan_take) begin
             scan_level_q  <= scan_level_next;
             job_overlay_q <= scan_level_next;
-            job_group_q   <= scan_group_q[scan_level_next];
+            job_group_q   <= scan_group[scan_level_next];
             prefer_scan_q <= 1'b0;
-            entry_q       <= scan_entry_q[scan_level_next];
-            if (scan_open_q[scan_level_next]) begin
-              state_q <= SBucket;
-            end else if (opening_busy_q) begin
+            entry_q       <= scan_entry[scan_level_next];
+            if (scan_open[scan_level_next]) begin
+              state_q <= scan_beyond[scan_level_next] ? SEnd : SBucket;
+            end else if (opening_busy) begin
               state_q <= SQuota;
             end else begin
               state_q <= SGroupRead;
@@ -425,6 +422,9 @@ module gbl_group_control
           end
         end
         CBucket: begin
+          if (bucket_perr_i) begin
+            status_q <= StParity;
+          end
           if (bucket_done_i) begin
             state_q <= is_create ? CMembers : (is_swap ? CGroupWrite : CComplete);
           end
@@ -474,6 +474,9 @@ module gbl_group_control
           if (bucket_done_i) begin
             state_q <= CIdle;
           end
+        end
+        SEnd: begin
+          state_q <= CIdle;
         end
         default: begin
           state_q <= CIdle;
@@ -534,7 +537,7 @@ module gbl_group_control
       job_bucket_base_o = pay_bucket_base;
     end
     if (state_q == SBucket) begin
-      job_bucket_base_o = entry_q.bucket_base + BucketPtrWidth'(scan_offset_q[scan_level_q]);
+      job_bucket_base_o = entry_q.bucket_base + BucketPtrWidth'(scan_offset[scan_level_q]);
     end
   end
 
@@ -593,116 +596,62 @@ module gbl_group_control
   // Scan walk
   // ---------------------------------------------------------------------------
 
-  logic cmd_touches_scan;
+  // A member command that read a bucket with bad parity has still rewritten
+  // its group, so it counts as a change of the scan's group like one that
+  // completed ok.
   logic cmd_done_ok;
-  logic cmd_changed_scan;
-  logic cmd_adopt;
-  logic cmd_restart;
+  logic cmd_applied;
 
-  assign scan_group_end = (state_q == SBucket) && bucket_done_i &&
-      ((scan_offset_q[scan_level_q] + 1'b1) == (GroupSizeWidth'(1) << entry_q.log2_size));
-  assign opening_end = (state_q == SQuota) && (opening_done_q || scan_quota_done_i) &&
-      scan_quota_quiet_i;
-  assign scan_advance = ((state_q == SGroupWait) && grp_back &&
-                         (entry_bad || !rsp_entry.valid || !rsp_entry.resilient)) ||
-      (opening_end && scan_quota_parity_i) || scan_group_end;
-  assign scan_close = scan_advance;
   assign cmd_done_ok = (state_q == CComplete) && cpl_ready_i;
-  assign cmd_touches_scan = job_group_q == scan_group_q[job_overlay_q];
+  assign cmd_applied = cmd_done_ok && ((status_q == StOk) || members_changed_q);
 
-  // A command that changed the scan's group has just set every quota and
-  // backup of it, as an opening would, so a member command opens the group
-  // with its own map. A create, delete or swap starts the group's pass again.
-  assign cmd_changed_scan = cmd_done_ok && (status_q == StOk) && cmd_touches_scan;
-  assign cmd_adopt = cmd_changed_scan && is_member && entry_q.resilient;
-  assign cmd_restart = cmd_changed_scan && (is_create || is_delete || is_swap);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scan_group_q  <= '0;
-      scan_offset_q <= '0;
-      scan_open_q   <= '0;
-      scan_entry_q  <= '0;
-    end else begin
-      if (scan_close) begin
-        scan_open_q[scan_level_q]   <= 1'b0;
-        scan_offset_q[scan_level_q] <= '0;
-        if (32'(scan_group_q[scan_level_q]) + 1 >= scan_level_groups) begin
-          scan_group_q[scan_level_q] <= '0;
-        end else begin
-          scan_group_q[scan_level_q] <= scan_group_q[scan_level_q] + 1'b1;
-        end
-      end else if ((state_q == SGroupWait) && grp_back) begin
-        scan_entry_q[scan_level_q] <= rsp_entry;
-      end else if (opening_end) begin
-        scan_open_q[scan_level_q] <= 1'b1;
-        if ((scan_offset_q[scan_level_q] >> scan_entry_q[scan_level_q].log2_size) != '0) begin
-          scan_offset_q[scan_level_q] <= '0;
-        end
-      end else if ((state_q == SBucket) && bucket_done_i) begin
-        scan_offset_q[scan_level_q] <= scan_offset_q[scan_level_q] + 1'b1;
-      end
-      if (cmd_adopt) begin
-        scan_open_q[job_overlay_q]  <= 1'b1;
-        scan_entry_q[job_overlay_q] <= entry_q;
-        if ((scan_offset_q[job_overlay_q] >> entry_q.log2_size) != '0) begin
-          scan_offset_q[job_overlay_q] <= '0;
-        end
-      end
-      if (cmd_restart) begin
-        scan_open_q[job_overlay_q]   <= 1'b0;
-        scan_offset_q[job_overlay_q] <= '0;
-      end
-    end
-  end
-
-  // Opening on the scan's quota unit. It reaches the tables only in the SQuota
-  // state, keeps its place while commands run, and is dropped by a command
-  // that changes its group. On a yield it makes no new request and leaves once
-  // the ones it made are granted, because a port arbiter takes no withdrawn
-  // read. It may finish just after its last step, so the end is held.
-  assign scan_quota_start_o = (state_q == SQuota) && (state_prev_q == SGroupWait);
-  assign scan_quota_run_o = state_q == SQuota;
-  assign scan_quota_pause_o = (state_q != SQuota) || scan_yield;
-  assign scan_quota_drop_o  = cmd_changed_scan && opening_busy_q &&
-      (opening_level_q == job_overlay_q);
-  assign scan_quota_level_o = opening_level_q;
-  assign scan_above_load_o = opening_end && !scan_quota_parity_i;
-  assign map_copy_o = cmd_adopt;
-  assign map_copy_level_o = job_overlay_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      opening_busy_q  <= 1'b0;
-      opening_level_q <= 1'b0;
-      opening_done_q  <= 1'b0;
-    end else if (scan_quota_start_o) begin
-      opening_busy_q  <= 1'b1;
-      opening_level_q <= scan_level_q;
-      opening_done_q  <= 1'b0;
-    end else if (opening_end || scan_quota_drop_o) begin
-      opening_busy_q <= 1'b0;
-      opening_done_q <= 1'b0;
-    end else if (scan_quota_done_i && opening_busy_q) begin
-      opening_done_q <= 1'b1;
-    end
-  end
-
-  // Unbalanced groups
-  gbl_group_unbalanced #(
+  gbl_group_scan_walk #(
       .GroupIdxWidth(GroupIdxWidth)
-  ) u_unbalanced (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .pass_end_i    (scan_group_end),
-      .pass_level_i  (scan_level_q),
-      .pass_group_i  (scan_group_q[scan_level_q]),
-      .pass_above_i  (above_any_i[scan_level_q]),
-      .delete_i      (cmd_done_ok && is_delete && (status_q == StOk)),
-      .delete_level_i(job_overlay_q),
-      .delete_group_i(job_group_q),
-      .unbalanced_o  (unbalanced_o)
+  ) u_walk (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .level_i        (scan_level_q),
+      .entry_back_i   ((state_q == SGroupWait) && grp_back),
+      .entry_i        (rsp_entry),
+      .entry_bad_i    (entry_bad),
+      .opening_i      (state_q == SQuota),
+      .opening_start_i(scan_quota_start_o),
+      .quota_done_i   (scan_quota_done_i),
+      .quota_quiet_i  (scan_quota_quiet_i),
+      .quota_parity_i (scan_quota_parity_i),
+      .visit_i        (state_q == SBucket),
+      .visit_done_i   (bucket_done_i),
+      .end_i          (state_q == SEnd),
+      .above_any_i    (above_any_i),
+      .cmd_done_i     (cmd_applied),
+      .cmd_level_i    (job_overlay_q),
+      .cmd_group_i    (job_group_q),
+      .cmd_keep_i     (is_member || is_swap),
+      .cmd_delete_i   (is_delete),
+      .cmd_entry_i    (is_swap ? entry_new : entry_q),
+      .group_o        (scan_group),
+      .offset_o       (scan_offset),
+      .open_o         (scan_open),
+      .beyond_o       (scan_beyond),
+      .entry_o        (scan_entry),
+      .opening_busy_o (opening_busy),
+      .opening_level_o(opening_level),
+      .opening_end_o  (opening_end),
+      .quota_drop_o   (scan_quota_drop_o),
+      .above_load_o   (scan_above_load_o),
+      .map_copy_o     (map_copy_o),
+      .unbalanced_o   (unbalanced_o)
   );
+
+  assign map_copy_level_o   = job_overlay_q;
+
+  // The scan's quota unit reaches the tables only in the SQuota state. On a
+  // yield it makes no new request and leaves once the ones it made are
+  // granted, because a port arbiter takes no withdrawn read.
+  assign scan_quota_start_o = (state_q == SQuota) && (state_prev_q == SGroupWait);
+  assign scan_quota_run_o   = state_q == SQuota;
+  assign scan_quota_pause_o = (state_q != SQuota) || scan_yield;
+  assign scan_quota_level_o = opening_level;
 
   // ---------------------------------------------------------------------------
   // Down bits and parity reports

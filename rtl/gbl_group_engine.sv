@@ -150,6 +150,7 @@ module gbl_group_engine
       .bucket_start_o        (bucket_start),
       .bucket_mode_o         (bucket_mode),
       .bucket_done_i         (bucket_done),
+      .bucket_perr_i         (bucket_perr.valid),
       .above_any_i           (above_any),
       .region_valid_o        (region_valid),
       .region_op_o           (region_op),

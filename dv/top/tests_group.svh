@@ -341,6 +341,36 @@ function automatic void gp_make_mixes();
   gp_mix.push_back(mix);
 endfunction
 
+// A member command that reads a bucket with bad parity completes with status
+// parity, having changed its group as for ok. The model applies the command
+// and lists the outcomes over the bad rows it may leave unread, so the
+// statuses allowed follow from the rows each outcome reads.
+function automatic grp_status_set_t gp_outcome_statuses();
+  grp_status_set_t allowed;
+  if (gp_groups.outcomes.size() == 0) return grp_only(StOk);
+  allowed = '0;
+  foreach (gp_groups.outcomes[i])
+  allowed |= grp_only((gp_groups.outcomes[i].read_rows.size() != 0) ? StParity : StOk);
+  return allowed;
+endfunction
+
+// Only the outcomes that agree with the status stay, the first of them taken.
+// Every outcome the model gave is kept aside for the tests to look at.
+gbl_ref_group_outcome gp_all_outcomes[$];
+
+function automatic void gp_keep_outcomes(input gbl_status_e status);
+  gbl_ref_group_outcome kept[$];
+  gp_all_outcomes = gp_groups.outcomes;
+  if (gp_groups.outcomes.size() == 0) return;
+  foreach (gp_groups.outcomes[i])
+  if ((gp_groups.outcomes[i].read_rows.size() != 0) == (status == StParity))
+    kept.push_back(gp_groups.outcomes[i]);
+  if (kept.size() == 0) return;
+  gp_groups.outcomes = kept;
+  gp_groups.take_outcome(0);
+  gp_groups.publish(gp_groups.outcome_level, gp_groups.outcome_index);
+endfunction
+
 // Clocks a group command may take before the bench calls it stalled
 localparam longint GpCommandWait = 2_000_000;
 
@@ -360,6 +390,7 @@ task automatic gp_command_body();
   gp_prev = grp_model_copy(lk_model);
   gp_allowed = gp_model_apply();
   ok = gp_allowed == grp_only(StOk);
+  if (ok) gp_allowed = gp_outcome_statuses();
   if (ok) begin
     gp_groups.publish(gp_level, gp_index);
     gp_make_mixes();
@@ -413,6 +444,7 @@ task automatic gp_command_body();
         packet.cycle - cmd_last_cycle_q[0] : -1;
   end
   gp_end_transition();
+  gp_keep_outcomes(gp_status);
   gp_cmd_count[int'(gp_op)][int'(gp_status)]++;
   if (!gp_allowed[gp_status[3:0]] || gp_status[7:4] != 0)
     gp_fail($sformatf(
@@ -1087,7 +1119,7 @@ endfunction
 gbl_ref_route_t gp_route_scratch;
 gbl_match_src_e gp_source_scratch;
 
-// A key that reads the given bucket of a group through its route
+// A key that reads the given bucket row of a group through its route
 function automatic gbl_key_t gp_key_at(int unsigned level, int unsigned index, int unsigned bucket);
   gbl_key_t           key;
   bit          [31:0] crc32;
@@ -2597,12 +2629,17 @@ task automatic gp_check_log_clear(input string what);
 endtask
 
 // The command's own reports, one for each bad row it read with the first of
-// them in the log, and no command error, as it completed ok
+// them in the log. A command that read a bad row completed with status
+// parity, which counts as a command error, and one that read none with ok.
 task automatic gp_check_parity_report(input int unsigned level, input int unsigned index,
                                       input string what);
-  int unsigned rows[$];
-  logic [31:0] value;
+  int unsigned        rows  [$];
+  logic        [31:0] value;
+  bit                 read;
   gp_groups.read_rows(level, index, rows);
+  read = rows.size() != 0;
+  gp_check(gp_status == (read ? StParity : StOk), $sformatf(
+           "%s: status %02h, expected %0s", what, gp_status, read ? "parity" : "ok"));
   lk_reg_read(RegPerrCount, value);
   gp_check(value == rows.size(), $sformatf(
            "%s: PERR_COUNT reads %0d, expected %0d for the bad rows the command read",
@@ -2611,28 +2648,27 @@ task automatic gp_check_parity_report(input int unsigned level, input int unsign
            rows.size()
            ));
   lk_reg_read(RegPerrLog, value);
-  if (rows.size() == 0)
+  if (!read)
     gp_check(!value[31], $sformatf(
              "%s: PERR_LOG %08h is valid, but the command left its bad row unread", what, value));
   else
     gp_check(
         value[31] && value[4:0] == 5'(grp_bucket_table(level)), $sformatf(
         "%s: PERR_LOG %08h, expected valid with table %0d", what, value, grp_bucket_table(level)));
-  if (rows.size() != 0) begin
+  if (read) begin
     lk_reg_read(RegPerrAddr, value);
-    gp_check(value inside {rows}, $sformatf(
-             "%s: PERR_ADDR %0d, expected row %0d", what, value, rows[0]));
+    gp_check(value == rows[0], $sformatf("%s: PERR_ADDR %0d, expected row %0d", what, value, rows[0]
+             ));
   end
   lk_reg_read(RegCmdErrCount, value);
-  gp_check(value == 0, $sformatf(
-           "%s: CMD_ERR_COUNT reads %0d, expected 0 after a completion with status ok", what, value
-           ));
+  gp_check(value == (read ? 1 : 0), $sformatf(
+           "%s: CMD_ERR_COUNT reads %0d, expected %0d", what, value, read ? 1 : 0));
   lk_reg_read(RegIntStatus, value);
-  gp_check(value[GpIrqParity] == (rows.size() != 0) && !value[GpIrqCommand], $sformatf(
-           "%s: INT_STATUS %08h, expected the parity bit %0s and no command error bit",
+  gp_check(value[GpIrqParity] == read && value[GpIrqCommand] == read, $sformatf(
+           "%s: INT_STATUS %08h, expected the parity and command error bits %0s",
            what,
            value,
-           (rows.size() != 0) ? "set" : "clear"
+           read ? "set" : "clear"
            ));
 endtask
 
@@ -2640,17 +2676,16 @@ endtask
 // the bad row, two where it may leave it, the first reading that row alone
 function automatic void gp_check_outcomes(input int count, input int unsigned row,
                                           input string what);
-  gp_check(gp_groups.outcomes.size() == count, $sformatf(
-           "%s: model gives %0d outcomes, expected %0d", what, gp_groups.outcomes.size(), count));
-  if (gp_groups.outcomes.size() != 0)
-    gp_check(
-        gp_groups.outcomes[0].read_rows.size() == 1 && gp_groups.outcomes[0].read_rows[0] == row,
-        $sformatf(
-        "%s: model reads %0d bad rows, expected row %0d alone",
-        what,
-        gp_groups.outcomes[0].read_rows.size(),
-        row
-        ));
+  gp_check(gp_all_outcomes.size() == count, $sformatf(
+           "%s: model gives %0d outcomes, expected %0d", what, gp_all_outcomes.size(), count));
+  if (gp_all_outcomes.size() != 0)
+    gp_check(gp_all_outcomes[0].read_rows.size() == 1 && gp_all_outcomes[0].read_rows[0] == row,
+             $sformatf(
+             "%s: model reads %0d bad rows, expected row %0d alone",
+             what,
+             gp_all_outcomes[0].read_rows.size(),
+             row
+             ));
 endfunction
 
 localparam int unsigned GpParityGroup = 25;
@@ -2692,6 +2727,7 @@ task automatic test_group_remove_parity();
   int owner;
   int unsigned kept;
   longint forwarded;
+  longint trapped;
   logic [31:0] value;
   string what;
 
@@ -2785,9 +2821,9 @@ task automatic test_group_remove_parity();
   gp_check(group.primary[bad] == 1, "model: slot 1 did not take the empty bucket");
   gp_check_group(LvlUnderlay, Group, "slot 1 takes the empty bucket");
 
-  // With every bucket owned a weight change need not read them. A bad bucket
-  // of slot 0 or 2 is either left unread and unreported, or reported and
-  // given by rule A to slot 1, which is below its new quota.
+  // Slot 1's weight rises, so slot 1 stays below its quota to the last
+  // bucket and the weight change must read every bucket. A bad bucket of slot
+  // 0 or 2 is reported and given by rule A to slot 1.
   what = "weight change over a bad owned bucket";
   bad  = gp_pick_bucket(group, 1, 1'b0);
   tb_info($sformatf(
@@ -2801,20 +2837,53 @@ task automatic test_group_remove_parity();
   forwarded = tb_reason_count[RsnNone];
   gp_do(GpWeight, LvlUnderlay, Group, 1, 0, 2, what);
   gp_check_outcomes(2, group.bucket_base + bad, what);
+  gp_check(gp_status == StParity && group.primary[bad] == 1, $sformatf(
+           "%s: status %02h and bucket %0d on slot %0d, expected parity and slot 1",
+           what,
+           gp_status,
+           bad,
+           group.primary[bad]
+           ));
   gp_run(300);
   gp_check_group(LvlUnderlay, Group, what);
   gp_check_parity_report(LvlUnderlay, Group, what);
   gp_require_count({"results forwarded around the ", what}, tb_reason_count[RsnNone] - forwarded,
                    200);
-  tb_info($sformatf(
-          "remove parity: the weight change %0s the bad bucket",
-          gp_groups.bad_row(
-              LvlUnderlay, group.bucket_base + bad
-          ) ? "left" : "rebuilt"
-          ));
   gp_quiet();
-  if (gp_groups.bad_row(LvlUnderlay, group.bucket_base + bad))
-    gp_bucket_parity(LvlUnderlay, Group, bad, 1'b0);
+
+  // A weight change in the single group keeps its one member's quota at 16,
+  // which its count already reaches, so no member is below quota and the
+  // pass reads no bucket. The bad word stays as it is, unreported, the
+  // command completes ok, and lookups of that bucket trap with reason parity
+  // until a swap rebuilds the group elsewhere.
+  what  = "weight change that reads no bucket";
+  group = gp_groups.get(LvlUnderlay, Single);
+  bad   = $urandom_range(15);
+  tb_info($sformatf(
+          "remove parity: bucket %0d (row %0d) of the single group gets bad parity",
+          bad,
+          group.bucket_base + bad
+          ));
+  gp_bucket_parity(LvlUnderlay, Single, bad, 1'b1);
+  gp_parity_load(200, 100, 50, what);
+  gp_do(GpWeight, LvlUnderlay, Single, 0, 0, 3, what);
+  gp_check_outcomes(2, group.bucket_base + bad, what);
+  gp_check(gp_status == StOk && gp_groups.bad_row(LvlUnderlay, group.bucket_base + bad), $sformatf(
+           "%s: status %02h, expected ok with bucket %0d left bad", what, gp_status, bad));
+  gp_run(300);
+  gp_check_group(LvlUnderlay, Single, what);
+  gp_check_parity_report(LvlUnderlay, Single, what);
+  gp_quiet();
+  trapped = tb_reason_count[RsnParity];
+  gp_extra_label = "bad bucket left unread";
+  for (int k = 0; k < 8; k++)
+    gp_extra.push_back(gp_key_at(LvlUnderlay, Single, group.bucket_base + bad));
+  gp_quiet();
+  gp_require_count("lookups of the unread bad bucket trapped with reason parity",
+                   tb_reason_count[RsnParity] - trapped, 8);
+  gp_swap(LvlUnderlay, Single, 544, 4, "swap repairs the single group");
+  gp_check(gp_status == StOk, $sformatf("single group swap: status %02h", gp_status));
+  gp_check_group(LvlUnderlay, Single, "swap repairs the single group");
 
   // The single member leaves, so its buckets have no owner and overlay flows take the first group
   gp_do(GpRemove, LvlUnderlay, Single, 0, 0, 0, "empty the single group");
@@ -2877,6 +2946,7 @@ task automatic test_group_remove_parity();
            gp_groups.unbalanced()
            ));
   gp_swap(LvlUnderlay, Group, 400, 5, "swap rebuilds the counts");
+  gp_check(gp_status == StOk, $sformatf("swap rebuilds the counts: status %02h", gp_status));
   gp_settle(LvlUnderlay, Group, "swap rebuilds the counts", 3000, 8);
   gp_run(2 * gp_pass_clocks(LvlUnderlay));
   lk_reg_read(RegAgingUnbalanced, value);
@@ -4309,6 +4379,123 @@ endtask
 // A command stream on the scanned group itself, then balance once it stops
 // ---------------------------------------------------------------------------
 
+// Two resilient overlay groups, each with a member above quota, on the plain
+// background group. The underlay level then has no resilient group, so no
+// underlay opening holds the overlay scan back.
+localparam int unsigned GpSwapped = 20;
+localparam int unsigned GpBehind = 21;
+
+// The specification's pass length in steps of the overlay level with the two
+// groups at their largest size, 32 buckets of 4 member rows
+function automatic longint gp_overlay_pass_steps();
+  return longint'(grp_groups(LvlOverlay)) + 2 * (32 + (4 + 3) / 4 + 5);
+endfunction
+
+// Swaps of the first group back and forth between two regions, one command
+// at a time, until AGING_UNBALANCED reads the target or the limit of
+// completions is reached. Returns the completions taken, or -1.
+task automatic gp_swap_stream(input int unsigned target, input longint limit, input string what,
+                              inout int unsigned swaps, output longint taken);
+  logic [31:0] value;
+  taken = -1;
+  for (longint n = 1; n <= limit && taken < 0; n++) begin
+    gp_swap(LvlOverlay, GpSwapped, (swaps % 2 == 0) ? 256 : 0, (swaps % 3 == 0) ? 5 : 4, what);
+    swaps++;
+    lk_reg_read(RegAgingUnbalanced, value);
+    if (value == target) taken = n;
+  end
+endtask
+
+// A stream of swaps on the group the overlay scan is working on. Each swap
+// leaves the group balanced, but only the end of its pass takes it out of
+// AGING_UNBALANCED, and the group behind it is balanced only once the scan
+// gets there. With AGING_INTERVAL 1 and one command at a time the engine
+// runs at most two commands between two overlay steps, so a pass of P steps
+// ends within 2P + 2 completions, and two passes within 4P + 2.
+task automatic gp_entry_stream();
+  gbl_key_t            pool     [ $];
+  gbl_ref_group        group;
+  int                  no_owners[];
+  longint              steps;
+  longint              taken;
+  int unsigned         swaps;
+  logic         [31:0] value;
+  longint              waited;
+
+  gp_do(GpDelete, LvlUnderlay, GpScanned, 0, 0, 0, "entry stream: scanned underlay group leaves");
+  gp_create(LvlOverlay, GpSwapped, 0, 0, 4, 4, 1, 1'b1, "entry stream: swapped group");
+  gp_create(LvlOverlay, GpBehind, 64, 8, 4, 4, 3, 1'b1, "entry stream: group behind");
+  for (int s = 0; s < 2; s++) begin
+    gp_do(GpAdd, LvlOverlay, GpSwapped, s, GpBackground, 1, "entry stream: swapped group");
+    gp_do(GpAdd, LvlOverlay, GpBehind, s, GpBackground, 1, "entry stream: group behind");
+  end
+  gp_check_group(LvlOverlay, GpSwapped, "entry stream set-up");
+  gp_check_group(LvlOverlay, GpBehind, "entry stream set-up");
+
+  // Every bucket of both groups stamped with the time stopped and a long idle
+  // period, so the scan cannot move one and both passes end unbalanced
+  lk_reg_write(RegIdlePeriod, 32'd1000);
+  gp_bucket_keys(LvlOverlay, GpSwapped);
+  foreach (gp_keys_by_bucket[b]) pool.push_back(gp_keys_by_bucket[b]);
+  gp_bucket_keys(LvlOverlay, GpBehind);
+  foreach (gp_keys_by_bucket[b]) pool.push_back(gp_keys_by_bucket[b]);
+  gp_pool = pool;
+  gp_pool_cyclic = 1'b1;
+  gp_traffic(GpTrafficFixed);
+  gp_run(600);
+  gp_quiet();
+  lk_reg_write(RegAgingInterval, 32'd1);
+  waited = 0;
+  value  = 0;
+  while (value != 2 && waited < 4 * gp_pass_clocks(
+      LvlOverlay
+  )) begin
+    gp_run(500);
+    waited += 500;
+    lk_reg_read(RegAgingUnbalanced, value);
+  end
+  gp_check(
+      value == 2, $sformatf(
+      "entry stream: AGING_UNBALANCED reads %0d after the scan met both groups, expected 2", value
+      ));
+
+  // Swaps until the swapped group's pass ends
+  steps = gp_overlay_pass_steps();
+  swaps = 0;
+  gp_swap_stream(1, 2 * steps + 2, "entry stream: swap", swaps, taken);
+  $display(
+      "SCAN entry stream: the swapped group left AGING_UNBALANCED after %0d swaps (-1: not within %0d)",
+      taken, 2 * steps + 2);
+  gp_check(taken >= 0, $sformatf(
+           "entry stream: AGING_UNBALANCED does not read 1 within %0d swaps of the group the scan works on",
+           2 * steps + 2
+           ));
+
+  // The group behind goes idle, and the swaps go on until the scan has balanced it
+  lk_reg_write(RegIdlePeriod, 32'd1);
+  lk_reg_write(RegTimeTick, 32'd2);
+  gp_run(40);
+  lk_reg_write(RegTimeTick, 32'd0);
+  gp_swap_stream(0, 4 * steps + 2, "entry stream: swap", swaps, taken);
+  $display(
+      "SCAN entry stream: the group behind left AGING_UNBALANCED after %0d more swaps (-1: not within %0d), pass bound %0d steps",
+      taken, 4 * steps + 2, steps);
+  gp_check(taken >= 0, $sformatf(
+           "entry stream: AGING_UNBALANCED does not read 0 within %0d swaps of the group ahead",
+           4 * steps + 2
+           ));
+
+  // Both groups as the scan leaves them
+  lk_reg_write(RegAgingInterval, 32'd0);
+  gp_run(200);
+  gp_check_group(LvlOverlay, GpSwapped, "entry stream: swapped group");
+  group = gp_groups.get(LvlOverlay, GpBehind);
+  gp_read_group(LvlOverlay, GpBehind, group);
+  void'(gp_check_balanced(
+      LvlOverlay, GpBehind, group, no_owners, NoSlot, "entry stream: group behind"
+  ));
+endtask
+
 task automatic test_group_scan_stream_own();
   localparam int HopBase = 20;
   int unsigned         no_targets   [ $];
@@ -4329,6 +4516,8 @@ task automatic test_group_scan_stream_own();
   if (!$value$plusargs("GP_COMMANDS=%d", commands)) commands = 24;
   gp_route(LvlUnderlay, GpScanned);
   gp_route(LvlUnderlay, GpBackground);
+  gp_route(LvlOverlay, GpSwapped);
+  gp_route(LvlOverlay, GpBehind);
   lk_load("scan stream own");
   gp_background(1000, 200);
   background = gp_pool;
@@ -4413,6 +4602,9 @@ task automatic test_group_scan_stream_own();
                ));
   end
   gp_quiet();
+
+  // Swaps on the group the scan works on
+  gp_entry_stream();
   gp_summary("scan stream on the scanned group");
   gp_flush_errors();
 endtask

@@ -21,9 +21,9 @@ module gbl_group_control_chk
     input logic         [31:0] aging_interval_i,
     input logic                scan_take,
     input logic                scan_level_next,
-    input logic         [ 1:0] scan_open_q,
-    input logic                opening_busy_q,
-    input logic                opening_level_q,
+    input logic         [ 1:0] scan_open,
+    input logic                opening_busy,
+    input logic                opening_level,
     input logic                scan_quota_run_o,
     input logic                scan_quota_drop_o,
     input logic                scan_quota_quiet_i
@@ -154,20 +154,20 @@ module gbl_group_control_chk
 
   a_opening_drop_aside :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      scan_quota_drop_o |-> !scan_quota_run_o && opening_busy_q)
+      scan_quota_drop_o |-> !scan_quota_run_o && opening_busy)
   else $error("scan opening dropped while running or while none is held");
 
   a_opening_one_level :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      scan_take && opening_busy_q && !scan_open_q[scan_level_next] |->
-      scan_level_next == opening_level_q)
+      scan_take && opening_busy && !scan_open[scan_level_next] |->
+      scan_level_next == opening_level)
   else
     $error(
-        "scan step on level %0d while level %0d holds an opening", scan_level_next, opening_level_q
+        "scan step on level %0d while level %0d holds an opening", scan_level_next, opening_level
     );
 
   c_opening_set_aside :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) $fell(scan_quota_run_o) && opening_busy_q);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $fell(scan_quota_run_o) && opening_busy);
 
   c_remove :
   cover property (@(posedge clk_i) disable iff (!rst_ni) cpl_take && remove_q);

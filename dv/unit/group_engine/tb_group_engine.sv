@@ -632,13 +632,16 @@ module tb_group_engine;
   endtask
 
   // A bucket of bad parity read by an add, remove or weight pass is rewritten
-  // as one without an owner. Its owner's count keeps it, unless the pass
-  // removes that owner.
+  // as one without an owner, and the command completes with status parity.
+  // Its owner's count keeps it, unless the pass removes that owner.
+  bit m_read_bad;
+
   function automatic bit model_unreadable(int unsigned level, gbl_group_t grp,
                                           int unsigned bucket_row, int removed);
     gbl_bucket_t word;
     if (!m_bad[level].exists(bucket_row) || !m_bad[level][bucket_row]) return 1'b0;
     m_bad[level][bucket_row] = 1'b0;
+    m_read_bad = 1'b1;
     word = mb(level, bucket_row);
     if (word.primary.valid && int'(word.primary.slot) != removed) begin
       m_lost[level][grp.member_base+word.primary.slot]++;
@@ -670,13 +673,7 @@ module tb_group_engine;
     m_member[level][grp.member_base+s] = row;
     model_quotas(level, g, grp.log2_size);
     model_alts(level, g);
-    for (int b = 0; b < (1 << grp.log2_size); b++) begin
-      if (model_unreadable(level, grp, grp.bucket_base + b, -1)) begin
-        model_assign(level, g, grp.bucket_base + b);
-      end else if (!mb(level, grp.bucket_base + b).primary.valid) begin
-        model_assign(level, g, grp.bucket_base + b);
-      end
-    end
+    model_fill(level, g);
     if (level == Und && was_empty) m_down[g] = 1'b0;
   endtask
 
@@ -717,7 +714,16 @@ module tb_group_engine;
     m_member[level][grp.member_base+s] = row;
     model_quotas(level, g, grp.log2_size);
     model_alts(level, g);
+    model_fill(level, g);
+  endtask
+
+  // The bucket pass of an add or weight change: buckets in ascending order
+  // until no member is below quota, the rest left unread
+  task automatic model_fill(int unsigned level, int unsigned g);
+    gbl_group_t grp;
+    grp = mg(level, g);
     for (int b = 0; b < (1 << grp.log2_size); b++) begin
+      if (rule_a(level, g) < 0) break;
       if (model_unreadable(level, grp, grp.bucket_base + b, -1)) begin
         model_assign(level, g, grp.bucket_base + b);
       end else if (!mb(level, grp.bucket_base + b).primary.valid) begin
@@ -1005,22 +1011,40 @@ module tb_group_engine;
   task automatic execute_add(int unsigned level, int unsigned g, int unsigned slot,
                              int unsigned target, int unsigned weight, gbl_status_e want = StOk);
     send(OpMemberAdd, level, g, member_word(target, weight, slot));
-    expect_status(want, $sformatf("add %0d.%0d slot %0d", level, g, slot));
-    if (want == StOk && last_status == StOk) model_add(level, g, slot, target, weight);
+    if (want != StOk) begin
+      expect_status(want, $sformatf("add %0d.%0d slot %0d", level, g, slot));
+    end else begin
+      m_read_bad = 1'b0;
+      if (last_status inside {StOk, StParity}) model_add(level, g, slot, target, weight);
+      expect_status(m_read_bad ? StParity : StOk, $sformatf("add %0d.%0d slot %0d", level, g, slot
+                    ));
+    end
   endtask
 
   task automatic execute_remove(int unsigned level, int unsigned g, int unsigned slot,
                                 gbl_status_e want = StOk);
     send(OpMemberRemove, level, g, member_word(0, 0, slot));
-    expect_status(want, $sformatf("remove %0d.%0d slot %0d", level, g, slot));
-    if (want == StOk && last_status == StOk) model_remove(level, g, slot);
+    if (want != StOk) begin
+      expect_status(want, $sformatf("remove %0d.%0d slot %0d", level, g, slot));
+    end else begin
+      m_read_bad = 1'b0;
+      if (last_status inside {StOk, StParity}) model_remove(level, g, slot);
+      expect_status(m_read_bad ? StParity : StOk, $sformatf(
+                    "remove %0d.%0d slot %0d", level, g, slot));
+    end
   endtask
 
   task automatic execute_weight(int unsigned level, int unsigned g, int unsigned slot,
                                 int unsigned weight, gbl_status_e want = StOk);
     send(OpMemberWeight, level, g, member_word(0, weight, slot));
-    expect_status(want, $sformatf("weight %0d.%0d slot %0d", level, g, slot));
-    if (want == StOk && last_status == StOk) model_weight(level, g, slot, weight);
+    if (want != StOk) begin
+      expect_status(want, $sformatf("weight %0d.%0d slot %0d", level, g, slot));
+    end else begin
+      m_read_bad = 1'b0;
+      if (last_status inside {StOk, StParity}) model_weight(level, g, slot, weight);
+      expect_status(m_read_bad ? StParity : StOk, $sformatf(
+                    "weight %0d.%0d slot %0d", level, g, slot));
+    end
   endtask
 
   task automatic execute_swap(int unsigned level, int unsigned g, int unsigned base,
@@ -1283,10 +1307,10 @@ module tb_group_engine;
   int unsigned scan_pass_group;
 
   assign scan_pass_level = u_dut.u_control.scan_level_q;
-  assign scan_pass_group = 32'(u_dut.u_control.scan_group_q[scan_pass_level]);
+  assign scan_pass_group = 32'(u_dut.u_control.u_walk.group_q[scan_pass_level]);
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_control.scan_group_end) pass_ends[scan_pass_level][scan_pass_group]++;
+    if (rst_n && u_dut.u_control.u_walk.pass_end) pass_ends[scan_pass_level][scan_pass_group]++;
   end
 
   task automatic run_scan(int unsigned level, int unsigned g, int unsigned passes,
@@ -1784,6 +1808,21 @@ module tb_group_engine;
     expect_perr(TblUndBucket, 12);
     busy_on = 1'b0;
     check_group(Und, 15);
+
+    // A weight change that keeps every quota finds no member below quota, so
+    // its pass reads no bucket and leaves a bad word as it is, unreported.
+    // A swap then rebuilds the group.
+    do_create(Und, 16, 128, 16, 2, 4, 1'b1);
+    do_add(Und, 16, 0, 4, 1);
+    saved = peek(bkt_tbl(Und), 135);
+    spoil_bucket(Und, 135);
+    do_weight(Und, 16, 0, 5);
+    if (perr_log.size() != 0) fail("a weight change that keeps every quota reported parity");
+    if (peek(bkt_tbl(Und), 135) != (saved ^ word_t'(8))) begin
+      fail("a weight change that keeps every quota rewrote its bad bucket");
+    end
+    do_swap(Und, 16, 160, 4);
+    check_group(Und, 16);
   endtask
 
   task automatic spoil_bucket(int unsigned level, int unsigned row);
@@ -1948,8 +1987,8 @@ module tb_group_engine;
     stop_offset    = 8 + rnd(48);
     aging_interval = 1;
     waiting_for    = $sformatf("the scan to reach offset %0d", stop_offset);
-    while (!(u_dut.u_control.scan_open_q[Und] &&
-             32'(u_dut.u_control.scan_offset_q[Und]) == stop_offset)) begin
+    while (!(u_dut.u_control.u_walk.open_q[Und] &&
+             32'(u_dut.u_control.u_walk.offset_q[Und]) == stop_offset)) begin
       @(posedge clk);
     end
     waiting_for = "";
@@ -2063,9 +2102,9 @@ module tb_group_engine;
   logic        stream_open_prev;
 
   always @(posedge clk) begin
-    stream_open_prev <= u_dut.u_control.scan_open_q[Und];
-    if (u_dut.u_control.scan_open_q[Und] && !stream_open_prev &&
-        u_dut.u_control.scan_group_q[Und] == 20) begin
+    stream_open_prev <= u_dut.u_control.u_walk.open_q[Und];
+    if (u_dut.u_control.u_walk.open_q[Und] && !stream_open_prev &&
+        u_dut.u_control.u_walk.group_q[Und] == 20) begin
       stream_opens++;
     end
   end
@@ -2094,6 +2133,67 @@ module tb_group_engine;
     if (stream_opens == 0) begin
       fail($sformatf("the scan never opened the group in %0d clocks of commands", Bound));
     end
+  endtask
+
+  // Swaps of the scanned group one after another, then deletes and creates of
+  // it, under the overlay scan. No such command sends the scan back, so the
+  // swapped group's pass ends and the scan reaches the group after it within
+  // two passes of the level, at one step of the level for every two commands.
+  // The steps of a pass are a group read per group index, and for each open
+  // group its bucket visits and at most member_limit / 4 + 5 turns of its
+  // opening.
+  task automatic test_scan_entry_stream();
+    int unsigned pass_steps;
+    int unsigned bound;
+    int unsigned commands;
+    int unsigned first_start;
+    int unsigned next_start;
+    for (int n = 0; n < 8; n++) set_nexthop(n, n);
+    do_create(Ovl, 4, 0, 0, 4, 4, 1'b1);
+    for (int s = 0; s < 3; s++) do_add(Ovl, 4, s, s, 1);
+    do_create(Ovl, 6, 256, 8, 4, 4, 1'b1);
+    for (int s = 0; s < 2; s++) do_add(Ovl, 6, s, 4 + s, 1);
+    do_swap(Ovl, 6, 512, 4);
+    pass_steps = OverlayGroups + 2 * (64 + 4 / 4 + 5);
+    bound = 4 * pass_steps + 2;
+
+    // Swaps between two regions, of 16 or 64 buckets
+    first_start = pass_ends[Ovl].exists(4) ? pass_ends[Ovl][4] : 0;
+    next_start = pass_ends[Ovl].exists(6) ? pass_ends[Ovl][6] : 0;
+    commands = 0;
+    aging_interval = 1;
+    while (commands < bound && (pass_ends[Ovl][4] == first_start ||
+                                pass_ends[Ovl][6] == next_start)) begin
+      do_swap(Ovl, 4, (commands % 2 == 0) ? 64 : 0, (commands % 3 == 0) ? 6 : 4);
+      commands++;
+    end
+    $display("SCAN_ENTRY_STREAM swaps %0d bound %0d", commands, bound);
+    if (pass_ends[Ovl][4] == first_start || pass_ends[Ovl][6] == next_start) begin
+      fail($sformatf("swaps of a group kept the scan from ending passes within %0d commands", bound
+           ));
+    end
+
+    // Deletes and creates, each create followed by its members
+    next_start = pass_ends[Ovl][6];
+    commands   = 0;
+    while (commands < bound && pass_ends[Ovl][6] == next_start) begin
+      do_delete(Ovl, 4);
+      do_create(Ovl, 4, 64 * (commands % 2), 0, 4, 4, 1'b1);
+      for (int s = 0; s < 3; s++) do_add(Ovl, 4, s, s, 1);
+      commands += 5;
+    end
+    aging_interval = 0;
+    $display("SCAN_ENTRY_STREAM deletes and creates %0d bound %0d", commands, bound);
+    if (pass_ends[Ovl][6] == next_start) begin
+      fail($sformatf(
+           "deletes and creates of a group kept the scan from the next group within %0d commands",
+           bound
+           ));
+    end
+    repeat (200) @(posedge clk);
+    do_swap(Ovl, 4, 1024, 4);
+    check_group(Ovl, 4);
+    check_group(Ovl, 6);
   endtask
 
   // A hit in the clock before the scan's move or idle mark is offered, in the
@@ -2177,7 +2277,7 @@ module tb_group_engine;
         u_dut.u_control.scan_quota_quiet_i) begin
       member_stream_yields++;
     end
-    if (rst_n && u_dut.u_control.cmd_adopt) member_stream_adoptions++;
+    if (rst_n && u_dut.u_control.u_walk.cmd_adopt) member_stream_adoptions++;
     if (rst_n && u_dut.u_control.scan_quota_drop_o) member_stream_drops++;
   end
 
@@ -2240,7 +2340,7 @@ module tb_group_engine;
       if (!opening || commands % 2 == 0) do_weight(Und, 21, rnd(4), 1 + rnd(4));
       else do_weight(Und, 22, rnd(MemberCount), 1);
       commands++;
-      if (u_dut.u_control.opening_busy_q && u_dut.u_control.scan_group_q[Und] == 22) begin
+      if (u_dut.u_control.u_walk.busy_q && u_dut.u_control.u_walk.group_q[Und] == 22) begin
         opening = 1'b1;
       end
     end
@@ -2328,6 +2428,7 @@ module tb_group_engine;
   `GBL_TB_TEST(scan_stream)
   `GBL_TB_TEST(scan_hit_timed)
   `GBL_TB_TEST(scan_member_stream)
+  `GBL_TB_TEST(scan_entry_stream)
 `ifdef GBL_TB_ONLY
   `include "tb_only.svh"
 `endif
@@ -2381,6 +2482,7 @@ module tb_group_engine;
       "scan_stream": return 218_000;
       "scan_hit_timed": return 106_000;
       "scan_member_stream": return 63_000;
+      "scan_entry_stream": return 64_000;
       default: return 784_000;
     endcase
   endfunction
