@@ -324,10 +324,23 @@ The scan opens a group on a quota unit of its own, with its own below-quota
 map per level, so commands never disturb an opening. When a command has
 waited 256 clocks the opening is set aside. It issues no new reads, lets the
 issued ones return and resumes at its level's next step with its progress
-kept. A member command that completes on the group being opened has just
-rewritten every quota and backup choice, so its map is copied into the scan's
-and the group counts as open. A create, delete or swap of that group drops the
-opening and restarts the group's pass.
+kept. A member command or a swap that completes on the group being scanned
+has just rewritten every quota and backup choice, so its map is copied into
+the scan's, the group counts as open and the scan keeps its bucket offset. A
+delete of that group moves the scan on to the next group. We chose this over
+restarting the pass, because a steady stream of swaps could then hold the scan
+at one group forever, and over holding such commands back, which would tie
+their latency to ``AGING_INTERVAL``. The scan's position lives in
+``gbl_group_scan_walk``, whose checker asserts that it never goes back within
+a group's pass and that a pass and an opening stay within the specification's
+step counts.
+
+A member add or weight change ends its bucket pass as soon as no member is
+below quota, because no later bucket can change. A bucket word with bad parity
+that a member pass reads is rebuilt as if it had no owner, reported, and makes
+the command complete with status parity once its pass has finished, so the
+member change is never left half done.
+
 Bucket and member regions of valid groups are recorded so that a create or a
 swap that overlaps another group is refused.
 

@@ -450,13 +450,29 @@ the order of the table: the group's existence, then the ranges of the other
 fields, then the member slot's existence. A bucket without an owner holds the
 empty word (all zero). A member row holds valid, target, weight, quota and
 count as the model keeps them, and its backup choice field, which software
-should not rely on. A member add, remove or weight change that reads a bucket
-word with bad parity cannot trust the owner it names. It gives that bucket a
-primary by rule A and a backup by rule B as if it had no owner, reports the
-parity error (``PERR_COUNT``, ``PERR_LOG`` and interrupt bit 2) and completes
-with status ok. The lost word's owner keeps the bucket in its count, so that
-member may end one bucket short of its quota, and a resilient group may stay
-counted in ``AGING_UNBALANCED`` until a swap rebuilds the counts.
+should not rely on.
+
+A member remove reads every bucket of the group, in ascending order. A member
+add or weight change reads the buckets in ascending order only while a valid
+member is below its quota: bucket ``b`` is read exactly when, after the
+buckets before ``b`` have been handled, some valid member's count is below its
+quota. The buckets after that point are left unread. For example, a weight
+change in a group whose buckets all have an owner and whose quotas do not
+change reads no bucket at all.
+
+A bucket word with bad parity that a member command reads cannot be trusted
+for its owner. The command gives that bucket a primary by rule A and a backup
+by rule B as if it had no owner, reports the parity error (``PERR_COUNT``,
+``PERR_LOG`` and interrupt bit 2, as for every parity error), finishes its
+pass and completes with status parity. Unlike other failed commands it has
+changed its group: the member, the quotas and every other bucket are as they
+would be after status ok. The lost word's owner keeps the bucket in its count,
+so that member's count may be one higher than the buckets it holds, and a
+resilient group may stay counted in ``AGING_UNBALANCED``. A group swap of the
+group rebuilds every count and bucket and leaves the group as if no word had
+been lost. A bad word that a member add or weight change leaves unread keeps
+its bad parity and is not reported, and lookups that read it trap with reason
+parity until it is rewritten.
 
 Quotas follow cumulative rounding over the valid members in ascending slot
 order. With ``W`` the total weight and ``C_k`` the weight of the members up to
@@ -512,14 +528,35 @@ Commands and the scan share the engine. A command waits for at most one scan
 step, which is one bucket visit, or a group read and one turn of a group's
 opening. A turn ends once a command has waited 256 clocks and the table reads
 already issued have returned. The opening is then set aside and resumes where
-it stopped at its level's next step, so a stream of commands on other groups
-cannot keep a group from being opened. A member command that completes ok on
-the group being opened leaves that group open with the quotas and backup
-choices it has just written. A create, delete or swap of that group drops the
-opening and starts the group's pass again. A group whose pass ends with a member still above quota is
-counted in ``AGING_UNBALANCED`` until a later pass ends balanced or the group
-is deleted. Where the scan starts after ``AGING_INTERVAL`` leaves zero is not
-specified.
+it stopped at its level's next step. While a command waits, the engine takes
+one scan step before it whenever a level has a step due, and the two levels
+take turns. A level whose group is not yet open also waits while the other
+level's opening is in progress.
+
+No command sends the scan back. A member command or a swap that completes on
+the group being scanned (with status ok, or parity for a bucket word) leaves
+that group open with the quotas and backup choices it has just written, and
+the scan goes on from the bucket offset it had reached. If a swap leaves the
+group no larger than that offset, the group's pass ends at the level's next
+step. A delete of the group ends its pass, and the scan goes on with the next
+group. A level's pass therefore takes at most
+
+``P = G + sum over the valid resilient groups of (2^n + ceil(m / 4) + 5)``
+
+steps of that level, where ``G`` is the level's group count, ``2^n`` is the
+largest size the group has during the pass and ``m`` is its member limit. One
+step reads each group entry, at most ``2^n`` steps visit buckets, and an
+opening takes at most ``ceil(m / 4) + 5`` turns. With ``AGING_INTERVAL`` at 1
+and one command after another, the engine runs at most two commands between
+two steps of a level, unless that level waits for the other level's opening.
+For example, the small build's overlay level with two resilient groups of at
+most 32 buckets and 4 member rows, and no resilient underlay group, has
+``P = 128 + 2 * 38 = 204``, so whatever the commands, each of the two groups
+ends a pass within 410 completions.
+
+A group whose pass ends with a member still above quota is counted in
+``AGING_UNBALANCED`` until a later pass ends balanced or the group is deleted.
+Where the scan starts after ``AGING_INTERVAL`` leaves zero is not specified.
 
 Plain groups are never scanned. Their buckets change only by member add and
 remove as above, and by swap.
@@ -561,7 +598,9 @@ Code  Status            Cause
 0x08  exists            the route or member already exists
 ====  ================  ====================================================
 
-A command that fails changes nothing. Completions leave in command order. The
+A command that fails changes nothing, except a member command that read a
+bucket word with bad parity (see Group commands). Completions leave in command
+order. The
 dispatcher executes raw, next-hop, seed and group down commands itself, in
 order, and hands route and group commands to the route engine, the long-prefix
 unit and the group engine, each of which executes its own commands in order.

@@ -179,8 +179,14 @@ access                                   scan_hit_held
 a hit one clock before, in and after     group_engine scan_hit_timed, checker
 the clock of the scan's write            a_scan_hit_stops; formal gbl_group_keep scan
 the scan opens groups under a stream of  top group_scan_stream_other,
-commands on other groups and on its own  group_scan_stream_own; group_engine
-                                         scan_stream, scan_member_stream
+commands on other groups and on its own  group_scan_stream_own (member commands,
+                                         then swaps of the scanned group with
+                                         ``AGING_UNBALANCED`` within the pass
+                                         bound); group_engine scan_stream,
+                                         scan_member_stream, scan_entry_stream
+                                         (swaps, deletes and creates); checker
+                                         a_scan_forward, a_scan_visits,
+                                         a_opening_turns
 an add moves only idle buckets, flows    top group_add_idle_only
 kept active below the idle period
 a remove keeps every surviving bucket,   top group_remove_keeps
@@ -190,10 +196,12 @@ the new owner only
 scan steps at most one per interval      top group_scan_pacing; group_engine scan_pace
 scan stopped and restarted               top group_weight_few_idle, group_scan_restart;
                                          group_engine scan_restart
-a member command over a bucket with bad  top group_remove_parity (rebuilt bucket, the
-parity                                   old owner's count kept, the open weight-change
-                                         case, AGING_UNBALANCED until a swap);
-                                         group_engine parity
+a member command over a bucket with bad  top group_remove_parity (rebuilt bucket,
+parity                                   status parity with the log, count and
+                                         interrupts, the old owner's count kept, a
+                                         weight change that must read the bad
+                                         bucket and one that reads none, repair by
+                                         swap); group_engine parity
 down bit before the first bucket write   group_engine down_first
 a removal while the scan holds a         top group_remove_during_scan
 candidate of the same group

@@ -120,16 +120,15 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
 
 ## Known issues
 
-- A member add, remove or weight change that reads a bucket with bad parity
-  rebuilds that bucket as ownerless and completes ok, so the lost word's owner
-  keeps the bucket in its count and a resilient group can stay unbalanced
-  until a swap (`top group_remove_parity`). The test injects one bad word
-  per command, and the case where a weight change leaves a bad bucket unread,
-  which the specification allows, has not been seen in a run.
-- A steady stream of successful create, delete or swap commands on the group
-  that the aging scan is opening restarts that group's pass each time, so such
-  a stream can keep that one group from being opened. Member commands on any
-  group, and every command on other groups, cannot.
+- A member command that reads a bucket with bad parity completes with status
+  parity and leaves the lost word's owner with a count one higher than the
+  buckets it holds, so a resilient group can stay counted in
+  `AGING_UNBALANCED` until software swaps it (`top group_remove_parity`). The
+  test injects one bad word per command.
+- The aging scan's pass bound in the interface specification counts at most
+  ceil(m / 4) + 5 turns for an opening of m member rows. This follows from the
+  member passes' allowance of 64 clocks per row in the remove bound and is
+  asserted by the scan walk's checker in every test, but it is not proved.
 - The top-level test of a hit on a held aging write makes the case likely
   (16 flows a round over 32 rounds) but cannot see from outside whether a
   hit fell between the scan's read and its write. The pacing test allows one
