@@ -3,7 +3,10 @@
 
 Lines are drawn once with shuf from a fixed random source, half from control
 logic and half from data logic, and each gets the first fault of the fixed
-operator list that applies to it. Rows are only ever added.
+operator list that applies to it. Rows are only ever added. A unit is drawn
+once, except that --fill tops the table up to a number of rows from a unit
+that lost rows, with lines not in the table yet and with the kind that brings
+the table closest to half control logic.
 """
 import argparse
 import csv
@@ -103,6 +106,8 @@ def main():
     parser.add_argument("count", type=int)
     parser.add_argument("test", help="bench:build:test that each mutant runs against")
     parser.add_argument("--seed", default="gable-ecmp")
+    parser.add_argument("--fill", type=int,
+                        help="draw until the table holds this many rows; count is then the most to add")
     options = parser.parse_args()
 
     rows = []
@@ -110,16 +115,28 @@ def main():
         with open(TABLE) as handle:
             rows = [row for row in csv.DictReader(
                 (line for line in handle if not line.startswith("#")), delimiter="\t")]
-    if any(row["unit"] == options.unit for row in rows):
+    drawn_before = any(row["unit"] == options.unit for row in rows)
+    if drawn_before and options.fill is None:
         raise SystemExit(f"{options.unit} was drawn already; later draws only add new units")
 
     lines = candidates(options.unit)
+    count = options.count
+    control_count = (count + 1) // 2
+    seed = options.seed + options.unit
+    if options.fill is not None:
+        count = min(count, options.fill - len(rows))
+        if count <= 0:
+            raise SystemExit(f"the table holds {len(rows)} rows already")
+        taken = {(row["file"], row["old"]) for row in rows}
+        lines = [line for line in lines if (line[0], line[3]) not in taken]
+        control_rows = sum(row["kind"] == "control" for row in rows)
+        control_count = min(count, max(0, options.fill // 2 - control_rows))
+        seed += f"fill{len(rows)}"
     control = [line for line in lines if line[2] == "control"]
     data = [line for line in lines if line[2] == "data"]
-    control_count = (options.count + 1) // 2
-    drawn = shuf(control, control_count, options.seed + options.unit)
-    drawn += shuf(data, options.count - len(drawn), options.seed + options.unit + "data")
-    if len(drawn) < options.count:
+    drawn = shuf(control, control_count, seed)
+    drawn += shuf(data, count - len(drawn), seed + "data")
+    if len(drawn) < count:
         raise SystemExit(f"only {len(drawn)} candidate lines in {options.unit}")
 
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
