@@ -82,9 +82,11 @@ def candidates(unit):
 
 
 def first_fault(code):
+    # The row keeps the stripped text, so the operator must apply to that text
+    text = code.strip()
     for pattern, replacement in OPERATORS:
-        if re.search(pattern, code):
-            return re.sub(pattern, replacement, code.strip(), count=1)
+        if re.search(pattern, text):
+            return re.sub(pattern, replacement, text, count=1)
     return None
 
 
