@@ -9,7 +9,8 @@ cases marked SR. Where a covering test is written but fails, or is not
 written yet, the table says so.
 
 Test names are ``bench build test`` as listed by ``make test``. The top bench
-is ``top``.
+is ``top``. A run that is not part of ``make test`` is marked with the target
+that runs it.
 
 First review
 ------------
@@ -39,8 +40,9 @@ First review
      - Two banks of 4-way sets with independent hashes, bounded moves, and
        overflow into the ternary table.
      - ``top small long_capacity``, ``top large long_capacity`` (2,048 and
-       16,384 routes, none refused), ``long_prefix large fill``; the forced-move
-       case ``top small long_moves`` fails (a known fault, see the README)
+       16,384 routes, none refused, the large run in ``make test-long``),
+       ``long_prefix large fill``, and the forced-move case ``top small
+       long_moves``
    * - DR-3
      - The aging scan reads an idle bucket, a new flow hits it, and the scan's
        later write moves the bucket and overwrites the fresh activity time.
@@ -48,7 +50,7 @@ First review
      - The candidate bucket is held from the activity read until the write,
        and a hit on it cancels the move.
      - ``group_engine small scan_hit``, ``scan_hit_held``; ``top small
-       group_hit_cancel``, ``group_hit_cancel_held``
+       group_hit_cancel``, ``group_hit_cancel_held`` (``make test-long``)
    * - DR-4
      - An unbalanced group keeps the aging scan asking for every free slot and
        a raw read below it in priority is never granted.
@@ -56,16 +58,17 @@ First review
      - Round-robin among engine, raw access and scrubber on every table, with
        the scrubber paced by a register.
      - ``top small raw_progress`` (raw reads against the scrubber under full
-       load); ``top small group_raw_progress`` is written and fails against the
-       group engine (known failure)
+       load) and ``top small group_raw_progress`` (raw reads of the group
+       tables while the aging scan works on an unbalanced group, each within
+       128 clocks)
    * - DR-5
      - Buckets held copies of member ports. A next hop moves to another port,
        that port fails, and the stale copy keeps the flow on a dead path.
      - medium
      - No port copies. Both next-hop copies are read in one stage and the port
        comes from the table.
-     - ``top small lookup_failover``, ``group_engine small scan_port``;
-       ``top small group_backup_port`` is written
+     - ``top small lookup_failover``, ``group_engine small scan_port``,
+       ``top small group_backup_port``
    * - DR-6
      - Epochs that close only at the next commit never drain under full load,
        so freed blocks never return. Size-class lists strand memory.
@@ -92,8 +95,7 @@ First review
      - A down bit per underlay group, set by command (and by the group engine
        when U1 loses its last member), moves overlay traffic to the backup.
      - ``top small lookup_overlay_down``; the engine's own setting in
-       ``group_engine small last_member``, and ``top small group_last_member``
-       is written and fails against the group engine (known failure)
+       ``group_engine small last_member`` and ``top small group_last_member``
    * - DR-9
      - The block is reset after the first beat of a three-beat command, and the
        second beat is then parsed as a header.
@@ -106,8 +108,9 @@ First review
        nodes against the 96-bit target.
      - high
      - Childless nodes are stored as half-row leaves.
-     - leaf format: ``trie_walk small leaf_mix``; the measurement of bits per
-       prefix after a 256K load is not written yet
+     - leaf format: ``trie_walk small leaf_mix``; the bits per prefix after the
+       256K load are measured by ``top large measure_bits`` (``make
+       measure``), which misses the 96-bit target and is a known failure
    * - DR-11
      - The level's compute clock counted, added, selected and added again,
        about 3 ns in all.
@@ -127,7 +130,8 @@ First review
      - medium
      - Two result entries per word, and the result pool counts words.
      - result format: ``top small lookup_parity_result``; the result pool's
-       records in ``node_alloc formal random`` and the other allocator runs
+       records in ``node_alloc formal random`` (``make test-long``) and the
+       other allocator runs
 
 Second review
 -------------
@@ -150,8 +154,7 @@ Second review
        on a different egress port if the group has one, and affected buckets
        are rechecked when a next-hop write changes a port. Stated in the
        specification, section Update commands.
-     - ``group_engine small scan_port``; ``top small group_backup_port`` is
-       written
+     - ``group_engine small scan_port``, ``top small group_backup_port``
    * - SR-2
      - With 64 buckets as the smallest group, the bucket memories hold half of
        the underlay groups and a quarter of the overlay groups.
@@ -176,8 +179,7 @@ Second review
      - medium
      - A member add assigns ownerless buckets at once, and aging applies only
        to owned buckets. Stated in the specification, section Update commands.
-     - ``group_engine small last_member``; ``top small group_empty_refill`` is
-       written and fails against the group engine (known failure)
+     - ``group_engine small last_member``, ``top small group_empty_refill``
    * - SR-5
      - Two route commits within one lookup's flight: a level-5 commit and an
        in-place modify of the /24 above it return a next hop that was never
@@ -194,7 +196,7 @@ Second review
      - A hit on the scanned bucket cancels the mark as well as the move.
        Stated in the specification, section Update commands.
      - ``group_engine small scan_hit``, ``scan_hit_held``; ``top small
-       group_hit_cancel``, ``group_hit_cancel_held``
+       group_hit_cancel``, ``group_hit_cancel_held`` (``make test-long``)
 
 Review of the update engines
 ----------------------------
@@ -256,7 +258,7 @@ integrated. The cases marked ER came out of that review.
      - medium
      - The bound is 96 clocks a bucket, since the engine is sure of one free
        cycle in three.
-     - ``top large group_remove_bound``
+     - ``top large group_remove_bound`` (``make test-long``)
    * - ER-6
      - A bad free record abandoned its list, but blocks further down kept
        their tags, and each later free of their buddies read the bad record
