@@ -25,9 +25,10 @@ lint-slang:
 	  $(SLANG) -q -f rtl/gbl_$$build.f --top gbl_top; \
 	done
 
-# Unit and top-level simulations; the runner prints the closing count
+# Unit and top-level simulations built with coverage, then the coverage check,
+# which the runner counts as one more test in its closing count
 test:
-	python3 dv/run_tests.py --jobs $(JOBS)
+	python3 dv/run_tests.py --jobs $(JOBS) --coverage-check
 
 test-unit:
 	python3 dv/run_tests.py --jobs $(JOBS) $(foreach unit,$(notdir $(wildcard dv/unit/*)),--bench $(unit))
@@ -44,10 +45,8 @@ measure:
 	python3 dv/run_tests.py --jobs $(JOBS) --bench top --lists 'measure*.list' --out build/measure \
 	  --timeout 10800
 
-# Line and branch coverage of rtl/ over every test, outside CI for now
-coverage:
-	python3 dv/run_tests.py --jobs $(JOBS) --coverage --out build/cov; status=$$?; \
-	  python3 dv/coverage.py build/cov && exit $$status
+# The test stage measures and checks coverage itself
+coverage: test
 
 mutants:
 	python3 dv/mutants/run_mutants.py --jobs $(JOBS)

@@ -174,7 +174,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=2400)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and cover-point coverage")
+    parser.add_argument("--coverage-check", action="store_true",
+                        help="build with coverage, then check the merged data with dv/coverage.py; "
+                             "the check counts as one more test in the closing count")
     parser.add_argument("--root", default=REPO, help="tree holding rtl/ and dv/")
     parser.add_argument("--only", action="append", help="bench:build:test")
     parser.add_argument("--lists", default="tests*.list",
@@ -187,6 +191,11 @@ def main():
     ROOT = os.path.abspath(options.root)
     # Builds and runs work in ROOT, so a relative output folder is taken from here
     options.out = os.path.abspath(options.out)
+    options.coverage = options.coverage or options.coverage_check
+    # Data and logs of an earlier run must not count towards this run's check
+    if options.coverage_check:
+        for stale in ("logs", "coverage"):
+            shutil.rmtree(os.path.join(options.out, stale), ignore_errors=True)
     os.makedirs(os.path.join(options.out, "logs"), exist_ok=True)
     os.makedirs(os.path.join(options.out, "coverage"), exist_ok=True)
 
@@ -286,6 +295,27 @@ def main():
                     measured.append(line)
     for line in measured:
         print("measured " + line.rstrip())
+
+    # The coverage check is one more test, so a miss fails the stage and the count
+    if options.coverage_check and (passed or failed or known_hits):
+        report = os.path.join(options.out, "coverage_report.txt")
+        with open(report, "w") as handle:
+            status = subprocess.run([sys.executable, os.path.join(REPO, "dv/coverage.py"),
+                                     options.out], stdout=handle, stderr=subprocess.STDOUT)
+        lines = open(report, errors="replace").read().splitlines()
+        # Per-file rows stay in the report; totals, misses and the verdict are printed
+        start = next((index for index, text in enumerate(lines) if text.startswith("total ")), 0)
+        for text in lines[start:]:
+            print(f"coverage: {text}")
+        key = ("coverage", "check")
+        if status.returncode == 0:
+            passed.append(key)
+            print(f"PASS coverage check ({report})")
+        else:
+            verdict = lines[-1] if lines else f"dv/coverage.py exited {status.returncode}"
+            verdict = verdict.removeprefix("coverage check failed: ")
+            failed.append((key, f"{verdict}, see {report}"))
+            print(f"FAIL coverage check: {verdict}")
 
     for key, why in failed:
         print(f"failed: {' '.join(key)}: {why}")

@@ -65,11 +65,18 @@ Software uses `include/gbl_regs.h`.
 ## Building and testing
 
 The test command is `make test`. It builds every testbench with Verilator once
-per build and runs every test of `dv/unit/*/tests.list` and
-`dv/top/tests*.list`, and it ends with a line `N passed, N failed`. `.ci/run`
-installs what is missing and runs `make lint`, `make elab`, `make test`,
-`make formal` and `make mutants`, prints each stage's wall time, and repeats the test count as
-its last line. The runner compiles through ccache when it is installed, and at
+per build, with line, branch and cover-point coverage on, and runs every test
+of `dv/unit/*/tests.list` and `dv/top/tests*.list`. Then `dv/coverage.py`
+merges the data of every run and checks it: at least 90 % of the lines and
+90 % of the branches of `rtl/`, with the exclusions and their reasons in
+`dv/coverage_waivers.tsv`, and every cover point of the test plan hit. The
+coverage check counts as one more test, so a miss fails the stage and shows as
+`FAIL coverage check` and as one failed test in the closing line
+`N passed, N failed`. The per-file figures go to `build/sim/coverage_report.txt`.
+`.ci/run` installs what is missing and runs `make lint`, `make elab`,
+`make test`, `make formal` and `make mutants`, prints each stage's wall and
+CPU time, and at its end repeats the coverage verdict and then the test count
+as its last line. The runner compiles through ccache when it is installed, and at
 most one top-level compile per 8 GB of memory runs at a time on the machine.
 Every test of a testbench starts in a process of its own, because Verilator
 inlines every task into its caller, and for the same reason the unit benches
@@ -83,13 +90,13 @@ names.
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the large, small and formal builds; waivers with reasons in `rtl/lint/gbl_waivers.vlt` |
-| `make test` | unit and top-level tests, directed and random on fixed seeds, from a random initial state, with every bound checker |
+| `make test` | unit and top-level tests, directed and random on fixed seeds, from a random initial state, with every bound checker, then the coverage check |
 | `make elab` | synthesis reads each shipped build whole and refuses latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs and bounded checks of the formal build (`formal/`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` |
 | `make test-long` | the runs of `dv/top/long.list` and `dv/unit/*/long.list` (outside CI): top-level runs of a minute or more, the large-build runs of the dependent-route and aging-scan tests, the allocator's large-build runs and the formal-size runs of the unit benches |
 | `make measure` | long loads through the command port that measure memory per prefix, capacity and the update rate (outside CI) |
-| `make coverage` | line and branch coverage of `rtl/` and the checkers' cover points over every test, against 90 % (outside CI) |
+| `make coverage` | the same as `make test` |
 | `make synth-units`, `make synth` | synthesis and timing at the slow corner, per unit and whole |
 | `make test-sim2` | five top-level tests in the second simulator (outside CI) |
 
