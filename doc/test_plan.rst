@@ -219,11 +219,44 @@ rate with the lookup rate and latency of the same run.
 Cover points
 ------------
 
-Line and branch coverage of ``rtl/`` is measured by ``make coverage``. The
-functional cover points are the cases in the tables above, each of which has a
-directed test that checks it reached the case (for example, the failover tests
-check that results were offered on both sides of the fall, and the drain tests
-that lookups were in flight across the write).
+``make test`` builds every testbench with coverage on and then checks the
+merged data of all its runs. At least 90 % of the lines and 90 % of the
+branches of ``rtl/`` must be hit, and every cover point below must be hit at
+least once. The bound checkers in ``rtl/chk/`` are left out of the line and
+branch figures, and so are the other lines listed with their reasons in
+``dv/coverage_waivers.tsv``. A waiver that matches no line fails the check, so
+the list follows the RTL.
+
+The cover points are the checkers' cover properties. A property inside a
+generate loop is one point, hit when any of its instances is hit.
+
+==========================  ==========================  ============================================
+Checker                     Cover point                 Case
+==========================  ==========================  ============================================
+gbl_trie_walk_chk           c_perr_level                a parity error reported by a trie level
+gbl_trie_walk_chk           c_mnt_beside_lookup         a maintenance grant in the clock after a
+                                                        lookup read of the same level
+gbl_trie_walk_chk           c_perr_walk                 a walk that leaves with a parity error
+gbl_trie_walk_chk           c_bad_vrf_walk              a walk of a VRF out of range
+gbl_trie_walk_chk           c_full_rate                 keys on 16 clocks in a row
+gbl_ecmp_select_chk         c_group_perr                a parity error in a group word
+gbl_ecmp_select_chk         c_bucket_perr               a parity error in a bucket word
+gbl_ecmp_select_chk         c_back_to_back              lookup bucket reads in two clocks in a row
+gbl_nexthop_chk             c_perr_a                    a parity error in a next-hop copy A word
+gbl_nexthop_chk             c_perr_b                    a parity error in a next-hop copy B word
+gbl_nexthop_chk             c_backup_read               a read of a backup's next hop
+gbl_group_bucket_chk        c_scan_move                 a bucket moved by the aging scan
+gbl_group_bucket_chk        c_scan_cancel               a scan move cancelled by a hit
+gbl_group_bucket_chk        c_scan_repair_after_hit     a backup repair written after a hit
+gbl_group_control_chk       c_opening_set_aside         a group opening set aside for a command
+gbl_group_control_chk       c_remove                    a member remove completed
+gbl_group_region_chk        c_op_done                   a region check, set or clear done
+==========================  ==========================  ============================================
+
+The cases in the tables above are checked by their directed tests, each of
+which fails unless it reached its case (for example, the failover tests check
+that results were offered on both sides of the fall, and the drain tests that
+lookups were in flight across the write).
 
 Generated prefix tables
 -----------------------
