@@ -18,6 +18,7 @@ sys.path.insert(0, os.path.dirname(HERE))
 import run_mutants  # noqa: E402  (the mutation runner's line finder)
 FILELIST = "rtl/gbl_small.f"
 EQY = os.environ.get("EQY", "eqy")
+FREE_RAM = os.path.join(HERE, "gbl_sram_sp_free.sv")
 
 
 def load_row(row_id):
@@ -111,8 +112,10 @@ def parent_of(module, files):
 def write_config(path, module, gold, gate, options):
     # From the reset state: every reset register starts at its reset value
     reset = "sim -clock clk_i -resetn rst_ni -rstlen 3 -n 2 -w\n" if options.get("reset_state") else ""
-    read = ("read_slang {files} --top {top}\nprep -flatten -top {top}\nmemory_map\nopt_clean\n"
-            + reset)
+    # The free RAM's read data becomes an input, which both designs share
+    expose = "expose -input w:*.free_rdata\n" if options.get("free_ram") else ""
+    read = ("read_slang {files} --top {top}\n" + expose
+            + "prep -flatten -top {top}\nmemory_map\nopt_clean\n" + reset)
     lines = ["[gold]", read.format(files=" ".join(gold), top=module),
              "[gate]", read.format(files=" ".join(gate), top=module)]
     if options.get("nomatch"):
@@ -196,6 +199,9 @@ def main(row_id, options):
     mutated[index] = mutated[index].replace(row["old"], row["new"], 1)
     open(gate_source, "w").write("\n".join(mutated))
     gold = [os.path.join(REPO, path) for path in packages + sources]
+    if options.get("free_ram"):
+        gold = [FREE_RAM if os.path.basename(path) == "gbl_sram_sp.sv" else path
+                for path in gold]
     gate = [gate_source if path == os.path.join(REPO, name) else path for path in gold]
     if options.get("method") == "equiv":
         return prove_by_equiv(label, work, top, gold, gate, args.timeout, start)

@@ -186,14 +186,23 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   bad-record report moved to `gbl_node_alloc_report`), `gbl_group_bucket`
   (572), `gbl_group_control` (585) and `gbl_long_prefix_engine` (595) sit
   just under the 600-line guide.
-- Two mutants are waived with their reasons in `dv/mutants/waivers.tsv`.
+- One mutant is waived with its reason in `dv/mutants/waivers.tsv`.
   Row 9 changes only a value that the read pointer never selects. Its proof
   (`make mutant-proofs`, Yosys's equiv passes matching both netlists signal by
   signal) closed in 1,943 s on a loaded machine, too long for the per-landing
-  run, so CI keeps the waiver. Row 27 changes the reset value of a register
-  that every region check loads before reading it, and has no proof yet.
-  Rows 7 and 23 are proved equivalent in every mutation run, row 7 by the
-  equiv passes and row 23 by eqy.
+  run, so CI keeps the waiver. Rows 7, 23 and 27 are proved equivalent on the
+  small build in every mutation run, row 7 by the equiv passes and rows 23 and
+  27 by eqy. Row 27 changes the reset value of a register that every region
+  check loads before reading it. Its proof leaves the region unit's state
+  machine unmatched, so that PDR finds the invariant from the reset state, and
+  replaces the record RAM by one whose read data is an input shared by both
+  designs while every RAM input is proved equal. It closed in 178 s of wall
+  time and 78 CPU-seconds on a loaded machine.
+- The mutant table has 30 rows. Row 18 had left it before this tree, and row
+  31 was drawn later from the same unit (`draw_mutants.py --fill 30`) with
+  the kind that brings the table nearest to half control logic. It is killed
+  by `route_engine small random`. The table holds 18 rows of control logic and
+  12 of data logic, because the first draws chose the kind per unit.
 - `make formal` proves two of the requirements' five properties without a
   depth limit and checks two more to a bounded depth, at unit level on the
   formal build. One result per key in order is proved on the admission unit
