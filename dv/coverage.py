@@ -123,6 +123,17 @@ def waived_lines(row, path):
     return set()
 
 
+def declared_covers():
+    """Labelled cover properties of the bound checkers, as (file, label)."""
+    found = set()
+    for path in sorted(glob.glob(os.path.join(REPO, "rtl/chk/*.sv"))):
+        for label in re.findall(r"(\w+)\s*:\s*cover\s+property", open(path).read()):
+            found.add((source_path(path), label))
+    if not found:
+        fail("no labelled cover property in rtl/chk")
+    return found
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -251,6 +262,10 @@ def main():
     print(f"cover points: {len(covers) - len(unhit)} of {len(covers)} hit")
     for path, line, name in unhit:
         print(f"  not hit: {path}:{line} {name}")
+    # A checker that no build binds leaves its points out of the data altogether
+    absent = sorted(declared_covers() - {(path, name) for path, _, name in covers})
+    for path, name in absent:
+        print(f"  not hit: {path} {name}, which no run recorded")
 
     problems = []
     for kind, figure in (("line", line_pct), ("branch", branch_pct)):
@@ -260,6 +275,8 @@ def main():
             problems.append(f"{kind} coverage under the target")
     if unhit:
         problems.append(f"{len(unhit)} of {len(covers)} cover points not hit")
+    if absent:
+        problems.append(f"{len(absent)} cover points of rtl/chk recorded by no run")
     for pattern, kind, name, _ in stale:
         print(f"waiver matches no point: {pattern} {kind} {name}".rstrip())
     if stale:

@@ -111,6 +111,27 @@ def build_slot():
         time.sleep(5)
 
 
+def call(cmd, log, timeout=None, env=None):
+    """Run cmd with its output in log; return its exit code, or "timeout", and its CPU seconds."""
+    with open(log, "w") as handle:
+        process = subprocess.Popen(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, env=env)
+    deadline = time.time() + timeout if timeout else None
+    # wait4 gives the user and system time of the process and of all it waited for
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            code = os.waitstatus_to_exitcode(status)
+            break
+        if deadline and time.time() > deadline:
+            process.kill()
+            pid, status, usage = os.wait4(process.pid, 0)
+            code = "timeout"
+            break
+        time.sleep(0.2)
+    process.returncode = code
+    return code, usage.ru_utime + usage.ru_stime
+
+
 def build(bench, top, sources, build_name, out_dir, coverage, subset=None, cxx_opt=None):
     mdir = os.path.join(out_dir, f"{bench}_{build_name}")
     cmd = [SIM, "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
@@ -119,7 +140,7 @@ def build(bench, top, sources, build_name, out_dir, coverage, subset=None, cxx_o
            "-Idv/top", "-I" + os.path.dirname(sources[0]),
            *sources, "--top-module", top, "-Mdir", mdir, "-o", "sim"]
     if coverage:
-        cmd += ["--coverage-line", "--coverage-user"]
+        cmd += ["--coverage-line", "--coverage-user", os.path.join(REPO, "dv/tb_coverage.vlt")]
     # A subset build holds only the named tests; the bench leaves the others out
     if subset is not None:
         os.makedirs(mdir, exist_ok=True)
@@ -139,13 +160,11 @@ def build(bench, top, sources, build_name, out_dir, coverage, subset=None, cxx_o
     slot = build_slot() if bench == "top" else None
     started = time.time()
     try:
-        with open(log, "w") as handle:
-            status = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                    env=compiler_cache())
+        code, cpu = call(cmd, log, env=compiler_cache())
     finally:
         if slot:
             slot.close()
-    return status.returncode == 0, os.path.join(mdir, "sim"), log, time.time() - started
+    return code == 0, os.path.join(mdir, "sim"), log, time.time() - started, cpu
 
 
 def run(binary, bench, build_name, test, label, args, out_dir, timeout, seed):
@@ -154,16 +173,10 @@ def run(binary, bench, build_name, test, label, args, out_dir, timeout, seed):
     cmd = [binary, f"+TEST={test}", f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
            f"+verilator+coverage+file+{coverage}", f"+BUILD_DIR={out_dir}", *args]
     started = time.time()
-    try:
-        with open(log, "w") as handle:
-            status = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-        code = status.returncode
-    except subprocess.TimeoutExpired:
-        code = "timeout"
+    code, cpu = call(cmd, log, timeout=timeout)
     text = open(log, errors="replace").read()
     passed = code == 0 and "TEST PASSED" in text
-    return passed, code, time.time() - started, log
+    return passed, code, time.time() - started, log, cpu
 
 
 def main():
@@ -240,13 +253,15 @@ def main():
                               options.cxx_opt): (bench, build_name)
               for bench, build_name in targets}
     running = {}
+    cpu = {"builds": 0.0, "runs": 0.0}
     for job in concurrent.futures.as_completed(builds):
         bench, build_name = builds[job]
-        ok, binary, log, seconds = job.result()
+        ok, binary, log, seconds, build_cpu = job.result()
+        cpu["builds"] += build_cpu
         if not ok:
             print(f"BUILD FAILED {bench} {build_name}: see {log}", flush=True)
         else:
-            print(f"BUILT {bench} {build_name} ({seconds:.0f} s)", flush=True)
+            print(f"BUILT {bench} {build_name} ({seconds:.0f} s, {build_cpu:.0f} CPU-s)", flush=True)
         for run_build, test, args, label in plan[bench][2]:
             if run_build != build_name:
                 continue
@@ -260,7 +275,8 @@ def main():
 
     for job in concurrent.futures.as_completed(running):
         key = running[job]
-        ok, code, seconds, log = job.result()
+        ok, code, seconds, log, run_cpu = job.result()
+        cpu["runs"] += run_cpu
         name = " ".join(key)
         if ok:
             passed.append(key)
@@ -299,20 +315,19 @@ def main():
     # The coverage check is one more test, so a miss fails the stage and the count
     if options.coverage_check and (passed or failed or known_hits):
         report = os.path.join(options.out, "coverage_report.txt")
-        with open(report, "w") as handle:
-            status = subprocess.run([sys.executable, os.path.join(REPO, "dv/coverage.py"),
-                                     options.out], stdout=handle, stderr=subprocess.STDOUT)
+        code, cpu["coverage check"] = call([sys.executable, os.path.join(REPO, "dv/coverage.py"),
+                                            options.out], report)
         lines = open(report, errors="replace").read().splitlines()
         # Per-file rows stay in the report; totals, misses and the verdict are printed
         start = next((index for index, text in enumerate(lines) if text.startswith("total ")), 0)
         for text in lines[start:]:
             print(f"coverage: {text}")
         key = ("coverage", "check")
-        if status.returncode == 0:
+        if code == 0:
             passed.append(key)
             print(f"PASS coverage check ({report})")
         else:
-            verdict = lines[-1] if lines else f"dv/coverage.py exited {status.returncode}"
+            verdict = lines[-1] if lines else f"dv/coverage.py exited {code}"
             verdict = verdict.removeprefix("coverage check failed: ")
             failed.append((key, f"{verdict}, see {report}"))
             print(f"FAIL coverage check: {verdict}")
@@ -327,7 +342,8 @@ def main():
         print("no test matched the selection")
         print("0 passed, 1 failed")
         return 1
-    print(f"test stage wall time {time.time() - started:.0f} s")
+    print(f"test stage wall time {time.time() - started:.0f} s, CPU time "
+          + ", ".join(f"{part} {seconds:.0f} s" for part, seconds in cpu.items()))
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
