@@ -140,7 +140,7 @@ def percent(hit, total):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("out", nargs="?", default="build/cov",
+    parser.add_argument("out", nargs="?", default="build/sim",
                         help="output folder of a coverage run of dv/run_tests.py")
     parser.add_argument("--lowest", type=int, default=10,
                         help="how many files of lowest branch coverage to list")
