@@ -117,6 +117,7 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
 | worst setup slack, route unit with the allocator, large build, slow corner | at least 0 at 3.0 ns | +84 ps by the layout estimate, +112 ps by ideal-clock timing (213,069 cells) | `make synth-units SYN_UNITS=gbl_route_unit` |
 | member remove in a 4,096-bucket group of 512 members under full lookup load | within the specification's bound (427,008 clocks) | 136,385 clocks | `make test-long` (`top large group_remove_bound`) |
 | initialization after reset | none set | 2,089 clocks (large), 2,083 (small) | `make test` (every top-level log) |
+| line and branch coverage of `rtl/` with the listed exclusions, checkers' cover points | 90 %, 90 %, every point | 99.3 % of lines, 97.6 % of branches, 17 of 17 points, on commit 61c9c51 | `make test` |
 | worst setup slack, long-prefix unit alone, slow corner | at least 0 at 3.0 ns | +801 ps (large), +795 ps (small), estimate without layout | the synthesis script of `make synth-units`, run for this unit alone |
 | bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 122.2 (all 262,144 placed, 10,000 sampled lookups matching the model); the small build's 16K load gives 125.7; misses, see the known issues | `make measure` (`top large measure_bits`, `top small measure_bits`) |
 | stated load of the small build (16K IPv4, 4K IPv6, 2K host), random order, then a lookup of every route | all placed and found | 22,528 of 22,528 placed, every lookup matching the model, fullest pool 70 % | `make measure` (`top small measure_capacity`) |
@@ -222,16 +223,8 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   newest command in flight. No concurrent assertion states it, and the
   route engine's checker asserts only that no walk is used after a row it
   read was rewritten.
-- Coverage is measured by `make coverage` but is not part of CI. Building the
-  test stage with coverage adds 7 to 14 CPU-minutes by measurement, which
-  would take CI over its budget of 100 CPU-minutes. `make coverage` on the tree
-  before this change set (commit 9a9a26e) gave 99.4 % of lines and 97.6 % of
-  branches with the exclusions of `dv/coverage_waivers.tsv` (95.2 % and
-  95.9 % with only the checkers left out), and 15 of 16 cover points. The
-  missed point, a parity error in a backup's next-hop word, is reached by the
-  new `top small lookup_parity_nexthop`. The figure has not been taken again
-  on this tree. Verilator records no hit for a branch of the form
-  `if (...) return ...;`, so seven such lines are excluded with that reason.
+- Verilator records no hit for a branch of the form `if (...) return ...;`,
+  so seven such lines are left out of the coverage figures with that reason.
 - Place and route, equivalence checking and gate-level simulation (`make pnr`)
   are not built. The synthesis slack figures are estimates without layout.
 - The synthesis library for the RAM macros exists only at the typical corner,
@@ -240,13 +233,23 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   outside CI.
 - Verilator 5.052 misjudges some assertions on nets declared inside generate
   blocks, so several checkers assert on ports and flops only.
-- CI takes longer than its ten-minute aim. A run of `.ci/run` in a fresh
-  clone with an empty HOME on 8 cores, on commit a2864f0 with the machine
-  otherwise idle, took 12.2 minutes of wall time and 80.5 CPU-minutes: 372
-  tests passed with none failed, all five formal tasks passed, and all 29
-  mutant rows passed (25 killed, 2 proved, 2 waived). The C++ compile of the two top-level
-  testbenches is the largest single cost, because Verilator flattens the
-  design and the tests into one module.
+- CI has not been run whole since coverage joined the test stage. The last
+  run of `.ci/run` in a fresh clone with an empty HOME on 8 cores, on commit
+  a2864f0 with the machine otherwise idle, took 12.2 minutes of wall time and
+  80.5 CPU-minutes: 372 tests passed with none failed, all five formal tasks
+  passed, and all 29 mutant rows passed (25 killed, 2 proved, 2 waived). The
+  test stage alone (`make test JOBS=4` with an empty compiler cache, on a
+  machine shared with other builds) took 64.6 CPU-minutes without coverage on
+  commit e36d8b7 and 76.4 with coverage on commit 61c9c51: 45.3 in the
+  builds, 30.8 in the runs and 0.2 in the coverage check. Coverage thus adds
+  about 12 CPU-minutes, and row 31 about 1.3, while the proof of row 27 costs
+  about as much as the simulation it replaced. That puts a whole run near
+  94 CPU-minutes against a budget of 110, an estimate and not a measurement.
+  `.ci/run` now prints each stage's CPU time. The C++ compile of the two
+  top-level testbenches is the largest single cost (13 CPU-minutes each with
+  coverage), because Verilator flattens the design and the tests into one
+  module. The testbench files are built without coverage counters, which
+  leaves about 4 % less C++ in the top-level build.
 - The allocator bench's `small random.1` run (`+BUSY=2`) draws its background
   lookup load from another random stream since the bench's helpers moved into
   a class, so it makes 1,857 allocations where it made 1,851. It passes.
