@@ -242,9 +242,10 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   machine shared with other builds) took 64.6 CPU-minutes without coverage on
   commit e36d8b7 and 76.4 with coverage on commit 61c9c51: 45.3 in the
   builds, 30.8 in the runs and 0.2 in the coverage check. Coverage thus adds
-  about 12 CPU-minutes, and row 31 about 1.3, while the proof of row 27 costs
-  about as much as the simulation it replaced. That puts a whole run near
-  94 CPU-minutes against a budget of 110, an estimate and not a measurement.
+  about 12 CPU-minutes, row 31 about 1.3, and the proof of row 27 (78
+  CPU-seconds) about 0.5 more than the simulation it replaced (49). That puts
+  a whole run near 94 CPU-minutes against a budget of 110, an estimate and not
+  a measurement.
   `.ci/run` now prints each stage's CPU time. The C++ compile of the two
   top-level testbenches is the largest single cost (13 CPU-minutes each with
   coverage), because Verilator flattens the design and the tests into one
