@@ -111,6 +111,27 @@ def build_slot():
         time.sleep(5)
 
 
+def call(cmd, log, timeout=None, env=None):
+    """Run cmd with its output in log; return its exit code, or "timeout", and its CPU seconds."""
+    with open(log, "w") as handle:
+        process = subprocess.Popen(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, env=env)
+    deadline = time.time() + timeout if timeout else None
+    # wait4 gives the user and system time of the process and of all it waited for
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            code = os.waitstatus_to_exitcode(status)
+            break
+        if deadline and time.time() > deadline:
+            process.kill()
+            pid, status, usage = os.wait4(process.pid, 0)
+            code = "timeout"
+            break
+        time.sleep(0.2)
+    process.returncode = code
+    return code, usage.ru_utime + usage.ru_stime
+
+
 def build(bench, top, sources, build_name, out_dir, coverage, subset=None, cxx_opt=None):
     mdir = os.path.join(out_dir, f"{bench}_{build_name}")
     cmd = [SIM, "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
@@ -119,7 +140,7 @@ def build(bench, top, sources, build_name, out_dir, coverage, subset=None, cxx_o
            "-Idv/top", "-I" + os.path.dirname(sources[0]),
            *sources, "--top-module", top, "-Mdir", mdir, "-o", "sim"]
     if coverage:
-        cmd += ["--coverage-line", "--coverage-user"]
+        cmd += ["--coverage-line", "--coverage-user", os.path.join(REPO, "dv/tb_coverage.vlt")]
     # A subset build holds only the named tests; the bench leaves the others out
     if subset is not None:
         os.makedirs(mdir, exist_ok=True)
@@ -139,13 +160,11 @@ def build(bench, top, sources, build_name, out_dir, coverage, subset=None, cxx_o
     slot = build_slot() if bench == "top" else None
     started = time.time()
     try:
-        with open(log, "w") as handle:
-            status = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                    env=compiler_cache())
+        code, cpu = call(cmd, log, env=compiler_cache())
     finally:
         if slot:
             slot.close()
-    return status.returncode == 0, os.path.join(mdir, "sim"), log, time.time() - started
+    return code == 0, os.path.join(mdir, "sim"), log, time.time() - started, cpu
 
 
 def run(binary, bench, build_name, test, label, args, out_dir, timeout, seed):
@@ -154,16 +173,10 @@ def run(binary, bench, build_name, test, label, args, out_dir, timeout, seed):
     cmd = [binary, f"+TEST={test}", f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
            f"+verilator+coverage+file+{coverage}", f"+BUILD_DIR={out_dir}", *args]
     started = time.time()
-    try:
-        with open(log, "w") as handle:
-            status = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-        code = status.returncode
-    except subprocess.TimeoutExpired:
-        code = "timeout"
+    code, cpu = call(cmd, log, timeout=timeout)
     text = open(log, errors="replace").read()
     passed = code == 0 and "TEST PASSED" in text
-    return passed, code, time.time() - started, log
+    return passed, code, time.time() - started, log, cpu
 
 
 def main():
@@ -174,7 +187,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=2400)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and cover-point coverage")
+    parser.add_argument("--coverage-check", action="store_true",
+                        help="build with coverage, then check the merged data with dv/coverage.py; "
+                             "the check counts as one more test in the closing count")
     parser.add_argument("--root", default=REPO, help="tree holding rtl/ and dv/")
     parser.add_argument("--only", action="append", help="bench:build:test")
     parser.add_argument("--lists", default="tests*.list",
@@ -187,6 +204,11 @@ def main():
     ROOT = os.path.abspath(options.root)
     # Builds and runs work in ROOT, so a relative output folder is taken from here
     options.out = os.path.abspath(options.out)
+    options.coverage = options.coverage or options.coverage_check
+    # Data and logs of an earlier run must not count towards this run's check
+    if options.coverage_check:
+        for stale in ("logs", "coverage"):
+            shutil.rmtree(os.path.join(options.out, stale), ignore_errors=True)
     os.makedirs(os.path.join(options.out, "logs"), exist_ok=True)
     os.makedirs(os.path.join(options.out, "coverage"), exist_ok=True)
 
@@ -231,13 +253,15 @@ def main():
                               options.cxx_opt): (bench, build_name)
               for bench, build_name in targets}
     running = {}
+    cpu = {"builds": 0.0, "runs": 0.0}
     for job in concurrent.futures.as_completed(builds):
         bench, build_name = builds[job]
-        ok, binary, log, seconds = job.result()
+        ok, binary, log, seconds, build_cpu = job.result()
+        cpu["builds"] += build_cpu
         if not ok:
             print(f"BUILD FAILED {bench} {build_name}: see {log}", flush=True)
         else:
-            print(f"BUILT {bench} {build_name} ({seconds:.0f} s)", flush=True)
+            print(f"BUILT {bench} {build_name} ({seconds:.0f} s, {build_cpu:.0f} CPU-s)", flush=True)
         for run_build, test, args, label in plan[bench][2]:
             if run_build != build_name:
                 continue
@@ -251,7 +275,8 @@ def main():
 
     for job in concurrent.futures.as_completed(running):
         key = running[job]
-        ok, code, seconds, log = job.result()
+        ok, code, seconds, log, run_cpu = job.result()
+        cpu["runs"] += run_cpu
         name = " ".join(key)
         if ok:
             passed.append(key)
@@ -287,6 +312,26 @@ def main():
     for line in measured:
         print("measured " + line.rstrip())
 
+    # The coverage check is one more test, so a miss fails the stage and the count
+    if options.coverage_check and (passed or failed or known_hits):
+        report = os.path.join(options.out, "coverage_report.txt")
+        code, cpu["coverage check"] = call([sys.executable, os.path.join(REPO, "dv/coverage.py"),
+                                            options.out], report)
+        lines = open(report, errors="replace").read().splitlines()
+        # Per-file rows stay in the report; totals, misses and the verdict are printed
+        start = next((index for index, text in enumerate(lines) if text.startswith("total ")), 0)
+        for text in lines[start:]:
+            print(f"coverage: {text}")
+        key = ("coverage", "check")
+        if code == 0:
+            passed.append(key)
+            print(f"PASS coverage check ({report})")
+        else:
+            verdict = lines[-1] if lines else f"dv/coverage.py exited {code}"
+            verdict = verdict.removeprefix("coverage check failed: ")
+            failed.append((key, f"{verdict}, see {report}"))
+            print(f"FAIL coverage check: {verdict}")
+
     for key, why in failed:
         print(f"failed: {' '.join(key)}: {why}")
     for key in fixed:
@@ -297,7 +342,8 @@ def main():
         print("no test matched the selection")
         print("0 passed, 1 failed")
         return 1
-    print(f"test stage wall time {time.time() - started:.0f} s")
+    print(f"test stage wall time {time.time() - started:.0f} s, CPU time "
+          + ", ".join(f"{part} {seconds:.0f} s" for part, seconds in cpu.items()))
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 

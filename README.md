@@ -65,11 +65,18 @@ Software uses `include/gbl_regs.h`.
 ## Building and testing
 
 The test command is `make test`. It builds every testbench with Verilator once
-per build and runs every test of `dv/unit/*/tests.list` and
-`dv/top/tests*.list`, and it ends with a line `N passed, N failed`. `.ci/run`
-installs what is missing and runs `make lint`, `make elab`, `make test`,
-`make formal` and `make mutants`, prints each stage's wall time, and repeats the test count as
-its last line. The runner compiles through ccache when it is installed, and at
+per build, with line, branch and cover-point coverage on, and runs every test
+of `dv/unit/*/tests.list` and `dv/top/tests*.list`. Then `dv/coverage.py`
+merges the data of every run and checks it: at least 90 % of the lines and
+90 % of the branches of `rtl/`, with the exclusions and their reasons in
+`dv/coverage_waivers.tsv`, and every cover point of the test plan hit. The
+coverage check counts as one more test, so a miss fails the stage and shows as
+`FAIL coverage check` and as one failed test in the closing line
+`N passed, N failed`. The per-file figures go to `build/sim/coverage_report.txt`.
+`.ci/run` installs what is missing and runs `make lint`, `make elab`,
+`make test`, `make formal` and `make mutants`, prints each stage's wall and
+CPU time, and at its end repeats the coverage verdict and then the test count
+as its last line. The runner compiles through ccache when it is installed, and at
 most one top-level compile per 8 GB of memory runs at a time on the machine.
 Every test of a testbench starts in a process of its own, because Verilator
 inlines every task into its caller, and for the same reason the unit benches
@@ -83,13 +90,13 @@ names.
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the large, small and formal builds; waivers with reasons in `rtl/lint/gbl_waivers.vlt` |
-| `make test` | unit and top-level tests, directed and random on fixed seeds, from a random initial state, with every bound checker |
+| `make test` | unit and top-level tests, directed and random on fixed seeds, from a random initial state, with every bound checker, then the coverage check |
 | `make elab` | synthesis reads each shipped build whole and refuses latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs and bounded checks of the formal build (`formal/`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` |
 | `make test-long` | the runs of `dv/top/long.list` and `dv/unit/*/long.list` (outside CI): top-level runs of a minute or more, the large-build runs of the dependent-route and aging-scan tests, the allocator's large-build runs and the formal-size runs of the unit benches |
 | `make measure` | long loads through the command port that measure memory per prefix, capacity and the update rate (outside CI) |
-| `make coverage` | line and branch coverage of `rtl/` and the checkers' cover points over every test, against 90 % (outside CI) |
+| `make coverage` | the same as `make test` |
 | `make synth-units`, `make synth` | synthesis and timing at the slow corner, per unit and whole |
 | `make test-sim2` | five top-level tests in the second simulator (outside CI) |
 
@@ -110,6 +117,7 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
 | worst setup slack, route unit with the allocator, large build, slow corner | at least 0 at 3.0 ns | +84 ps by the layout estimate, +112 ps by ideal-clock timing (213,069 cells) | `make synth-units SYN_UNITS=gbl_route_unit` |
 | member remove in a 4,096-bucket group of 512 members under full lookup load | within the specification's bound (427,008 clocks) | 136,385 clocks | `make test-long` (`top large group_remove_bound`) |
 | initialization after reset | none set | 2,089 clocks (large), 2,083 (small) | `make test` (every top-level log) |
+| line and branch coverage of `rtl/` with the listed exclusions, checkers' cover points | 90 %, 90 %, every point | 99.3 % of lines, 97.6 % of branches, 17 of 17 points, on commit 61c9c51 | `make test` |
 | worst setup slack, long-prefix unit alone, slow corner | at least 0 at 3.0 ns | +801 ps (large), +795 ps (small), estimate without layout | the synthesis script of `make synth-units`, run for this unit alone |
 | bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 122.2 (all 262,144 placed, 10,000 sampled lookups matching the model); the small build's 16K load gives 125.7; misses, see the known issues | `make measure` (`top large measure_bits`, `top small measure_bits`) |
 | stated load of the small build (16K IPv4, 4K IPv6, 2K host), random order, then a lookup of every route | all placed and found | 22,528 of 22,528 placed, every lookup matching the model, fullest pool 70 % | `make measure` (`top small measure_capacity`) |
@@ -178,14 +186,23 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   bad-record report moved to `gbl_node_alloc_report`), `gbl_group_bucket`
   (572), `gbl_group_control` (585) and `gbl_long_prefix_engine` (595) sit
   just under the 600-line guide.
-- Two mutants are waived with their reasons in `dv/mutants/waivers.tsv`.
+- One mutant is waived with its reason in `dv/mutants/waivers.tsv`.
   Row 9 changes only a value that the read pointer never selects. Its proof
   (`make mutant-proofs`, Yosys's equiv passes matching both netlists signal by
   signal) closed in 1,943 s on a loaded machine, too long for the per-landing
-  run, so CI keeps the waiver. Row 27 changes the reset value of a register
-  that every region check loads before reading it, and has no proof yet.
-  Rows 7 and 23 are proved equivalent in every mutation run, row 7 by the
-  equiv passes and row 23 by eqy.
+  run, so CI keeps the waiver. Rows 7, 23 and 27 are proved equivalent on the
+  small build in every mutation run, row 7 by the equiv passes and rows 23 and
+  27 by eqy. Row 27 changes the reset value of a register that every region
+  check loads before reading it. Its proof leaves the region unit's state
+  machine unmatched, so that PDR finds the invariant from the reset state, and
+  replaces the record RAM by one whose read data is an input shared by both
+  designs while every RAM input is proved equal. It closed in 178 s of wall
+  time and 78 CPU-seconds on a loaded machine.
+- The mutant table has 30 rows. Row 18 had left it before this tree, and row
+  31 was drawn later from the same unit (`draw_mutants.py --fill 30`) with
+  the kind that brings the table nearest to half control logic. It is killed
+  by `route_engine small random`. The table holds 18 rows of control logic and
+  12 of data logic, because the first draws chose the kind per unit.
 - `make formal` proves two of the requirements' five properties without a
   depth limit and checks two more to a bounded depth, at unit level on the
   formal build. One result per key in order is proved on the admission unit
@@ -205,16 +222,8 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   newest command in flight. No concurrent assertion states it, and the
   route engine's checker asserts only that no walk is used after a row it
   read was rewritten.
-- Coverage is measured by `make coverage` but is not part of CI. Building the
-  test stage with coverage adds 7 to 14 CPU-minutes by measurement, which
-  would take CI over its budget of 100 CPU-minutes. `make coverage` on the tree
-  before this change set (commit 9a9a26e) gave 99.4 % of lines and 97.6 % of
-  branches with the exclusions of `dv/coverage_waivers.tsv` (95.2 % and
-  95.9 % with only the checkers left out), and 15 of 16 cover points. The
-  missed point, a parity error in a backup's next-hop word, is reached by the
-  new `top small lookup_parity_nexthop`. The figure has not been taken again
-  on this tree. Verilator records no hit for a branch of the form
-  `if (...) return ...;`, so seven such lines are excluded with that reason.
+- Verilator records no hit for a branch of the form `if (...) return ...;`,
+  so seven such lines are left out of the coverage figures with that reason.
 - Place and route, equivalence checking and gate-level simulation (`make pnr`)
   are not built. The synthesis slack figures are estimates without layout.
 - The synthesis library for the RAM macros exists only at the typical corner,
@@ -223,13 +232,24 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   outside CI.
 - Verilator 5.052 misjudges some assertions on nets declared inside generate
   blocks, so several checkers assert on ports and flops only.
-- CI takes longer than its ten-minute aim. A run of `.ci/run` in a fresh
-  clone with an empty HOME on 8 cores, on commit a2864f0 with the machine
-  otherwise idle, took 12.2 minutes of wall time and 80.5 CPU-minutes: 372
-  tests passed with none failed, all five formal tasks passed, and all 29
-  mutant rows passed (25 killed, 2 proved, 2 waived). The C++ compile of the two top-level
-  testbenches is the largest single cost, because Verilator flattens the
-  design and the tests into one module.
+- CI has not been run whole since coverage joined the test stage. The last
+  run of `.ci/run` in a fresh clone with an empty HOME on 8 cores, on commit
+  a2864f0 with the machine otherwise idle, took 12.2 minutes of wall time and
+  80.5 CPU-minutes: 372 tests passed with none failed, all five formal tasks
+  passed, and all 29 mutant rows passed (25 killed, 2 proved, 2 waived). The
+  test stage alone (`make test JOBS=4` with an empty compiler cache, on a
+  machine shared with other builds) took 64.6 CPU-minutes without coverage on
+  commit e36d8b7 and 76.4 with coverage on commit 61c9c51: 45.3 in the
+  builds, 30.8 in the runs and 0.2 in the coverage check. Coverage thus adds
+  about 12 CPU-minutes, row 31 about 1.3, and the proof of row 27 (78
+  CPU-seconds) about 0.5 more than the simulation it replaced (49). That puts
+  a whole run near 94 CPU-minutes against a budget of 110, an estimate and not
+  a measurement.
+  `.ci/run` now prints each stage's CPU time. The C++ compile of the two
+  top-level testbenches is the largest single cost (13 CPU-minutes each with
+  coverage), because Verilator flattens the design and the tests into one
+  module. The testbench files are built without coverage counters, which
+  leaves about 4 % less C++ in the top-level build.
 - The allocator bench's `small random.1` run (`+BUSY=2`) draws its background
   lookup load from another random stream since the bench's helpers moved into
   a class, so it makes 1,857 allocations where it made 1,851. It passes.
