@@ -180,6 +180,8 @@ package gbl_image_pkg;
 
     function int unsigned alloc_entries(input int unsigned count);
       int unsigned first;
+      // A result array starts on a word, so an array prefix part's bit 0 is clear
+      if (next_entry % 2 != 0) next_entry++;
       first = next_entry;
       next_entry += count;
       if (next_entry > 2 * ResultWords) begin
