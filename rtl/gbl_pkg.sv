@@ -106,12 +106,14 @@ package gbl_pkg;
   localparam int unsigned V6Pad = V6Levels * Stride - V6AddrWidth;
   localparam int unsigned TrieKeyWidth = Levels * Stride;
 
+  // A full node's low LeafWidth bits are its prefix part, laid out as a leaf
+  // and in either leaf form
   typedef struct packed {
     logic [ChildBits-1:0]      child_bitmap;
-    logic [InternalBits-1:0]   internal_bitmap;
-    logic [ResultPtrWidth-1:0] result_base;
     logic [NodePtrWidth-1:0]   child_base;
     logic                      child_leaf;
+    logic [InternalBits-1:0]   internal_bitmap;
+    logic [ResultPtrWidth-1:0] result_base;
   } gbl_node_t;
 
   typedef struct packed {
@@ -379,12 +381,16 @@ package gbl_pkg;
     logic [15:0] crc16;
   } gbl_hash_t;
 
+  // A hit in the array form gives result_ptr and one in the inline form gives
+  // fwd; at most one of the two is set
   typedef struct packed {
     logic                      bad_vrf;
     logic                      perr;
     logic                      hit;
+    logic                      inline_hit;
     logic [LenWidth-1:0]       match_len;
     logic [ResultPtrWidth-1:0] result_ptr;
+    gbl_fwd_t                  fwd;
   } gbl_walk_res_t;
 
   typedef struct packed {

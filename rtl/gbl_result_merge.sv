@@ -1,7 +1,8 @@
 // Result merge: picks the winning match and decodes its forwarding index
 //
 // In clock 35 we rank the walk, the long-prefix results and the earlier trap
-// state, and read the result memory only when the trie's match will be used.
+// state, and read the result memory only when the trie's match will be used and
+// is in the array form. An inline match carries its own forwarding index.
 // Every other outcome is settled in that clock and waits two clocks beside the
 // read. In clock 37 the result word is parity-checked, its entry is chosen and
 // decoded, and the context leaves registered in clock 38.
@@ -72,7 +73,9 @@ module gbl_result_merge
   logic [ResultWordWidth-1:0] arb_sram_wdata;
   logic [ResultWordWidth-1:0] sram_arb_rdata;
 
-  // The trie's entry is needed only when nothing ahead of it in the ranking applies
+  // The trie's entry is needed only when nothing ahead of it in the ranking
+  // applies. An inline hit reads nothing, so a bad word it does not use can't
+  // trap it, and the port is left to maintenance.
   assign walk_arb_req_c35 = walk_valid_i && (ctx_i.action == ActForward) &&
       !walk_res_i.bad_vrf && !walk_res_i.perr && !lp_res_i.perr &&
       !lp_res_i.host_hit && !lp_res_i.ternary_hit && walk_res_i.hit;
@@ -138,6 +141,8 @@ module gbl_result_merge
       rank_ctx_c35 = route_ctx(ctx_i, lp_res_i.host_fwd, SrcHost, HostLen);
     end else if (lp_res_i.ternary_hit) begin
       rank_ctx_c35 = route_ctx(ctx_i, lp_res_i.ternary_fwd, SrcTernary, lp_res_i.ternary_len);
+    end else if (walk_res_i.inline_hit) begin
+      rank_ctx_c35 = route_ctx(ctx_i, walk_res_i.fwd, SrcTrie, walk_res_i.match_len);
     end else if (walk_res_i.hit) begin
       // The index arrives in clock 37, only the match is known here
       rank_ctx_c35.match_src = SrcTrie;

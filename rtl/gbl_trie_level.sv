@@ -4,8 +4,10 @@
 // request clock (c0), the key's bit masks for this level are built in c1, and
 // in c2 the row comes back and we check parity, update the best match and
 // compute the next level's row. Only the child count and base add sit in c2's
-// long path, and the result address of the best match is left for the end of
-// the walk.
+// long path. The best match's bitmap is kept masked to the bits below its
+// position, so the end of the walk only counts it. A node's or leaf's prefix
+// part in the inline form has its entries compared with path positions built in
+// c1, and its hit carries the forwarding index in the bitmap's place.
 module gbl_trie_level
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -35,10 +37,10 @@ module gbl_trie_level
     input logic [       RowBits-1:0] lk_row_i,
     input logic [      KeyWidth-1:0] lk_key_i,
     input logic                      best_hit_i,
+    input logic                      best_inline_i,
     input logic [      LenWidth-1:0] best_len_i,
     input logic [     MatchBits-1:0] best_bitmap_i,
     input logic [ResultPtrWidth-1:0] best_base_i,
-    input logic [      PosWidth-1:0] best_pos_i,
 
     // Bank word, two clocks after the request
     input logic [RowWidth-1:0] sram_rdata_i,
@@ -58,16 +60,17 @@ module gbl_trie_level
     output logic [   NextRowBits-1:0] lk_row_o,
     output logic [   KeyOutWidth-1:0] lk_key_o,
     output logic                      best_hit_o,
+    output logic                      best_inline_o,
     output logic [      LenWidth-1:0] best_len_o,
     output logic [     MatchBits-1:0] best_bitmap_o,
-    output logic [ResultPtrWidth-1:0] best_base_o,
-    output logic [      PosWidth-1:0] best_pos_o
+    output logic [ResultPtrWidth-1:0] best_base_o
 );
 
   localparam logic [LenWidth-1:0] V4LevelLen = LenWidth'(Level * Stride - V4Pad);
   localparam logic [LenWidth-1:0] V6LevelLen = LenWidth'(Level * Stride - V6Pad);
   localparam bit V4Last = (Level == V4Levels - 1);
   localparam bit V6Last = (Level == V6Levels - 1);
+  localparam int unsigned PathPositions = Stride + 1;
 
   // State that rides with every lookup
   typedef struct packed {
@@ -75,10 +78,10 @@ module gbl_trie_level
     logic                      bad_vrf;
     logic                      perr;
     logic                      hit;
+    logic                      is_inline;
     logic [LenWidth-1:0]       len;
     logic [MatchBits-1:0]      bitmap;
     logic [ResultPtrWidth-1:0] base;
-    logic [PosWidth-1:0]       pos;
   } lookup_t;
 
   // Internal-bitmap position of the first len bits of a chunk
@@ -103,30 +106,38 @@ module gbl_trie_level
   logic      [     ChildBits-1:0] below_mask_c1;
   logic      [     ChildBits-1:0] child_mask_c1;
   logic      [  InternalBits-1:0] path_mask_c1;
+  logic      [  InternalBits-1:0] path_below_c1;
 
   logic                           valid_c2;
   logic                           active_c2;
   logic                           leaf_c2;
   logic                           half_c2;
   logic      [       RowBits-1:0] row_c2;
-  logic      [        Stride-1:0] chunk_c2;
   logic      [     ChildBits-1:0] below_mask_c2;
   logic      [     ChildBits-1:0] child_mask_c2;
   logic      [  InternalBits-1:0] path_mask_c2;
+  logic      [  InternalBits-1:0] path_below_c2;
 
   gbl_node_t                      node_c2;
   logic      [     HalfWidth-1:0] half_word_c2;
-  gbl_leaf_t                      leaf_word_c2;
+  logic      [     LeafWidth-1:0] prefix_word_c2;
+  gbl_leaf_t                      prefix_c2;
   logic                           parity_bad_c2;
   logic                           last_c2;
   logic      [  InternalBits-1:0] internal_c2;
   logic      [ResultPtrWidth-1:0] result_base_c2;
   logic      [  InternalBits-1:0] path_hits_c2;
   logic      [        Stride-1:0] segment_hit_c2;
+  logic      [        Stride-1:0] longer_hit_c2;
+  logic      [  InternalBits-1:0] inner_count_c2;
   logic      [      LenWidth-1:0] inner_len_c2;
-  logic      [      PosWidth-1:0] inner_pos_c2;
   logic                           child_hit_c2;
   logic                           full_hit_c2;
+  logic                           inline_c2;
+  logic                           inline_hit_c2;
+  logic      [      LenWidth-1:0] inline_len_c2;
+  logic      [     MatchBits-1:0] inline_bitmap_c2;
+  logic                           array_match_c2;
   logic                           match_c2;
   logic                           descend_c2;
   logic      [     ChildBits-1:0] child_count_bits_c2;
@@ -139,14 +150,14 @@ module gbl_trie_level
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    lookup_c0.family  = lk_family_i;
-    lookup_c0.bad_vrf = lk_bad_vrf_i;
-    lookup_c0.perr    = lk_perr_i;
-    lookup_c0.hit     = best_hit_i;
-    lookup_c0.len     = best_len_i;
-    lookup_c0.bitmap  = best_bitmap_i;
-    lookup_c0.base    = best_base_i;
-    lookup_c0.pos     = best_pos_i;
+    lookup_c0.family    = lk_family_i;
+    lookup_c0.bad_vrf   = lk_bad_vrf_i;
+    lookup_c0.perr      = lk_perr_i;
+    lookup_c0.hit       = best_hit_i;
+    lookup_c0.is_inline = best_inline_i;
+    lookup_c0.len       = best_len_i;
+    lookup_c0.bitmap    = best_bitmap_i;
+    lookup_c0.base      = best_base_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -184,12 +195,16 @@ module gbl_trie_level
     below_mask_c1 = '0;
     child_mask_c1 = '0;
     path_mask_c1  = '0;
+    path_below_c1 = '0;
     for (int unsigned child = 0; child < ChildBits; child++) begin
       below_mask_c1[child] = child < 32'(chunk_c1);
       child_mask_c1[child] = child == 32'(chunk_c1);
     end
     for (int unsigned len = 0; len < Stride; len++) begin
       path_mask_c1[InternalIdxWidth'(path_position(len, chunk_c1))] = 1'b1;
+      for (int unsigned offset = 0; offset < (1 << len); offset++) begin
+        path_below_c1[(1<<len)-1+offset] = offset < 32'(chunk_c1 >> (Stride - len));
+      end
     end
   end
 
@@ -214,10 +229,10 @@ module gbl_trie_level
       leaf_c2       <= leaf_c1;
       half_c2       <= half_c1;
       row_c2        <= row_c1;
-      chunk_c2      <= chunk_c1;
       below_mask_c2 <= below_mask_c1;
       child_mask_c2 <= child_mask_c1;
       path_mask_c2  <= path_mask_c1;
+      path_below_c2 <= path_below_c1;
     end
   end
 
@@ -229,12 +244,14 @@ module gbl_trie_level
   assign node_c2 = gbl_node_t'(sram_rdata_i[NodeWidth-1:0]);
   assign half_word_c2 = half_c2 ? sram_rdata_i[2*HalfWidth-1:HalfWidth]
                                 : sram_rdata_i[HalfWidth-1:0];
-  assign leaf_word_c2 = gbl_leaf_t'(half_word_c2[LeafWidth-1:0]);
+  assign prefix_word_c2 = leaf_c2 ? half_word_c2[LeafWidth-1:0] :
+      {node_c2.internal_bitmap, node_c2.result_base};
+  assign prefix_c2 = gbl_leaf_t'(prefix_word_c2);
   assign parity_bad_c2 = leaf_c2 ? ^half_word_c2 : ^sram_rdata_i;
 
   assign last_c2 = lookup_c2.family ? V6Last : V4Last;
-  assign internal_c2 = leaf_c2 ? leaf_word_c2.internal_bitmap : node_c2.internal_bitmap;
-  assign result_base_c2 = leaf_c2 ? leaf_word_c2.result_base : node_c2.result_base;
+  assign internal_c2 = prefix_c2.internal_bitmap;
+  assign result_base_c2 = prefix_c2.result_base;
 
   // Longest prefix inside the node
   assign path_hits_c2 = internal_c2 & path_mask_c2;
@@ -245,37 +262,126 @@ module gbl_trie_level
 
   always_comb begin
     inner_len_c2 = '0;
-    inner_pos_c2 = '0;
     for (int unsigned len = 0; len < Stride; len++) begin
       if (segment_hit_c2[len]) begin
         inner_len_c2 = (lookup_c2.family ? V6LevelLen : V4LevelLen) + LenWidth'(len);
-        inner_pos_c2 = path_position(len, chunk_c2);
       end
     end
   end
 
-  // Child bit, which is a full-length prefix at the family's last level
-  assign child_hit_c2 = |(node_c2.child_bitmap & child_mask_c2);
-  assign full_hit_c2 = last_c2 && !leaf_c2 && child_hit_c2;
+  // Internal bits counted for the longest hit: all of every shorter segment
+  // and, in its own segment, those below the key's position
+  for (genvar len = 0; len < Stride; len++) begin : g_count_mask
+    if (len + 1 < Stride) begin : g_below_top
+      assign longer_hit_c2[len] = |segment_hit_c2[Stride-1:len+1];
+    end else begin : g_top
+      assign longer_hit_c2[len] = 1'b0;
+    end
+    assign inner_count_c2[(2**len)-1+:2**len] = internal_c2[(2**len)-1+:2**len] &
+        ({(2 ** len) {longer_hit_c2[len]}} |
+         ({(2 ** len) {segment_hit_c2[len]}} & path_below_c2[(2**len)-1+:2**len]));
+  end
 
-  assign match_c2 = active_c2 && !parity_bad_c2 && (full_hit_c2 || (|segment_hit_c2));
+  // Child bit, which is a full-length prefix at the family's last level
+  // unless the prefix part is inline
+  assign child_hit_c2 = |(node_c2.child_bitmap & child_mask_c2);
+  assign full_hit_c2  = last_c2 && !leaf_c2 && !inline_c2 && child_hit_c2;
+
+  // Inline prefix part: every entry is compared with the path position of
+  // each length, and the last entry that matches is the longest
+  if (InlineLeaves) begin : g_inline
+    logic             [PathPositions-1:0][InlinePosWidth-1:0] path_pos_c1;
+    logic             [PathPositions-1:0][InlinePosWidth-1:0] path_pos_c2;
+    gbl_leaf_inline_t                                         inline_word_c2;
+    logic             [     LenWidth-1:0]                     level_len_c2;
+    logic             [     LenWidth-1:0]                     full_len_c2;
+    logic             [  InlineSlots-1:0]                     entry_hit_c2;
+    logic             [  InlineSlots-1:0][      LenWidth-1:0] entry_len_c2;
+    logic                                                     unused_zero_bit;
+
+    always_comb begin
+      for (int unsigned len = 0; len < Stride; len++) begin
+        path_pos_c1[len] = InlinePosWidth'(path_position(len, chunk_c1));
+      end
+      path_pos_c1[Stride] = InlinePosWidth'(InlineFullPos) + InlinePosWidth'(chunk_c1);
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (active_c1) begin
+        path_pos_c2 <= path_pos_c1;
+      end
+    end
+
+    assign inline_word_c2 = gbl_leaf_inline_t'(prefix_word_c2[LeafInlineWidth-1:0]);
+    assign inline_c2 = inline_word_c2.is_inline;
+
+    // Bit 1 only keeps the word apart from an allocator free record
+    assign unused_zero_bit = inline_word_c2.zero;
+
+    assign level_len_c2 = lookup_c2.family ? V6LevelLen : V4LevelLen;
+    assign full_len_c2 = lookup_c2.family ? LenWidth'(V6AddrWidth) : LenWidth'(V4AddrWidth);
+
+    // A full-length position counts only on the family's last level
+    for (genvar slot = 0; slot < InlineSlots; slot++) begin : g_slot
+      logic [PathPositions-1:0] same_c2;
+
+      for (genvar len = 0; len < PathPositions; len++) begin : g_len
+        assign same_c2[len] = inline_word_c2.entry[slot].pos == path_pos_c2[len];
+      end
+
+      assign entry_hit_c2[slot] = (32'(inline_word_c2.count) > slot) &&
+          ((|same_c2[Stride-1:0]) || (last_c2 && same_c2[Stride]));
+
+      always_comb begin
+        entry_len_c2[slot] = full_len_c2;
+        for (int unsigned len = 0; len < Stride; len++) begin
+          if (same_c2[len]) entry_len_c2[slot] = level_len_c2 + LenWidth'(len);
+        end
+      end
+    end
+
+    always_comb begin
+      inline_hit_c2 = 1'b0;
+      inline_len_c2 = '0;
+      inline_bitmap_c2 = '0;
+      for (int unsigned slot = 0; slot < InlineSlots; slot++) begin
+        if (entry_hit_c2[slot]) begin
+          inline_hit_c2 = inline_c2;
+          inline_len_c2 = entry_len_c2[slot];
+          inline_bitmap_c2 = MatchBits'(inline_word_c2.entry[slot].fwd);
+        end
+      end
+    end
+  end else begin : g_array_only
+    assign inline_c2 = 1'b0;
+    assign inline_hit_c2 = 1'b0;
+    assign inline_len_c2 = '0;
+    assign inline_bitmap_c2 = '0;
+  end
+
+  // A bad word may still update the best match, because the parity flag that
+  // rides beside it traps the lookup. That keeps the parity tree off the
+  // select of the best-match lanes.
+  assign array_match_c2 = !inline_c2 && (full_hit_c2 || (|segment_hit_c2));
+  assign match_c2 = active_c2 && (array_match_c2 || inline_hit_c2);
   assign descend_c2 = active_c2 && !parity_bad_c2 && !leaf_c2 && !last_c2 && child_hit_c2;
 
   always_comb begin
     lookup_next_c2      = lookup_c2;
     lookup_next_c2.perr = lookup_c2.perr || (active_c2 && parity_bad_c2);
     if (match_c2) begin
-      lookup_next_c2.hit = 1'b1;
-      lookup_next_c2.base = result_base_c2;
-      lookup_next_c2.bitmap = {
-        (last_c2 && !leaf_c2) ? node_c2.child_bitmap : ChildBits'(0), internal_c2
-      };
-      if (full_hit_c2) begin
+      lookup_next_c2.hit       = 1'b1;
+      lookup_next_c2.is_inline = inline_c2;
+      lookup_next_c2.base      = result_base_c2;
+      if (inline_c2) begin
+        lookup_next_c2.len    = inline_len_c2;
+        lookup_next_c2.bitmap = inline_bitmap_c2;
+      end else if (full_hit_c2) begin
         lookup_next_c2.len = lookup_c2.family ? LenWidth'(V6AddrWidth) : LenWidth'(V4AddrWidth);
-        lookup_next_c2.pos = PosWidth'(InternalBits) + PosWidth'(chunk_c2);
+        lookup_next_c2.bitmap = {node_c2.child_bitmap & below_mask_c2, internal_c2};
       end else begin
         lookup_next_c2.len = inner_len_c2;
-        lookup_next_c2.pos = inner_pos_c2;
+        lookup_next_c2.bitmap = {ChildBits'(0), inner_count_c2};
       end
     end
   end
@@ -349,9 +455,9 @@ module gbl_trie_level
   assign lk_bad_vrf_o  = lookup_c3.bad_vrf;
   assign lk_perr_o     = lookup_c3.perr;
   assign best_hit_o    = lookup_c3.hit;
+  assign best_inline_o = lookup_c3.is_inline;
   assign best_len_o    = lookup_c3.len;
   assign best_bitmap_o = lookup_c3.bitmap;
   assign best_base_o   = lookup_c3.base;
-  assign best_pos_o    = lookup_c3.pos;
 
 endmodule

@@ -3,9 +3,10 @@
 // There is one level stage and one node bank per level, level 0 being the
 // root table indexed by family and VRF. A lookup enters in clock 1, spends
 // three clocks on each level and leaves 3 * Levels + 1 clocks later, so a new
-// one can enter every clock. The best match so far rides along as bitmap,
-// result base and bit position, and its result index is counted once, after
-// the last level.
+// one can enter every clock. The best match so far rides along as its result
+// base and the bitmap bits below its position, and its result index is counted
+// once, after the last level. A hit in an inline prefix part carries its
+// forwarding index in the bitmap's place instead.
 module gbl_trie_walk
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -25,7 +26,6 @@ module gbl_trie_walk
 );
 
   localparam int unsigned MatchBits = ChildBits + InternalBits;
-  localparam int unsigned PosWidth = $clog2(MatchBits);
   localparam int unsigned RootRowBits = (NodeRows[0] > 1) ? $clog2(NodeRows[0]) : 1;
   localparam int unsigned V4KeyShift = TrieKeyWidth - V4Levels * Stride;
   localparam int unsigned V6KeyShift = TrieKeyWidth - V6Levels * Stride;
@@ -44,8 +44,8 @@ module gbl_trie_walk
 
   gbl_perr_t                                            perr_next;
 
-  logic          [     MatchBits-1:0]                   result_mask_c34;
   logic          [ResultPtrWidth-1:0]                   result_ptr_c34;
+  gbl_fwd_t                                             inline_fwd_c34;
   gbl_walk_res_t                                        walk_res_c34;
 
   // ---------------------------------------------------------------------------
@@ -89,10 +89,10 @@ module gbl_trie_walk
     logic [       RowBits-1:0] lk_row_c0;
     logic [      KeyWidth-1:0] lk_key_c0;
     logic                      best_hit_c0;
+    logic                      best_inline_c0;
     logic [      LenWidth-1:0] best_len_c0;
     logic [     MatchBits-1:0] best_bitmap_c0;
     logic [ResultPtrWidth-1:0] best_base_c0;
-    logic [      PosWidth-1:0] best_pos_c0;
 
     logic                      next_valid;
     logic                      next_active;
@@ -104,10 +104,10 @@ module gbl_trie_walk
     logic [   NextRowBits-1:0] next_row;
     logic [  KeyNextWidth-1:0] next_key;
     logic                      next_best_hit;
+    logic                      next_best_inline;
     logic [      LenWidth-1:0] next_best_len;
     logic [     MatchBits-1:0] next_best_bitmap;
     logic [ResultPtrWidth-1:0] next_best_base;
-    logic [      PosWidth-1:0] next_best_pos;
 
     logic [       RowBits-1:0] sram_addr;
     logic [      RowWidth-1:0] sram_wdata;
@@ -126,10 +126,10 @@ module gbl_trie_walk
       assign lk_row_c0      = root_row_c1;
       assign lk_key_c0      = trie_key_c1;
       assign best_hit_c0    = 1'b0;
+      assign best_inline_c0 = 1'b0;
       assign best_len_c0    = '0;
       assign best_bitmap_c0 = '0;
       assign best_base_c0   = '0;
-      assign best_pos_c0    = '0;
     end else begin : g_inner
       assign lk_valid_c0    = g_level[level-1].next_valid;
       assign lk_active_c0   = g_level[level-1].next_active;
@@ -141,10 +141,10 @@ module gbl_trie_walk
       assign lk_row_c0      = g_level[level-1].next_row;
       assign lk_key_c0      = g_level[level-1].next_key;
       assign best_hit_c0    = g_level[level-1].next_best_hit;
+      assign best_inline_c0 = g_level[level-1].next_best_inline;
       assign best_len_c0    = g_level[level-1].next_best_len;
       assign best_bitmap_c0 = g_level[level-1].next_best_bitmap;
       assign best_base_c0   = g_level[level-1].next_best_base;
-      assign best_pos_c0    = g_level[level-1].next_best_pos;
     end
 
     assign level_lk_req[level] = lk_active_c0;
@@ -200,10 +200,10 @@ module gbl_trie_walk
         .lk_row_i     (lk_row_c0),
         .lk_key_i     (lk_key_c0),
         .best_hit_i   (best_hit_c0),
+        .best_inline_i(best_inline_c0),
         .best_len_i   (best_len_c0),
         .best_bitmap_i(best_bitmap_c0),
         .best_base_i  (best_base_c0),
-        .best_pos_i   (best_pos_c0),
         .sram_rdata_i (sram_rdata),
         .perr_valid_o (perr_valid),
         .perr_row_o   (perr_row),
@@ -217,10 +217,10 @@ module gbl_trie_walk
         .lk_row_o     (next_row),
         .lk_key_o     (next_key),
         .best_hit_o   (next_best_hit),
+        .best_inline_o(next_best_inline),
         .best_len_o   (next_best_len),
         .best_bitmap_o(next_best_bitmap),
-        .best_base_o  (next_best_base),
-        .best_pos_o   (next_best_pos)
+        .best_base_o  (next_best_base)
     );
 
     assign level_perr_valid[level] = perr_valid;
@@ -262,27 +262,33 @@ module gbl_trie_walk
   // Result index of the best match
   // ---------------------------------------------------------------------------
 
-  always_comb begin
-    for (int unsigned bit_idx = 0; bit_idx < MatchBits; bit_idx++) begin
-      result_mask_c34[bit_idx] = bit_idx < 32'(g_level[Levels-1].next_best_pos);
-    end
-  end
-
   gbl_trie_csa_sum #(
       .Bits (MatchBits),
       .Width(ResultPtrWidth)
   ) u_result_sum (
-      .bits_i  (g_level[Levels-1].next_best_bitmap & result_mask_c34),
+      .bits_i  (g_level[Levels-1].next_best_bitmap),
       .addend_i(g_level[Levels-1].next_best_base),
       .sum_o   (result_ptr_c34)
   );
 
+  // An inline hit's forwarding index rides in the low bits of the bitmap
+  if (InlineLeaves) begin : g_inline_fwd
+    if (MatchBits < FwdWidth) begin : g_too_narrow
+      $error("the match bitmap is too narrow to carry a forwarding index");
+    end
+    assign inline_fwd_c34 = gbl_fwd_t'(g_level[Levels-1].next_best_bitmap[FwdWidth-1:0]);
+  end else begin : g_no_inline_fwd
+    assign inline_fwd_c34 = '0;
+  end
+
   always_comb begin
-    walk_res_c34.bad_vrf    = g_level[Levels-1].next_bad_vrf;
-    walk_res_c34.perr       = g_level[Levels-1].next_perr;
-    walk_res_c34.hit        = g_level[Levels-1].next_best_hit;
-    walk_res_c34.match_len  = g_level[Levels-1].next_best_len;
+    walk_res_c34.bad_vrf = g_level[Levels-1].next_bad_vrf;
+    walk_res_c34.perr = g_level[Levels-1].next_perr;
+    walk_res_c34.hit = g_level[Levels-1].next_best_hit && !g_level[Levels-1].next_best_inline;
+    walk_res_c34.inline_hit = g_level[Levels-1].next_best_hit && g_level[Levels-1].next_best_inline;
+    walk_res_c34.match_len = g_level[Levels-1].next_best_len;
     walk_res_c34.result_ptr = result_ptr_c34;
+    walk_res_c34.fwd = inline_fwd_c34;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -7,21 +7,24 @@ module gbl_result_merge_chk
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
 (
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input logic                      walk_valid_i,
-    input logic                      walk_bad_vrf_i,
-    input logic                      walk_perr_i,
-    input logic                      walk_hit_i,
-    input logic                      lp_perr_i,
-    input logic                      lp_host_hit_i,
-    input logic                      lp_ternary_hit_i,
-    input gbl_lk_ctx_t               ctx_i,
-    input logic        [MntReqs-1:0] result_mnt_gnt_o,
-    input gbl_perr_t                 perr_o,
-    input logic                      ctx_valid_o,
-    input gbl_lk_ctx_t               ctx_o,
-    input logic                      walk_arb_req_c35
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       walk_valid_i,
+    input logic                       walk_bad_vrf_i,
+    input logic                       walk_perr_i,
+    input logic                       walk_hit_i,
+    input logic                       walk_inline_i,
+    input logic        [LenWidth-1:0] walk_len_i,
+    input gbl_fwd_t                   walk_fwd_i,
+    input logic                       lp_perr_i,
+    input logic                       lp_host_hit_i,
+    input logic                       lp_ternary_hit_i,
+    input gbl_lk_ctx_t                ctx_i,
+    input logic        [ MntReqs-1:0] result_mnt_gnt_o,
+    input gbl_perr_t                  perr_o,
+    input logic                       ctx_valid_o,
+    input gbl_lk_ctx_t                ctx_o,
+    input logic                       walk_arb_req_c35
 );
 
   localparam int unsigned MergeClocks = ClkMergeOut - ClkWalkOut;
@@ -29,8 +32,11 @@ module gbl_result_merge_chk
   logic [MergeClocks-1:0] valid_history_q;
   logic [MergeClocks-1:0] read_history_q;
   logic                   forward_c35;
+  logic                   inline_used_c35;
 
   assign forward_c35 = ctx_i.action == ActForward;
+  assign inline_used_c35 = walk_valid_i && forward_c35 && !walk_bad_vrf_i && !walk_perr_i &&
+      !lp_perr_i && !lp_host_hit_i && !lp_ternary_hit_i && walk_inline_i;
 
   // Lookups and result reads by age, bit 0 being the previous clock
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -69,6 +75,10 @@ module gbl_result_merge_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       walk_arb_req_c35 |-> walk_valid_i && forward_c35 && walk_hit_i)
   else $error("result read without a trie hit on a forwarded lookup");
+
+  a_no_read_when_inline :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_inline_i |-> !walk_arb_req_c35)
+  else $error("result read for an inline trie hit");
 
   a_no_read_when_trapped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -111,6 +121,20 @@ module gbl_result_merge_chk
       (ctx_o.match_src != SrcNone) && (ctx_o.reason == RsnNone))
   else $error("forwarded without a match or with a reason");
 
+  // An inline hit is decoded from the index it carried
+  a_inline_route :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_valid_o && $past(
+      inline_used_c35, MergeClocks
+  ) |-> (ctx_o.match_src == SrcTrie) && (ctx_o.fwd == $past(
+      walk_fwd_i, MergeClocks
+  )) && (ctx_o.match_len == $past(
+      walk_len_i, MergeClocks
+  )))
+  else $error("inline trie hit not decoded from its carried index");
+
+  c_inline_route :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) inline_used_c35);
+
   a_direct_nexthop :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctx_valid_o && ctx_o.direct |-> (ctx_o.action == ActForward) &&
@@ -150,6 +174,9 @@ bind gbl_result_merge gbl_result_merge_chk u_chk (
     .walk_bad_vrf_i  (walk_res_i.bad_vrf),
     .walk_perr_i     (walk_res_i.perr),
     .walk_hit_i      (walk_res_i.hit),
+    .walk_inline_i   (walk_res_i.inline_hit),
+    .walk_len_i      (walk_res_i.match_len),
+    .walk_fwd_i      (walk_res_i.fwd),
     .lp_perr_i       (lp_res_i.perr),
     .lp_host_hit_i   (lp_res_i.host_hit),
     .lp_ternary_hit_i(lp_res_i.ternary_hit),

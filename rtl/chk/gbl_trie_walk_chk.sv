@@ -16,6 +16,7 @@ module gbl_trie_walk_chk
     input logic                                     walk_bad_vrf,
     input logic                                     walk_perr,
     input logic                                     walk_hit,
+    input logic                                     walk_inline,
     input logic         [LenWidth-1:0]              walk_len,
     input logic         [  Levels-1:0]              level_lk_req,
     input logic         [  Levels-1:0]              level_sram_req,
@@ -60,13 +61,26 @@ module gbl_trie_walk_chk
 
   // VRF range
   a_bad_vrf :
-  assert property (lk_valid_i && !vrf_ok |-> ##WalkLatency walk_bad_vrf && !walk_hit && !walk_perr);
+  assert property (lk_valid_i && !vrf_ok |-> ##WalkLatency walk_bad_vrf && !walk_hit && !walk_inline &&
+                   !walk_perr);
 
   a_good_vrf :
   assert property (lk_valid_i && vrf_ok |-> ##WalkLatency !walk_bad_vrf);
 
+  a_one_hit_form :
+  assert property (walk_valid_o && walk_inline |-> !walk_hit && !walk_bad_vrf);
+
+  if (InlineLeaves) begin : g_inline
+    c_inline_walk :
+    cover property (walk_valid_o && walk_inline);
+  end else begin : g_array_only
+    a_no_inline :
+    assert property (walk_valid_o |-> !walk_inline);
+  end
+
   a_len_range :
-  assert property (walk_valid_o && walk_hit && !walk_perr |-> 32'(walk_len) <= MaxLen);
+  assert property (walk_valid_o && (walk_hit || walk_inline) && !walk_perr |->
+                   32'(walk_len) <= MaxLen);
 
   a_root_read :
   assert property (level_lk_req[0] == (lk_valid_i && vrf_ok));
@@ -158,6 +172,7 @@ bind gbl_trie_walk gbl_trie_walk_chk u_trie_walk_chk (
     .walk_bad_vrf  (walk_res_o.bad_vrf),
     .walk_perr     (walk_res_o.perr),
     .walk_hit      (walk_res_o.hit),
+    .walk_inline   (walk_res_o.inline_hit),
     .walk_len      (walk_res_o.match_len),
     .level_lk_req  (level_lk_req),
     .level_sram_req(level_sram_req),

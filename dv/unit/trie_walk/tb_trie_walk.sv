@@ -95,6 +95,10 @@ module tb_trie_walk
   int unsigned     perr_reports    [Levels];
   int unsigned     mnt_reads       [Levels];
   int unsigned     perr_collisions;
+  int unsigned     inline_hits;
+  int unsigned     inline_len_hits [2][AddrWidth+1];
+  int unsigned     inline_node_hits;
+  int unsigned     inline_node_full_hits[2];
 
   function automatic tw_expect entry_at(longint unsigned back);
     if (cycle < back) return null;
@@ -120,15 +124,31 @@ module tb_trie_walk
       end
       if (out.bad_vrf) begin
         bad_vrf_results++;
-        if (walk_res.hit !== 1'b0) $fatal(1, "cycle %0d: hit on a bad VRF", cycle);
+        if (walk_res.hit !== 1'b0 || walk_res.inline_hit !== 1'b0) begin
+          $fatal(1, "cycle %0d: hit on a bad VRF", cycle);
+        end
       end else if (out.perr) begin
         perr_results++;
       end else begin
-        if (walk_res.hit !== out.hit) begin
-          $fatal(1, "cycle %0d: hit=%b, expected %b (len %0d)", cycle, walk_res.hit, out.hit,
-                 out.len);
+        if (walk_res.hit !== (out.hit && !out.is_inline) ||
+            walk_res.inline_hit !== (out.hit && out.is_inline)) begin
+          $fatal(1, "cycle %0d: hit=%b inline_hit=%b, expected %b %b (len %0d)", cycle,
+                 walk_res.hit, walk_res.inline_hit, out.hit && !out.is_inline,
+                 out.hit && out.is_inline, out.len);
         end
-        if (out.hit) begin
+        if (out.hit && out.is_inline) begin
+          hits++;
+          inline_hits++;
+          inline_len_hits[out.family][out.len]++;
+          if (!out.from_leaf) begin
+            inline_node_hits++;
+            if (out.len == family_width(out.family)) inline_node_full_hits[out.family]++;
+          end
+          if (32'(walk_res.match_len) != out.len || walk_res.fwd != out.fwd) begin
+            $fatal(1, "cycle %0d: inline len %0d index %h, expected len %0d index %h", cycle,
+                   walk_res.match_len, walk_res.fwd, out.len, out.fwd);
+          end
+        end else if (out.hit) begin
           hits++;
           if (32'(walk_res.match_len) != out.len || 32'(walk_res.result_ptr) != out.ptr) begin
             $fatal(1, "cycle %0d: len %0d ptr %0d, expected len %0d ptr %0d", cycle,
@@ -281,6 +301,10 @@ module tb_trie_walk
                image.shared_rows[level]);
     end
     $display("%0d routes, %0d result entries", image.routes.size(), image.next_result);
+    $display("inline leaves by entries %0d %0d %0d %0d, %0d array leaves, %0d mixed arrays",
+             image.inline_leaves[0], image.inline_leaves[1], image.inline_leaves[2],
+             image.inline_leaves[3], image.array_leaves, image.mixed_arrays);
+    $display("%0d full nodes with an inline prefix part", image.inline_nodes);
   endtask
 
   // Lookup near a random route, or a random address in a used VRF
@@ -415,6 +439,7 @@ module tb_trie_walk
     drain();
     require(hits > lookups / 4, "too few hits to mean anything");
     require(misses > 0, "no misses seen");
+    if (InlineLeaves && image.inline_percent > 0) require(inline_hits > 0, "no inline hits");
   endtask
 
   task automatic test_default_route();
@@ -543,7 +568,8 @@ module tb_trie_walk
   endtask
 
   // Flips one bit of a node or of one leaf half, checks lookups, then repairs
-  task automatic corrupt_and_check(loc_t where, addr_t through, addr_t other[$], string what);
+  task automatic corrupt_and_check(loc_t where, int unsigned vrf, bit family, addr_t through,
+                                   addr_t other[$], string what);
     row_t        original;
     row_t        broken;
     int unsigned flip;
@@ -556,8 +582,8 @@ module tb_trie_walk
     reports_before = perr_reports[where.level];
     write_row(where.level, where.row, broken);
     repeat (8) begin
-      lookup(0, FamilyV6, through);
-      foreach (other[idx]) lookup(0, FamilyV6, other[idx]);
+      lookup(vrf, family, through);
+      foreach (other[idx]) lookup(vrf, family, other[idx]);
       repeat (8) random_lookup(1);
     end
     drain();
@@ -598,6 +624,18 @@ module tb_trie_walk
       end
     end
     void'(image.add(0, FamilyV6, main_addr, V6AddrWidth));
+    // Full-length neighbours keep the main path's last node too big for an
+    // inline leaf, so it stays a full node
+    for (int unsigned extra = 1; extra <= InlineSlots; extra++) begin
+      addr_t addr;
+      addr = main_addr;
+      for (int unsigned position = 0; position < 2; position++) begin
+        addr = with_key_bit(FamilyV6, addr, V6Levels * Stride - 1 - position,
+                            key_bit(FamilyV6, main_addr, V6Levels * Stride - 1 - position) ^
+                            1'((extra >> position) & 1));
+      end
+      void'(image.add(0, FamilyV6, addr, V6AddrWidth));
+    end
     void'(image.add(0, FamilyV6, main_addr, V6AddrWidth / 2));
     for (int unsigned level = 1; level < V6Levels; level++) begin
       for (int unsigned leaf = 0; leaf < 3; leaf++) begin
@@ -616,7 +654,7 @@ module tb_trie_walk
       for (int unsigned branch = level + 2; branch < V6Levels; branch++) begin
         others.push_back(branch_addr[branch][0]);
       end
-      corrupt_and_check(path[level], main_addr, others, "full node");
+      corrupt_and_check(path[level], 0, FamilyV6, main_addr, others, "full node");
     end
 
     // One leaf per level, checked beside the leaf that shares its row
@@ -659,7 +697,8 @@ module tb_trie_walk
         write_row(1, leaf_loc[target].row, original);
       end else begin
         others.push_back(branch_addr[level][neighbour]);
-        corrupt_and_check(leaf_loc[target], branch_addr[level][target], others, "leaf");
+        corrupt_and_check(leaf_loc[target], 0, FamilyV6, branch_addr[level][target], others,
+                          "leaf");
       end
     end
 
@@ -695,6 +734,146 @@ module tb_trie_walk
     repeat (500) random_lookup(1);
     drain();
     require(perr_results > 0 && hits > 0, "parity test saw no errors or no hits");
+  endtask
+
+  // A parent with a shorter prefix of its own and six children below it:
+  // nodes of 0 to 3 entries and one of four. Entries take the lengths of the
+  // level in turn. A parent given four prefixes has its prefix part in the
+  // array form, one given one prefix in the inline form. The children are
+  // leaves unless the four-entry child holds a full-length prefix, which makes
+  // the whole array full nodes. Returns the three-entry child's address.
+  function automatic addr_t add_inline_group(int unsigned vrf, bit family, int unsigned level,
+                                             bit array_parent, bit full_in_array);
+    addr_t       base;
+    int unsigned pad;
+    int unsigned parent_key;
+    int unsigned leaves;
+    int unsigned slots;
+    int unsigned slot_turn;
+    addr_t       probe;
+    pad        = family_pad(family);
+    base       = random_addr();
+    parent_key = (level - 1) * Stride + $urandom_range(3);
+    void'(image.add(vrf, family, base, (parent_key > pad) ? parent_key - pad : 0));
+    if (array_parent) begin
+      for (int unsigned extra = 0; extra < InlineSlots; extra++) begin
+        addr_t addr;
+        addr = with_key_bit(family, base, (level - 1) * Stride + extra, 1'($urandom()));
+        void'(image.add(vrf, family, addr, ((level - 1) * Stride + 4 > pad) ?
+                        (level - 1) * Stride + 4 - pad : 0));
+        void'(image.add(vrf, family, addr, (level - 1) * Stride + 5 - pad));
+      end
+    end
+    // The children differ in the low three bits of the parent's chunk,
+    // fewer where those reach into the pad
+    leaves    = (level * Stride - 3 >= pad) ? 6 : 1 << (level * Stride - pad);
+    slots     = (level + 1 == family_levels(family)) ? Stride + 1 : Stride;
+    slot_turn = 0;
+    probe     = base;
+    for (int unsigned leaf = 0; leaf < leaves; leaf++) begin
+      addr_t       leaf_addr;
+      int unsigned count;
+      int unsigned chunk;
+      leaf_addr = base;
+      for (int unsigned bit_idx = 0; bit_idx < 3; bit_idx++) begin
+        leaf_addr = with_key_bit(family, leaf_addr, level * Stride - 1 - bit_idx,
+                                 1'((leaf >> bit_idx) & 1));
+      end
+      count = (leaf < 5) ? leaf : $urandom_range(3, 1);
+      chunk = $urandom_range(ChildBits - 1);
+      if (count == 0) void'(image.add(vrf, family, leaf_addr, level * Stride - pad, 1'b1));
+      if (count == InlineSlots) probe = leaf_addr;
+      for (int unsigned entry = 0; entry < count; entry++) begin
+        int unsigned slot;
+        addr_t       addr;
+        if (count <= InlineSlots) begin
+          slot = slot_turn % slots;
+          slot_turn++;
+        end else if (full_in_array && entry == 0) begin
+          slot = Stride;
+        end else begin
+          slot = entry;
+        end
+        addr = leaf_addr;
+        if ($urandom_range(1) == 0) chunk = $urandom_range(ChildBits - 1);
+        for (int unsigned position = 0; position < Stride; position++) begin
+          addr = with_key_bit(family, addr, level * Stride + position,
+                              1'((chunk >> (Stride - 1 - position)) & 1));
+        end
+        void'(image.add(vrf, family, addr, (slot == Stride) ? family_width(family) :
+                                               level * Stride + slot - pad));
+      end
+    end
+    return probe;
+  endfunction
+
+  // Inline groups at every level of both families, each level in a VRF of its
+  // own so that a parent's children are exactly its group. On the last level a
+  // second group has full-node children with inline prefix parts.
+  task automatic test_inline_leaves();
+    int unsigned probe_vrf   [$];
+    bit          probe_family[$];
+    addr_t       probe_addr  [$];
+    require(InlineLeaves, "this build has no inline leaves");
+    require(VrfCount > V6Levels, "too few VRFs for a trie per leaf level");
+    image.inline_percent = 100;
+    for (int family = 0; family < 2; family++) begin
+      int unsigned levels;
+      levels = family_levels(1'(family));
+      for (int unsigned level = 1; level < levels; level++) begin
+        addr_t probe;
+        probe = add_inline_group(level, 1'(family), level, 1'(level % 2), 1'b0);
+        if (level == 2 || level + 1 == levels) begin
+          probe_vrf.push_back(level);
+          probe_family.push_back(1'(family));
+          probe_addr.push_back(probe);
+        end
+        if (level + 1 == levels) begin
+          probe = add_inline_group(level, 1'(family), level, 1'b0, 1'b1);
+          probe_vrf.push_back(level);
+          probe_family.push_back(1'(family));
+          probe_addr.push_back(probe);
+        end
+      end
+    end
+    build_and_load();
+    for (int unsigned count = 0; count < 4; count++) begin
+      require(image.inline_leaves[count] > 0, $sformatf("no inline leaf of %0d entries", count));
+    end
+    require(image.mixed_arrays > 0, "no child array holds both leaf forms");
+    require(image.inline_nodes > 0, "no full node has an inline prefix part");
+    lengths_lookups(8);
+    repeat (3000) random_lookup(V6Levels);
+    drain();
+
+    // Every length that a leaf below the root can hold, in both families
+    for (int family = 0; family < 2; family++) begin
+      for (int unsigned len = Stride - family_pad(1'(family)); len <= family_width(1'(family));
+           len++) begin
+        require(inline_len_hits[family][len] > 0, $sformatf(
+                "no inline hit of length %0d in family %0d", len, family));
+      end
+      require(inline_node_full_hits[family] > 0, $sformatf(
+              "no full-length inline hit in a full node in family %0d", family));
+    end
+    require(inline_node_hits > 0, "no inline hit in a full node");
+
+    // Bad parity in three-entry children, beside the child that shares the row
+    foreach (probe_addr[idx]) begin
+      loc_t  path  [$];
+      addr_t others[$];
+      image.walk(probe_vrf[idx], probe_family[idx], probe_addr[idx], path);
+      require(path[path.size()-1].level == probe_vrf[idx], "probe does not reach its group");
+      others.push_back(with_key_bit(probe_family[idx], probe_addr[idx],
+                                    probe_vrf[idx] * Stride - 1,
+                                    !key_bit(probe_family[idx], probe_addr[idx],
+                                             probe_vrf[idx] * Stride - 1)));
+      corrupt_and_check(path[path.size()-1], probe_vrf[idx], probe_family[idx], probe_addr[idx],
+                        others, "inline prefix part");
+    end
+    repeat (500) random_lookup(V6Levels);
+    drain();
+    require(perr_results > 0 && inline_hits > 0, "no parity traps or no inline hits");
   endtask
 
   task automatic test_bad_vrf();
@@ -807,6 +986,7 @@ module tb_trie_walk
   `GBL_TB_TEST(stride_multiple)
   `GBL_TB_TEST(boundaries)
   `GBL_TB_TEST(leaf_mix)
+  `GBL_TB_TEST(inline_leaves)
   `GBL_TB_TEST(parity)
   `GBL_TB_TEST(bad_vrf)
   `GBL_TB_TEST(mnt_concurrent)
@@ -834,6 +1014,8 @@ module tb_trie_walk
     join_none
 
     image        = new();
+    image.inline_percent = 50;
+    void'($value$plusargs("INLINE=%d", image.inline_percent));
     drive_expect = null;
     cycle        = 0;
     lk_valid     = 1'b0;
@@ -853,8 +1035,8 @@ module tb_trie_walk
     wait (test_done);
 
     require(checked > 0, "no lookup was checked");
-    $display("%0d lookups checked: %0d hits, %0d misses, %0d parity, %0d bad VRF", checked, hits,
-             misses, perr_results, bad_vrf_results);
+    $display("%0d lookups checked: %0d hits (%0d inline), %0d misses, %0d parity, %0d bad VRF",
+             checked, hits, inline_hits, misses, perr_results, bad_vrf_results);
     $display("test ended at %0t after %0d clocks", $time, clocks);
     $display("TEST PASSED");
     $finish;

@@ -9,6 +9,14 @@ package tb_trie_walk_pkg;
 
   typedef bit [RowWidth-1:0] row_t;
   typedef bit [HalfWidth-1:0] half_t;
+  typedef bit [FwdWidth-1:0] fwd_t;
+
+  // Inline prefix part as the interface specification gives it: form bit 0,
+  // bit 1 zero, count in bits 3:2, then entries of a position (top) and a
+  // forwarding index from bit 4 up, the first entry lowest
+  localparam int unsigned TbInlineHead = 4;
+  localparam int unsigned TbInlinePos = Stride + 1;
+  localparam int unsigned TbInlineEntry = TbInlinePos + FwdWidth;
 
   // Addresses are kept left-aligned in 128 bits for both families
   typedef bit [127:0] addr_t;
@@ -92,6 +100,8 @@ package tb_trie_walk_pkg;
   // Routes, nodes and expected results
   // ---------------------------------------------------------------------------
 
+  typedef class tw_node;
+
   class tw_route;
     int unsigned id;
     int unsigned vrf;
@@ -99,6 +109,10 @@ package tb_trie_walk_pkg;
     addr_t       addr;
     int unsigned len;
     int unsigned result_index;
+    fwd_t        fwd;
+    // A hidden route only makes the nodes on its path and matches nothing
+    bit          hidden;
+    tw_node      node;
   endclass
 
   class tw_node;
@@ -108,6 +122,8 @@ package tb_trie_walk_pkg;
     int unsigned internal_route[int unsigned];
     int unsigned full_route[int unsigned];
     bit          is_leaf;
+    // Prefix part in the inline form, for a leaf or a full node
+    bit          is_inline;
     int unsigned row;
     bit          half;
     int unsigned result_base;
@@ -119,8 +135,8 @@ package tb_trie_walk_pkg;
       this.family = family;
     endfunction
 
-    function bit childless();
-      return child.num() == 0 && full_route.num() == 0;
+    function int unsigned entries();
+      return internal_route.num() + full_route.num();
     endfunction
 
     function loc_t loc();
@@ -139,6 +155,10 @@ package tb_trie_walk_pkg;
     bit          hit;
     int unsigned len;
     int unsigned ptr;
+    bit          is_inline;
+    bit          from_leaf;
+    fwd_t        fwd;
+    bit          family;
     int unsigned perr_level;
     int unsigned perr_row;
     int unsigned reads;
@@ -163,9 +183,19 @@ package tb_trie_walk_pkg;
     int unsigned  leaf_arrays            [Levels];
     int unsigned  full_arrays            [Levels];
     int unsigned  shared_rows            [Levels];
+    int unsigned  inline_percent;
+    int unsigned  inline_leaves          [4];
+    int unsigned  array_leaves;
+    int unsigned  mixed_arrays;
+    int unsigned  inline_nodes;
 
     function new();
-      next_result = 0;
+      next_result    = 0;
+      inline_percent = 0;
+      array_leaves   = 0;
+      mixed_arrays   = 0;
+      inline_nodes   = 0;
+      foreach (inline_leaves[count]) inline_leaves[count] = 0;
       for (int unsigned level = 0; level < Levels; level++) begin
         next_half[level]   = 0;
         leaf_arrays[level] = 0;
@@ -175,7 +205,8 @@ package tb_trie_walk_pkg;
     endfunction
 
     // Adds a route once; returns 0 for a duplicate
-    function bit add(int unsigned vrf, bit family, addr_t addr, int unsigned len);
+    function bit add(int unsigned vrf, bit family, addr_t addr, int unsigned len,
+                     bit hidden = 1'b0);
       tw_route route;
       string   name;
       if (len > family_width(family)) $fatal(1, "route length %0d too long", len);
@@ -191,7 +222,11 @@ package tb_trie_walk_pkg;
       route.addr         = addr;
       route.len          = len;
       route.result_index = 0;
+      // No route uses index 0, so an unused zero entry that matched would show
+      route.fwd          = fwd_t'($urandom_range((1 << FwdWidth) - 1, 1));
+      route.hidden       = hidden;
       routes.push_back(route);
+      if (hidden) return 1'b1;
       if (!tables.exists(table_key(vrf, family))) tables[table_key(vrf, family)] = new();
       tables[table_key(vrf, family)].routes.push_back(route);
       return 1'b1;
@@ -217,6 +252,8 @@ package tb_trie_walk_pkg;
         node = node.child[chunk];
       end
       chunk = key_chunk(route.family, route.addr, level);
+      route.node = node;
+      if (route.hidden) return;
       if (key_len == levels * Stride) begin
         node.full_route[chunk] = route.id;
       end else begin
@@ -225,7 +262,14 @@ package tb_trie_walk_pkg;
       end
     endfunction
 
+    // A result array starts on a word, which keeps bit 0 of an array-form
+    // prefix part clear
     function void place_results(tw_node node);
+      if (node.is_inline) begin
+        node.result_base = 0;
+        return;
+      end
+      if (next_result % 2 != 0) next_result++;
       node.result_base = next_result;
       foreach (node.internal_route[position]) begin
         routes[node.internal_route[position]].result_index = next_result;
@@ -245,13 +289,23 @@ package tb_trie_walk_pkg;
       int unsigned base;
       int unsigned idx;
       bit          all_leaf;
+      bit          want_inline[int unsigned];
+      int unsigned inline_count;
       node.child_base = 0;
       node.child_leaf = 1'b0;
       if (node.child.num() == 0) return;
       next_level = node.level + 1;
       all_leaf   = 1'b1;
+      // A child without children can be a leaf, unless its prefix part is in
+      // the array form and it holds full-length prefixes, which only a full
+      // node's child bitmap has room for
       foreach (node.child[chunk]) begin
-        if (!node.child[chunk].childless()) all_leaf = 1'b0;
+        tw_node child;
+        child = node.child[chunk];
+        want_inline[chunk] = draw_inline(child);
+        if (child.child.num() != 0 || (!want_inline[chunk] && child.full_route.num() != 0)) begin
+          all_leaf = 1'b0;
+        end
       end
       if (all_leaf) begin
         base = next_half[next_level];
@@ -270,10 +324,20 @@ package tb_trie_walk_pkg;
       node.child_base = base;
       node.child_leaf = all_leaf;
       idx = 0;
+      inline_count = 0;
       foreach (node.child[chunk]) begin
         tw_node child;
         child = node.child[chunk];
         child.is_leaf = all_leaf;
+        child.is_inline = want_inline[chunk];
+        if (child.is_inline && all_leaf) begin
+          inline_count++;
+          inline_leaves[child.entries()]++;
+        end else if (all_leaf) begin
+          array_leaves++;
+        end else if (child.is_inline) begin
+          inline_nodes++;
+        end
         if (all_leaf) begin
           child.row  = (base + idx) / 2;
           child.half = 1'((base + idx) % 2);
@@ -284,6 +348,34 @@ package tb_trie_walk_pkg;
         queue.push_back(child);
         idx++;
       end
+      if (inline_count > 0 && inline_count < node.child.num()) mixed_arrays++;
+    endfunction
+
+    function bit draw_inline(tw_node node);
+      return InlineLeaves && node.entries() <= InlineSlots && $urandom_range(99) < inline_percent;
+    endfunction
+
+    // Entries in ascending position, full-length prefixes after the others
+    function bit [LeafWidth-1:0] inline_word(tw_node node);
+      bit [LeafWidth-1:0] word;
+      int unsigned        slot;
+      word    = '0;
+      word[0] = 1'b1;
+      word[3:2] = 2'(node.entries());
+      slot    = 0;
+      foreach (node.internal_route[position]) begin
+        word[TbInlineHead+slot*TbInlineEntry+:TbInlineEntry] = {
+          TbInlinePos'(position), routes[node.internal_route[position]].fwd
+        };
+        slot++;
+      end
+      foreach (node.full_route[chunk]) begin
+        word[TbInlineHead+slot*TbInlineEntry+:TbInlineEntry] = {
+          TbInlinePos'(InternalBits + chunk), routes[node.full_route[chunk]].fwd
+        };
+        slot++;
+      end
+      return word;
     endfunction
 
     function void write_node(tw_node node);
@@ -301,24 +393,28 @@ package tb_trie_walk_pkg;
       key = row_key(node.level, node.row);
       if (!rows.exists(key)) rows[key] = '0;
       if (node.is_leaf) begin
-        gbl_leaf_t leaf_word;
-        half_t     half_word;
-        leaf_word.internal_bitmap = internal_bits;
-        leaf_word.result_base     = ResultPtrWidth'(node.result_base);
-        half_word                 = {^leaf_word, leaf_word};
+        bit [LeafWidth-1:0] leaf_word;
+        half_t              half_word;
+        if (node.is_inline) begin
+          leaf_word = inline_word(node);
+        end else begin
+          leaf_word = {internal_bits, ResultPtrWidth'(node.result_base)};
+        end
+        half_word = {^leaf_word, leaf_word};
         if (rows[key] != '0) shared_rows[node.level]++;
         rows[key] |= row_t'(half_word) << (node.half * HalfWidth);
       end else begin
-        gbl_node_t node_word;
-        row_t      row_word;
-        node_word.child_bitmap    = child_bits;
-        node_word.internal_bitmap = internal_bits;
-        node_word.result_base     = ResultPtrWidth'(node.result_base);
-        node_word.child_base      = NodePtrWidth'(node.child_base);
-        node_word.child_leaf      = node.child_leaf;
-        row_word                  = row_t'(node_word);
-        row_word[RowWidth-1]      = ^node_word;
-        rows[key]                 = row_word;
+        // Child part above the prefix part, which is laid out as a leaf
+        bit [LeafWidth-1:0] prefix_word;
+        bit [NodeWidth-1:0] node_word;
+        if (node.is_inline) begin
+          prefix_word = inline_word(node);
+          if (node.level == family_levels(node.family) - 1) child_bits = '0;
+        end else begin
+          prefix_word = {internal_bits, ResultPtrWidth'(node.result_base)};
+        end
+        node_word = {child_bits, NodePtrWidth'(node.child_base), node.child_leaf, prefix_word};
+        rows[key] = {^node_word, node_word};
       end
     endfunction
 
@@ -327,8 +423,10 @@ package tb_trie_walk_pkg;
       tw_node queue[$];
       foreach (routes[idx]) insert(routes[idx]);
       foreach (roots[key]) begin
-        roots[key].row     = key;
-        roots[key].is_leaf = 1'b0;
+        roots[key].row       = key;
+        roots[key].is_leaf   = 1'b0;
+        roots[key].is_inline = draw_inline(roots[key]);
+        if (roots[key].is_inline) inline_nodes++;
         queue.push_back(roots[key]);
       end
       while (queue.size() > 0) begin
@@ -360,10 +458,10 @@ package tb_trie_walk_pkg;
 
     // Brute-force longest match over the route list
     function void longest_match(int unsigned vrf, bit family, addr_t addr, output bit hit,
-                                output int unsigned len, output int unsigned result_index);
-      hit          = 1'b0;
-      len          = 0;
-      result_index = 0;
+                                output int unsigned len, output tw_route best);
+      hit  = 1'b0;
+      len  = 0;
+      best = null;
       if (!tables.exists(table_key(vrf, family))) return;
       foreach (tables[table_key(
           vrf, family
@@ -371,9 +469,9 @@ package tb_trie_walk_pkg;
         tw_route route;
         route = tables[table_key(vrf, family)].routes[idx];
         if (((addr ^ route.addr) & prefix_mask(route.len)) == '0 && (!hit || route.len > len)) begin
-          hit          = 1'b1;
-          len          = route.len;
-          result_index = route.result_index;
+          hit  = 1'b1;
+          len  = route.len;
+          best = route;
         end
       end
     endfunction
@@ -408,11 +506,19 @@ package tb_trie_walk_pkg;
     function tw_expect expect_lookup(int unsigned vrf, bit family, addr_t addr);
       tw_expect result;
       loc_t     path   [$];
+      tw_route  best;
       result = new();
       result.bad_vrf = vrf >= VrfCount;
+      result.family = family;
       result.reads = 0;
       if (result.bad_vrf) return result;
-      longest_match(vrf, family, addr, result.hit, result.len, result.ptr);
+      longest_match(vrf, family, addr, result.hit, result.len, best);
+      if (result.hit) begin
+        result.is_inline = best.node.is_inline;
+        result.from_leaf = best.node.is_leaf;
+        result.fwd       = best.fwd;
+        result.ptr       = best.result_index;
+      end
       walk(vrf, family, addr, path);
       result.reads = path.size();
       foreach (path[idx]) begin
