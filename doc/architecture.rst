@@ -100,13 +100,15 @@ order without a reorder buffer. An IPv4 key, or any walk that ends early, leaves
 later level stages idle, and their RAMs serve maintenance instead. The seed read
 and both hashes finish by clock 7 and ride in a delay line to clock 35, beside
 the key's identifier. A lookup that has already been trapped or dropped makes no
-further table reads.
+further table reads, and a lookup whose match came from an inline prefix part
+does not read the result memory.
 
 The level's compute clock is the tightest path. We build the key's bit masks a
 clock early and fold the child base into the carry-save popcount, so one
-carry-propagate add remains. The best match's bitmap, result base and position
-ride with the key, and the popcount for its result address is done once, in
-clock 34.
+carry-propagate add remains. The best match rides with the key as its result
+base and only those bitmap bits that lie below its position, masked in the
+compute clock with masks built a clock early. So the popcount for its result
+address, done once in clock 34, needs no decode of the position.
 
 Trie layout
 -----------

@@ -148,19 +148,28 @@ Trie layout
 
 Each level of the trie has its own table (node bank). A row of a bank holds one
 full node or two leaves. A full node is ``gbl_node_t`` in the low bits of the
-row, with the parity bit at the top of the row. A leaf is ``gbl_leaf_t`` in a
-half row with its parity bit at the top of that half. Half row 0 is the low
-half. The even-parity rule holds for each half of a leaf row and for the whole
-row, so a row of two good leaves also has good parity as a whole.
+row, with the parity bit at the top of the row. A leaf sits in a half row with
+its parity bit at the top of that half. Half row 0 is the low half. The
+even-parity rule holds for each half of a leaf row and for the whole row, so a
+row of two good leaves also has good parity as a whole.
+
+The low bits of a full node (82 in the large build) are its prefix part, laid
+out exactly as a leaf, and its child part sits above them. A prefix part, of a
+node or of a leaf, takes one of two forms, told apart by its bit 0: the array
+form (``gbl_leaf_t``, an internal bitmap and a result base) and the inline form
+(``gbl_leaf_inline_t``, see Inline prefix parts). A leaf in the inline form is
+called an inline leaf.
 
 =================  =====================  =========================================
 Field              Bits (large build)     Meaning
 =================  =====================  =========================================
-child_bitmap       64                     children present, or full-length prefixes
-internal_bitmap    63                     prefixes that end inside the node
-result_base        19                     first result entry of the node
-child_base         18                     first child, counted in half rows
-child_leaf         1                      children are leaves (1) or full nodes (0)
+child_bitmap       164:101                children present, or full-length prefixes
+child_base         100:83                 first child, counted in half rows
+child_leaf         82                     children are leaves (1) or full nodes (0)
+internal_bitmap    81:19                  prefixes that end inside the node (array
+                                          form)
+result_base        18:0                   first result entry of the node (array
+                                          form)
 =================  =====================  =========================================
 
 The key bits of a lookup are the address, left-padded with zeros to whole
@@ -182,7 +191,66 @@ half row ``child_base + i`` when ``child_leaf`` is 1, otherwise the full node at
 row ``child_base / 2 + i``. A leaf has no children. On the family's last level
 (IPv4 level 5, IPv6 level 10) ``child_bitmap[c]`` marks the full-length prefix
 (/32 or /64), whose result entry is ``result_base + popcount(internal_bitmap)
-+ popcount(child_bitmap[c-1:0])``.
++ popcount(child_bitmap[c-1:0])``. That holds only for a node whose prefix part is
+in the array form. In a node with an inline prefix part the full-length prefixes
+are inline entries, and on the last level the child bitmap is written as zero
+and lookups ignore it.
+
+An array leaf is matched like a full node whose child bitmap is empty, so it
+holds no full-length prefix. Bit 0 of a prefix part in the array form is
+``result_base[0]``, which must be 0 in the large and small builds because that
+bit marks the inline form there.
+
+Inline prefix parts
+~~~~~~~~~~~~~~~~~~~
+
+A prefix part in the inline form holds up to three prefixes of its node itself,
+each as its position and its forwarding index, and the node has no result
+array. It has bit 0 set. In the large build it takes the low 79 bits of the
+82-bit prefix part:
+
+==========  ==========  ===========================================================
+Field       Bits        Meaning
+==========  ==========  ===========================================================
+is_inline   0           1 for the inline form
+zero        1           written as 0, so that no inline form looks like a free block
+count       3:2         entries in use, 0 to 3
+entry[0]    28:4        position (bits 28:22) and ``gbl_fwd_t`` (bits 21:4)
+entry[1]    53:29       as entry[0], 25 bits higher
+entry[2]    78:54       as entry[0], 50 bits higher
+unused      81:79       written as 0
+==========  ==========  ===========================================================
+
+A prefix of ``j`` bits ``b`` inside the node (``j`` from 0 to 5) has position
+``2^j - 1 + b`` (0 to 62). On the family's last level a full-length prefix whose
+last chunk is ``c`` has position ``63 + c`` (63 to 126), so an inline prefix
+part there can hold /32 and /64 prefixes. Entries ``0`` to ``count - 1`` are in
+use and sorted by ascending position, which is ascending length, and entries at
+or above ``count`` are written as zero. For example, a level-4 IPv4 leaf holding
+10.1.2.0/23 and 10.1.2.0/24 has count 2, the /23 in entry 0 at position
+``2^3 - 1 + 1 = 8`` and the /24 in entry 1 at position ``2^4 - 1 + 2 = 17``,
+because the chunk of 10.1.2.0 at level 4 is ``001000`` in binary.
+
+The small build's leaf is 79 bits and holds exactly these fields without the
+unused bits. The formal build's leaf is 10 bits and has no room for the inline
+form, so there every prefix part is in the array form and bit 0 is only the
+result base's low bit. Parity covers the half row of a leaf and the whole row
+of a full node, as for the array form. Raw reads and writes see the inline form
+as any other bits of the table's word.
+
+A lookup that reads a node or leaf with an inline prefix part at level ``l``
+with chunk ``c`` compares every entry in use with the key's path positions
+``2^j - 1 + (c >> (6 - j))`` for ``j`` from 0 to 5 and, on the family's last
+level only, ``63 + c``. The last entry that equals one of them is the node's match,
+and its length is ``l * 6 + j - pad``, or 32 or 64 for a full-length entry. That
+match replaces any shorter one found at an earlier level, and its forwarding
+index is used directly, with no result memory read, so a bad word in the result
+memory cannot trap it. The result reports it as any other trie match, with
+``match_src`` 1 and that length. When no entry matches, the best match of the
+earlier levels stands. Either way a leaf ends the walk, while a full node
+continues by its child bitmap as usual and a longer match below it replaces its
+match. A lookup that finds bad parity in a word with an inline prefix part traps
+with reason parity, as for any other word.
 
 Result memory
 ~~~~~~~~~~~~~
