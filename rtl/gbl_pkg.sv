@@ -381,12 +381,16 @@ package gbl_pkg;
     logic [15:0] crc16;
   } gbl_hash_t;
 
+  // A hit in the array form gives result_ptr and one in the inline form gives
+  // fwd; at most one of the two is set
   typedef struct packed {
     logic                      bad_vrf;
     logic                      perr;
     logic                      hit;
+    logic                      inline_hit;
     logic [LenWidth-1:0]       match_len;
     logic [ResultPtrWidth-1:0] result_ptr;
+    gbl_fwd_t                  fwd;
   } gbl_walk_res_t;
 
   typedef struct packed {
