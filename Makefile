@@ -58,11 +58,14 @@ mutant-proofs:
 	  python3 $$proof --out build/mutants/equivalence || status=1; \
 	done; exit $$status
 
-# Proofs of the formal build: prove tasks are k-induction without a depth
-# limit, bmc tasks are bounded at the depth their .sby file states. A task in
-# FORMAL_KNOWN fails as the README's known issues say and does not fail the
-# target, but one that passes there does.
-FORMAL_TASKS ?= gbl_admit_order:prove gbl_cmd_bound:prove gbl_alloc_pool:bmc gbl_group_keep:bmc gbl_group_keep:scan
+# Proofs of the formal build: prove, pipe and order tasks hold without a depth
+# limit (k-induction, or property-directed reachability where the .sby file
+# names abc pdr), bmc and scan tasks are bounded at the depth their .sby file
+# states. A task in FORMAL_KNOWN fails as the README's known issues say and
+# does not fail the target, but one that passes there does.
+FORMAL_TASKS ?= gbl_lookup_order:pipe gbl_lookup_order:order gbl_admit_order:prove \
+	gbl_port_grant:prove gbl_cmd_bound:prove gbl_alloc_pool:bmc gbl_group_keep:bmc \
+	gbl_group_keep:scan
 FORMAL_KNOWN ?=
 
 formal:

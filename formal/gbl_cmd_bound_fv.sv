@@ -1,15 +1,21 @@
-// Formal harness of gbl_cmd_dispatch: a raw access that finds no command pending completes in time
+// Formal harness of gbl_cmd_dispatch: a command of the dispatcher's own that finds no command pending completes in time
 //
 // The command stream, the completion ready and the engines' handshakes are
-// free inputs. The table ports grant a held request within GrantWait clocks
-// and return a read two clocks after its grant, as gbl_port_arbiter does, and
-// every lookup admitted before the tracked command's drain mark retires within
-// DrainWait clocks of it. The solver picks one well-formed raw read or raw
-// write whose header arrives when every earlier command's completion has been
-// transferred, and we assert that its completion header is offered within
-// CplBound clocks of its last command beat, and within five clocks more than
-// its grant and drain waits. Completion ready is left free, because no
-// completion can stand ahead of the tracked one.
+// free inputs. The table ports return a read two clocks after its grant, as
+// gbl_port_arbiter does, and grant a held request within the waits that
+// gbl_port_grant proves: at most GrantWait - 1 clocks without a grant, or
+// ShareWait - 1 for next-hop copy A, whose engine slot the dispatcher shares
+// with the group engine. Every lookup admitted before the tracked command's
+// drain mark retires within DrainWait clocks of it, which gbl_lookup_order
+// proves. The solver picks one well-formed no-operation, raw read, raw write,
+// next-hop write, seed write or group down command whose header arrives when
+// every earlier command's completion has been transferred, and we assert that
+// its completion header is offered within the bound of its class after its
+// last command beat, and within five clocks (six for a next-hop write) more
+// than its grant and drain waits. We also assert that a table request stays
+// up, unchanged, until its grant, which the grant proofs take as given.
+// Completion ready is left free, because no completion can stand ahead of the
+// tracked one.
 //
 // Two conditions are taken as given rather than proved. When the tracked
 // header arrives, no engine holds a command and the hand-off register is
@@ -21,8 +27,8 @@ module gbl_cmd_bound_fv
   import gbl_cfg_pkg::*;
 #(
     parameter int unsigned GrantWait = 48,
-    parameter int unsigned DrainWait = ClkFifoWrite,
-    parameter int unsigned CplBound  = GrantWait + DrainWait + 4
+    parameter int unsigned ShareWait = 2 * GrantWait,
+    parameter int unsigned DrainWait = ClkFifoWrite
 ) (
     input logic                            clk_i,
     input logic                            rst_ni,
@@ -43,7 +49,7 @@ module gbl_cmd_bound_fv
     input logic                            track_pick_i
 );
 
-  localparam int unsigned WaitWidth = 8;
+  localparam int unsigned WaitWidth = 9;
   localparam int unsigned FlightLimit = ResultFifoDepth;
   localparam int unsigned RawWriteBeats = RawBeats + 1;
 
@@ -133,6 +139,7 @@ module gbl_cmd_bound_fv
   logic [TableCount-1:0] raw_read_c2_q;
   logic                  port_wait;
   logic [ WaitWidth-1:0] port_wait_q;
+  logic [          31:0] port_limit;
 
   for (genvar tbl = 0; tbl < TableCount; tbl++) begin : g_port
     assign raw_req_valid[tbl]      = raw_mnt_req[tbl].valid;
@@ -157,6 +164,7 @@ module gbl_cmd_bound_fv
   // A grant only for a held request, and a held request waits at most GrantWait clocks
   assign port_wait = ((raw_req_valid & ~raw_mnt_gnt_i) != '0) ||
       ((eng_req_valid & ~eng_mnt_gnt_i) != '0);
+  assign port_limit = eng_req_valid[TblNexthopA] ? ShareWait : GrantWait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -169,7 +177,37 @@ module gbl_cmd_bound_fv
   always_comb begin
     assume ((raw_mnt_gnt_i & ~raw_req_valid) == '0);
     assume ((eng_mnt_gnt_i & ~eng_req_valid) == '0);
-    assume (!port_wait || (32'(port_wait_q) < GrantWait - 1));
+    assume (!port_wait || (32'(port_wait_q) < port_limit - 1));
+  end
+
+  // A request stays up and unchanged until its grant
+  gbl_mnt_req_t [TableCount-1:0] raw_req_q;
+  gbl_mnt_req_t [TableCount-1:0] eng_req_q;
+  logic         [TableCount-1:0] raw_held_q;
+  logic         [TableCount-1:0] eng_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raw_held_q <= '0;
+      eng_held_q <= '0;
+    end else begin
+      raw_held_q <= raw_req_valid & ~raw_mnt_gnt_i;
+      eng_held_q <= eng_req_valid & ~eng_mnt_gnt_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    raw_req_q <= raw_mnt_req;
+    eng_req_q <= eng_mnt_req;
+  end
+
+  for (genvar tbl = 0; tbl < TableCount; tbl++) begin : g_hold
+    always_comb begin
+      if (rst_ni) begin
+        a_raw_hold : assert (!raw_held_q[tbl] || (raw_mnt_req[tbl] == raw_req_q[tbl]));
+        a_eng_hold : assert (!eng_held_q[tbl] || (eng_mnt_req[tbl] == eng_req_q[tbl]));
+      end
+    end
   end
 
   // Lookups admitted and retired, at most FlightLimit in flight
@@ -202,8 +240,10 @@ module gbl_cmd_bound_fv
   gbl_cmd_hdr_t                   beat_hdr;
   logic                           beat_accept;
   logic                           track_start;
-  logic                           track_raw;
+  logic                           track_own;
   logic         [            2:0] track_beats;
+  logic         [            7:0] track_op_q;
+  logic         [WaitWidth-1:0]   track_grant;
   track_state_e                   track_state_q;
   logic         [            2:0] track_left_q;
   logic         [  WaitWidth-1:0] track_wait_q;
@@ -215,11 +255,29 @@ module gbl_cmd_bound_fv
   assign beat_accept = cmd_tvalid_i && cmd_tready;
   assign cpl_last_fire = cpl_tvalid && cpl_tready_i && cpl_tlast;
   assign cpl_offered = cpl_tvalid && cpl_tuser;
-  assign track_raw = (beat_hdr.opcode == OpRawRead) || (beat_hdr.opcode == OpRawWrite);
-  assign track_beats = (beat_hdr.opcode == OpRawRead) ? 3'd1 : 3'(RawWriteBeats);
+  assign track_own = beat_hdr.opcode inside {OpNop, OpRawRead, OpRawWrite, OpNexthopWrite,
+      OpSeedWrite, OpGroupDown};
+  assign track_beats = 3'(1) + own_payload_beats(beat_hdr.opcode);
   assign track_start    = (track_state_q == TrackIdle) && track_pick_i && beat_accept &&
-      cmd_tuser_i && track_raw && (owed_q == '0) && (u_dispatch.cpl_exec_engine_open == '0) &&
+      cmd_tuser_i && track_own && (owed_q == '0) && (u_dispatch.cpl_exec_engine_open == '0) &&
       !u_dispatch.hand_valid_q;
+
+  function automatic logic [2:0] own_payload_beats(input logic [7:0] opcode);
+    case (opcode)
+      OpRawWrite: return 3'(RawBeats);
+      OpNexthopWrite, OpSeedWrite: return 3'd1;
+      default: return 3'd0;
+    endcase
+  endfunction
+
+  // Clocks without a grant that the tracked command's class can wait
+  always_comb begin
+    case (track_op_q)
+      OpRawRead, OpRawWrite, OpSeedWrite: track_grant = WaitWidth'(GrantWait - 1);
+      OpNexthopWrite: track_grant = WaitWidth'(ShareWait - 1 + GrantWait - 1);
+      default: track_grant = '0;
+    endcase
+  end
 
   // Commands whose completion packet has not been transferred
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -251,12 +309,14 @@ module gbl_cmd_bound_fv
       track_state_q <= TrackIdle;
       track_left_q  <= '0;
       track_wait_q  <= '0;
+      track_op_q    <= '0;
     end else begin
       case (track_state_q)
         TrackIdle: begin
           if (track_start) begin
             track_state_q <= cmd_tlast_i ? TrackWait : TrackBeats;
             track_left_q  <= track_beats - 1'b1;
+            track_op_q    <= beat_hdr.opcode;
           end
         end
         TrackBeats: begin
@@ -365,11 +425,17 @@ module gbl_cmd_bound_fv
     end
   end
 
-  // Bound, and the same bound in the clocks the grant and the drain took
+  // Bound of the class, and the same bound in the clocks the grant and the drain took
+  logic [31:0] cpl_bound;
+  logic [31:0] cpl_slack;
+
+  assign cpl_bound = 32'(track_grant) + DrainWait + cpl_slack;
+  assign cpl_slack = (track_op_q == OpNexthopWrite) ? 6 : 5;
+
   always_comb begin
     if (rst_ni && (track_state_q == TrackWait)) begin
-      a_cpl_bound : assert (32'(track_wait_q) < CplBound);
-      a_cpl_relative : assert (32'(track_wait_q) <= 32'(grant_wait_q) + 32'(mark_age_q) + 5);
+      a_cpl_bound : assert (32'(track_wait_q) < cpl_bound);
+      a_cpl_relative : assert (32'(track_wait_q) <= 32'(grant_wait_q) + 32'(mark_age_q) + cpl_slack);
     end
   end
 
@@ -377,6 +443,7 @@ module gbl_cmd_bound_fv
   always_comb begin
     c_track_done : cover (track_state_q == TrackDone);
     c_track_drain : cover ((track_state_q == TrackDone) && (mark_age_q == 3));
+    c_track_nexthop : cover ((track_state_q == TrackDone) && (track_op_q == OpNexthopWrite));
   end
 
   // Helper invariants for k-induction
@@ -389,6 +456,8 @@ module gbl_cmd_bound_fv
   localparam logic [1:0] StepSecond = 2'd1;
   localparam logic [1:0] StepRead = 2'd2;
   localparam logic [2:0] OpNexthop = 3'd3;
+  localparam logic [2:0] OpSeed = 3'd4;
+  localparam logic [2:0] OpDown = 3'd5;
 
   logic                       parse_open;
   logic                       parse_stash;
@@ -475,16 +544,19 @@ module gbl_cmd_bound_fv
       h_track_beats :
       assert ((track_state_q != TrackBeats) ||
           (parse_open && u_dispatch.u_parser.op_known_q &&
-          (u_dispatch.u_parser.op_beats_q == 2'(RawBeats)) &&
-          (3'(u_dispatch.u_parser.beat_idx_q) + track_left_q == 3'(RawBeats)) &&
-          (track_left_q != '0) && (owed_q == 1) &&
-          (u_dispatch.u_parser.entry_hdr_q[parse_wr_ptr].opcode == OpRawWrite)));
+          (3'(u_dispatch.u_parser.op_beats_q) == own_payload_beats(track_op_q)) &&
+          (3'(u_dispatch.u_parser.beat_idx_q) + track_left_q == own_payload_beats(track_op_q)) &&
+          (track_left_q != '0) && (track_left_q <= own_payload_beats(track_op_q)) &&
+          (owed_q == 1) && (u_dispatch.u_parser.entry_hdr_q[parse_wr_ptr].opcode == track_op_q)));
       h_track_wait_start :
       assert (track_busy || (track_state_q == TrackDone) || (track_wait_q == '0));
       h_track_wait_beats : assert ((track_state_q != TrackBeats) || (track_wait_q == '0));
       h_track_phase :
       assert ((track_state_q inside {TrackWait, TrackDone}) || (track_phase_q == PhaseParse));
-      h_grant_wait_range : assert (32'(grant_wait_q) < GrantWait);
+      h_grant_wait_range : assert (grant_wait_q <= track_grant);
+      h_track_op :
+      assert (!(track_state_q inside {TrackBeats, TrackWait}) || (track_op_q inside {OpNop,
+          OpRawRead, OpRawWrite, OpNexthopWrite, OpSeedWrite, OpGroupDown}));
       h_grant_wait_idle : assert ((track_phase_q != PhaseParse) || (grant_wait_q == '0));
       h_mark_age_idle : assert (mark_taken_q || (mark_age_q == '0));
       h_track_mark : assert (mark_taken_q == (track_phase_q == PhaseQueue));
@@ -497,20 +569,30 @@ module gbl_cmd_bound_fv
             assert ((parse_fill == 2'd1) && !slot_valid && (cpl_count == '0) &&
                 !cpl_out_valid && !u_dispatch.hand_valid_q && (read_pipe == '0) &&
                 (u_dispatch.cpl_exec_engine_open == '0) && (port_wait_q == '0));
-            h_parse_op :
-            assert ((u_dispatch.parse_exec_hdr.opcode == OpRawRead) ||
-                (u_dispatch.parse_exec_hdr.opcode == OpRawWrite));
+            h_parse_op : assert (u_dispatch.parse_exec_hdr.opcode == track_op_q);
           end
           PhaseSlot: begin
             h_slot_state :
             assert (slot_valid && (cpl_count == '0) && !cpl_out_valid &&
                 !u_dispatch.hand_valid_q && (u_dispatch.cpl_exec_engine_open == '0));
-            h_slot_op : assert (slot_op inside {OpNone, OpRead, OpWrite});
+            h_slot_op :
+            assert ((slot_op == OpNone) ||
+                ((slot_op inside {OpRead, OpWrite}) &&
+                (track_op_q inside {OpRawRead, OpRawWrite})) ||
+                ((slot_op == OpNexthop) && (track_op_q == OpNexthopWrite)) ||
+                ((slot_op == OpSeed) && (track_op_q == OpSeedWrite)) ||
+                ((slot_op == OpDown) && (track_op_q == OpGroupDown)));
             h_slot_first :
             assert ((slot_step != StepFirst) ||
                 ((SumWidth'(track_wait_q) == SumWidth'(port_wait_q) + 1) &&
                 (grant_wait_q == port_wait_q) &&
-                ((slot_op != OpNone) || (track_wait_q == 1)) && (read_pipe == '0)));
+                ((slot_op inside {OpRead, OpWrite, OpNexthop, OpSeed}) || (track_wait_q == 1)) &&
+                (read_pipe == '0)));
+            h_slot_second_wait :
+            assert ((slot_step != StepSecond) ||
+                ((SumWidth'(track_wait_q) == SumWidth'(grant_wait_q) + 2) &&
+                (port_wait_q <= grant_wait_q) &&
+                (32'(grant_wait_q - port_wait_q) < ShareWait) && (read_pipe == '0)));
             h_slot_read :
             assert ((slot_step != StepRead) ||
                 ((raw_read_c1_q != '0) && (SumWidth'(track_wait_q) <= SumWidth'(grant_wait_q) + 2)) ||
@@ -524,7 +606,8 @@ module gbl_cmd_bound_fv
             h_queue_mark : assert (!cpl_wait[track_slot_q] || (track_entry_mark == mark_q));
             h_queue_wait :
             assert (32'(track_wait_q) <= 32'(grant_wait_q) + 2 + 32'(mark_age_q) +
-                (cpl_wait[track_slot_q] ? 0 : 2) + (cpl_offered ? 1 : 0));
+                (cpl_wait[track_slot_q] ? 0 : 2) + (cpl_offered ? 1 : 0) +
+                ((track_op_q == OpNexthopWrite) ? 1 : 0));
             h_queue_age : assert (32'(mark_age_q) <= DrainWait);
           end
           default: h_phase_range : assert (1'b0);
