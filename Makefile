@@ -64,8 +64,8 @@ mutant-proofs:
 # states. A task in FORMAL_KNOWN fails as the README's known issues say and
 # does not fail the target, but one that passes there does.
 FORMAL_TASKS ?= gbl_lookup_order:pipe gbl_lookup_order:order gbl_admit_order:prove \
-	gbl_port_grant:prove gbl_cmd_bound:prove gbl_alloc_pool:bmc gbl_group_keep:bmc \
-	gbl_group_keep:scan
+	gbl_port_grant:prove gbl_cmd_bound:prove gbl_alloc_pool:bmc gbl_group_keep:keep \
+	gbl_group_keep:bmc gbl_group_keep:scan
 FORMAL_KNOWN ?=
 
 formal:

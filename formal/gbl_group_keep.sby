@@ -1,11 +1,14 @@
 [tasks]
 bmc
+keep
 scan
 cover
 
 [options]
 bmc: mode bmc
 bmc: depth 16
+keep: mode prove
+keep: depth 2
 scan: mode bmc
 scan: depth 20
 cover: mode cover
@@ -13,11 +16,14 @@ cover: depth 20
 
 [engines]
 bmc: smtbmc bitwuzla
+keep: smtbmc bitwuzla
 scan: smtbmc --keep-going bitwuzla
 cover: smtbmc yices
 
 [script]
-~scan: read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_group_quota_map.sv gbl_group_member_port.sv gbl_group_bucket_port.sv gbl_group_activity_port.sv gbl_group_bucket.sv gbl_group_keep_fv.sv --top gbl_group_keep_fv
+bmc: read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_group_quota_map.sv gbl_group_member_port.sv gbl_group_bucket_port.sv gbl_group_activity_port.sv gbl_group_bucket.sv gbl_group_keep_fv.sv --top gbl_group_keep_fv
+cover: read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_group_quota_map.sv gbl_group_member_port.sv gbl_group_bucket_port.sv gbl_group_activity_port.sv gbl_group_bucket.sv gbl_group_keep_fv.sv --top gbl_group_keep_fv
+keep: read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_group_quota_map.sv gbl_group_member_port.sv gbl_group_bucket_port.sv gbl_group_activity_port.sv gbl_group_bucket.sv gbl_group_keep_fv.sv -G MemberOnly=1 --top gbl_group_keep_fv
 scan: read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_group_quota_map.sv gbl_group_member_port.sv gbl_group_bucket_port.sv gbl_group_activity_port.sv gbl_group_bucket.sv gbl_group_keep_fv.sv -G ScanOnly=1 --top gbl_group_keep_fv
 prep -top gbl_group_keep_fv
 flatten

@@ -13,11 +13,16 @@
 // idle at some clock up to the write and that no lookup hit the
 // bucket from that read until the clock before the write's grant; a second
 // assertion also counts a hit in the grant clock itself.
+//
+// With MemberOnly set the solver starts member passes only, and the helper
+// invariants at the end make a_owner_kept and a_bucket_in_range inductive, so
+// that task proves them without a depth limit.
 module gbl_group_keep_fv
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
 #(
-    parameter bit ScanOnly = 1'b0
+    parameter bit ScanOnly   = 1'b0,
+    parameter bit MemberOnly = 1'b0
 ) (
     input logic                            clk_i,
     input logic                            rst_ni,
@@ -89,6 +94,7 @@ module gbl_group_keep_fv
     if (start_i) begin
       assume (!started_q);
       assume (!ScanOnly || scan_i);
+      assume (!MemberOnly || !scan_i);
       assume ((log2_size_i >= Log2SizeWidth'(GroupLog2Min)) &&
           (log2_size_i <= Log2SizeWidth'(GroupLog2Max)));
       assume (scan_i || (32'(bucket_base_i) + (32'(1) << log2_size_i) <= Rows));
@@ -183,6 +189,8 @@ module gbl_group_keep_fv
     assume (!mem_gnt_i || mem_req.valid);
     if (rst_ni) begin
       a_bucket_in_range : assert (!bkt_req.valid || (bkt_req.addr < MntAddrWidth'(Rows)));
+    end
+    if (rst_ni && !MemberOnly) begin
       a_member_in_range : assert (!mem_req.valid || (mem_req.addr < MntAddrWidth'(Rows)));
     end
   end
@@ -253,7 +261,7 @@ module gbl_group_keep_fv
   assign act_grant = act_gnt_i && act_req.valid;
 
   always_comb begin
-    if (rst_ni) begin
+    if (rst_ni && !MemberOnly) begin
       a_activity_in_range : assert (!act_req.valid || (act_req.addr < MntAddrWidth'(Rows)));
     end
   end
@@ -343,6 +351,129 @@ module gbl_group_keep_fv
           scan_word_q, act_time_q
       )) && !scan_hit_q);
       a_scan_hit_at_grant : assert (!level_hit_now);
+    end
+  end
+
+  // Helper invariants for k-induction of a member pass
+  // A pass reads its buckets in ascending order into the port's buffer and
+  // writes each one once, after its read, so every word read and not yet
+  // written is still the table's word at its row, and a write waiting for its
+  // grant keeps the primary of the word at its row when that owner survives.
+  // Rows are offsets from the pass's bucket base: P has been decided, the
+  // buffer holds the next ones, and the reads in flight follow.
+  if (MemberOnly) begin : g_member_inductive
+    localparam logic [3:0] StateIdle = 4'd0;
+    localparam logic [3:0] StateNext = 4'd1;
+    localparam logic [3:0] StateCursor = 4'd2;
+    localparam logic [3:0] StateBackup = 4'd3;
+    localparam logic [3:0] StateDrain = 4'd4;
+    localparam logic [3:0] StateDone = 4'd11;
+
+    row_t bkt_addr_c1_q;
+    row_t bkt_addr_c2_q;
+
+    always_ff @(posedge clk_i) begin
+      bkt_addr_c1_q <= row_t'(bkt_req.addr);
+      bkt_addr_c2_q <= bkt_addr_c1_q;
+    end
+
+    function automatic logic keeps(input logic [BucketWidth:0] old_word_in,
+                                   input gbl_bucket_t new_word_in);
+      gbl_bucket_t old_value;
+      old_value = gbl_bucket_t'(old_word_in[BucketWidth-1:0]);
+      return (^old_word_in) || !old_value.primary.valid ||
+          ((u_bucket.mode_q == ModeRemove) && (old_value.primary.slot == u_bucket.slot_q)) ||
+          (new_word_in.primary == old_value.primary);
+    endfunction
+
+    logic [31:0] base;
+    logic [31:0] size;
+    logic [31:0] decided;
+    logic [31:0] buffered;
+    logic [31:0] flight;
+    logic [31:0] read_next;
+    logic [ 3:0] state;
+    logic        req_read;
+    logic        req_write;
+    logic [ 1:0] head;
+
+    assign base      = 32'(u_bucket.bucket_base_q);
+    assign size      = 32'(u_bucket.size_q);
+    assign decided   = 32'(u_bucket.proc_offset_q);
+    assign buffered  = 32'(u_bucket.u_bucket_port.buf_count_q);
+    assign flight    = 32'(u_bucket.u_bucket_port.in_flight_q);
+    assign read_next = 32'(u_bucket.u_bucket_port.rd_offset_q);
+    assign state     = u_bucket.state_q;
+    assign req_read  = u_bucket.u_bucket_port.bkt_req_q.valid && !u_bucket.u_bucket_port.bkt_req_q.we;
+    assign req_write = u_bucket.u_bucket_port.bkt_req_q.valid && u_bucket.u_bucket_port.bkt_req_q.we;
+    assign head      = u_bucket.u_bucket_port.buf_head_q;
+
+    always_comb begin
+      if (rst_ni) begin
+        h_state : assert (state inside {StateIdle, StateNext, StateCursor, StateBackup,
+            StateDrain, StateDone});
+        h_started : assert (started_q || (state == StateIdle));
+        h_mode : assert (!started_q || (u_bucket.mode_q inside {ModeAdd, ModeRemove}));
+        h_no_move :
+        assert (!u_bucket.u_bucket_port.bkt_move_q && !u_bucket.u_bucket_port.bkt_wr_move_q);
+        h_size : assert (!started_q || ((size >= 4) && (size <= 16) && ((size & (size - 1)) == 0) &&
+            (base + size <= Rows)));
+        h_read_count : assert (read_next == decided + buffered + flight);
+        h_head_held : assert (!(state inside {StateCursor, StateBackup}) || (buffered != 0));
+        h_pass_end :
+        assert (!((state inside {StateDrain, StateDone}) || (started_q && (state == StateIdle))) ||
+            (decided == size));
+        h_decided : assert (decided <= read_next);
+        h_buffer_tail : assert (u_bucket.u_bucket_port.buf_tail_q == head + 2'(buffered));
+        h_no_scan_read : assert (!u_bucket.scan_rd_want_q);
+        h_read_end : assert (read_next <= (started_q ? size : 0));
+        h_buffer_room : assert (buffered + flight <= 4);
+        h_flight :
+        assert (flight == 32'(req_read) + 32'(u_bucket.u_bucket_port.bkt_rd_pipe_q[0]) +
+            32'(u_bucket.u_bucket_port.bkt_rd_pipe_q[1]));
+        h_read_valid :
+        assert ((bkt_read_c1_q == u_bucket.u_bucket_port.bkt_rd_pipe_q[0]) &&
+            (bkt_read_c2_q == u_bucket.u_bucket_port.bkt_rd_pipe_q[1]));
+        h_idle_port :
+        assert ((state != StateIdle) || (!u_bucket.u_bucket_port.bkt_wr_pend_q &&
+            !u_bucket.u_bucket_port.bkt_req_q.valid && (buffered == 0) && (flight == 0)));
+        h_req_read_addr :
+        assert (!req_read || (32'(u_bucket.u_bucket_port.bkt_req_q.addr) == base + read_next - 1));
+        h_pipe_c1 :
+        assert (!bkt_read_c1_q || ((32'(bkt_addr_c1_q) == base + decided + buffered +
+            32'(bkt_read_c2_q)) && (bkt_data_c1_q == bkt_ram_q[bkt_addr_c1_q])));
+        h_pipe_c2 :
+        assert (!bkt_read_c2_q || ((32'(bkt_addr_c2_q) == base + decided + buffered) &&
+            (bkt_data_c2_q == bkt_ram_q[bkt_addr_c2_q])));
+        h_pend_below :
+        assert (!u_bucket.u_bucket_port.bkt_wr_pend_q ||
+            ((32'(u_bucket.u_bucket_port.bkt_wr_addr_q) >= base) &&
+            (32'(u_bucket.u_bucket_port.bkt_wr_addr_q) < base + decided)));
+        h_req_write_below :
+        assert (!req_write || ((32'(u_bucket.u_bucket_port.bkt_req_q.addr) >= base) &&
+            (32'(u_bucket.u_bucket_port.bkt_req_q.addr) < base + decided)));
+        h_writes_apart :
+        assert (!(req_write && u_bucket.u_bucket_port.bkt_wr_pend_q) ||
+            (u_bucket.u_bucket_port.bkt_req_q.addr !=
+            MntAddrWidth'(u_bucket.u_bucket_port.bkt_wr_addr_q)));
+        h_pend_keeps :
+        assert (!u_bucket.u_bucket_port.bkt_wr_pend_q ||
+            keeps(bkt_ram_q[row_t'(u_bucket.u_bucket_port.bkt_wr_addr_q)],
+            u_bucket.u_bucket_port.bkt_wr_word_q));
+        h_req_keeps :
+        assert (!req_write || keeps(bkt_ram_q[row_t'(u_bucket.u_bucket_port.bkt_req_q.addr)],
+            gbl_bucket_t'(u_bucket.u_bucket_port.bkt_req_q.wdata[BucketWidth-1:0])));
+      end
+    end
+
+    for (genvar idx = 0; idx < 4; idx++) begin : g_buffer
+      always_comb begin
+        if (rst_ni && (32'(idx) < buffered)) begin
+          h_buffer_word :
+          assert (u_bucket.u_bucket_port.buf_word_q[head+2'(idx)] ==
+              bkt_ram_q[row_t'(base + decided + 32'(idx))]);
+        end
+      end
     end
   end
 
