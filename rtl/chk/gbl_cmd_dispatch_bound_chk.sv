@@ -1,9 +1,10 @@
 // Completion bound of gbl_cmd_dispatch
-// A raw read or raw write whose header arrives when every earlier completion
-// has been transferred must offer its completion header within five clocks,
-// plus the clocks its table request waited for a grant, plus the clocks from
-// its last table access until its drain mark passed, after its last beat.
-// The formal harness formal/gbl_cmd_bound_fv.sv proves the same rule.
+// A no-operation, raw read, raw write, next-hop write, seed write or group down
+// command whose header arrives when every earlier completion has been
+// transferred must offer its completion header within five clocks (six for a
+// next-hop write), plus the clocks its table requests waited for a grant, plus
+// the clocks from its last table access until its drain mark passed, after its
+// last beat. The formal harness formal/gbl_cmd_bound_fv.sv proves the same rule.
 // verilator lint_off UNUSEDSIGNAL
 module gbl_cmd_dispatch_bound_chk
   import gbl_pkg::*;
@@ -30,7 +31,6 @@ module gbl_cmd_dispatch_bound_chk
 
   localparam int unsigned OwedWidth = 8;
   localparam int unsigned WaitWidth = 16;
-  localparam int unsigned RawWriteBeats = RawBeats + 1;
   localparam int unsigned SlackClocks = 5;
 
   typedef enum logic [1:0] {
@@ -44,7 +44,8 @@ module gbl_cmd_dispatch_bound_chk
   logic                               header_accept;
   logic                               cpl_last_fire;
   logic                               cpl_offered;
-  logic                               track_raw;
+  logic                               track_own;
+  logic         [                7:0] track_op_q;
   logic         [                2:0] track_beats;
   logic                               port_wait;
   logic                               drain_wait;
@@ -62,8 +63,16 @@ module gbl_cmd_dispatch_bound_chk
   assign header_accept = beat_accept && cmd_tuser_i;
   assign cpl_last_fire = cpl_tvalid_o && cpl_tready_i && cpl_tlast_o;
   assign cpl_offered   = cpl_tvalid_o && cpl_tuser_o;
-  assign track_raw     = (beat_hdr.opcode == OpRawRead) || (beat_hdr.opcode == OpRawWrite);
-  assign track_beats   = (beat_hdr.opcode == OpRawRead) ? 3'd1 : 3'(RawWriteBeats);
+  assign track_own     = beat_hdr.opcode inside {OpNop, OpRawRead, OpRawWrite, OpNexthopWrite,
+      OpSeedWrite, OpGroupDown};
+
+  always_comb begin
+    case (beat_hdr.opcode)
+      OpRawWrite: track_beats = 3'(RawBeats + 1);
+      OpNexthopWrite, OpSeedWrite: track_beats = 3'd2;
+      default: track_beats = 3'd1;
+    endcase
+  end
 
   // Table requests waiting for their grant
   always_comb begin
@@ -92,10 +101,12 @@ module gbl_cmd_dispatch_bound_chk
     if (!rst_ni) begin
       track_state_q <= TrackIdle;
       track_left_q  <= '0;
+      track_op_q    <= '0;
     end else begin
       case (track_state_q)
         TrackIdle: begin
-          if (header_accept && track_raw && (owed_q == '0)) begin
+          if (header_accept && track_own && (owed_q == '0)) begin
+            track_op_q <= beat_hdr.opcode;
             if (cmd_tlast_i) begin
               track_state_q <= (track_beats == 3'd1) ? TrackWait : TrackIdle;
             end else begin
@@ -152,11 +163,12 @@ module gbl_cmd_dispatch_bound_chk
     end
   end
 
-  a_raw_cpl_bound :
+  a_own_cpl_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (track_state_q == TrackWait) |->
-      (32'(elapsed_q) <= 32'(grant_wait_q) + 32'(drain_wait_q) + SlackClocks))
-  else $error("raw command completion offered later than its grant and drain waits allow");
+      (32'(elapsed_q) <= 32'(grant_wait_q) + 32'(drain_wait_q) + SlackClocks +
+      32'(track_op_q == OpNexthopWrite)))
+  else $error("command completion offered later than its grant and drain waits allow");
 
 endmodule
 

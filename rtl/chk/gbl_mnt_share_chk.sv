@@ -54,6 +54,26 @@ module gbl_mnt_share_chk
       (held_q && req_i[holder_q].valid) |-> (req_o == req_i[holder_q]))
   else $error("lock holder's request not passed on");
 
+  // Without a lock, a waiting request sees at most one grant of the other
+  // side, the one already passed on, so its table wait is two arbiter turns.
+  for (genvar side = 0; side < 2; side++) begin : g_turn
+    logic [1:0] other_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        other_q <= '0;
+      end else if (!req_i[side].valid || gnt_o[side] || held_q) begin
+        other_q <= '0;
+      end else if (gnt_o[!side] && (other_q != '1)) begin
+        other_q <= other_q + 1'b1;
+      end
+    end
+
+    a_one_turn :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) other_q <= 2'd1)
+    else $error("requester %0d passed over twice", side);
+  end
+
   logic unused_lock;
   assign unused_lock = ^lock_i;
 

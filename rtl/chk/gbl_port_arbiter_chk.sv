@@ -177,6 +177,57 @@ module gbl_port_arbiter_chk
     end
   end
 
+  // Grant wait under the reserved slot
+  // While lookups leave at least one clock in 16 free and initialization is
+  // idle, a held request other than initialization waits at most three free
+  // clocks, so at most GrantWait - 1 clocks. A request during which lookups
+  // took 16 clocks in a row or initialization asked is not held to the bound.
+  localparam int unsigned BusyLimit = 15;
+  localparam int unsigned GrantWait = 3 * (BusyLimit + 1);
+  localparam int unsigned RunWidth = 8;
+
+  logic [RunWidth-1:0] busy_q;
+  logic                busy_over;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else if (!lk_req_i) begin
+      busy_q <= '0;
+    end else if (busy_q != '1) begin
+      busy_q <= busy_q + 1'b1;
+    end
+  end
+
+  assign busy_over = lk_req_i && (32'(busy_q) >= BusyLimit);
+
+  for (genvar req = MntEngine; req < MntReqs; req++) begin : g_wait
+    logic [RunWidth-1:0] wait_q;
+    logic                premise_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q    <= '0;
+        premise_q <= 1'b1;
+      end else if (!mnt_req_i[req].valid || mnt_gnt_o[req]) begin
+        wait_q    <= '0;
+        premise_q <= 1'b1;
+      end else begin
+        if (wait_q != '1) begin
+          wait_q <= wait_q + 1'b1;
+        end
+        premise_q <= premise_q && !busy_over && !mnt_req_i[MntInit].valid;
+      end
+    end
+
+    a_grant_wait :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        premise_q && !busy_over && !mnt_req_i[MntInit].valid && mnt_req_i[req].valid &&
+        !mnt_gnt_o[req] |-> 32'(wait_q) < GrantWait - 1)
+    else $error("requester %0d waited %0d clocks for a grant with a free clock in every 16",
+                req, GrantWait);
+  end
+
 endmodule
 
 bind gbl_port_arbiter gbl_port_arbiter_chk #(
