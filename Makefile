@@ -58,14 +58,15 @@ mutant-proofs:
 	  python3 $$proof --out build/mutants/equivalence || status=1; \
 	done; exit $$status
 
-# Proofs of the formal build: prove, pipe and order tasks hold without a depth
-# limit (k-induction, or property-directed reachability where the .sby file
-# names abc pdr), bmc and scan tasks are bounded at the depth their .sby file
-# states. A task in FORMAL_KNOWN fails as the README's known issues say and
-# does not fail the target, but one that passes there does.
+# Proofs of the formal build. A bmc task is bounded at the depth its .sby file
+# states; every other task listed holds without a depth limit, by k-induction
+# or, where the .sby file names abc pdr, by property-directed reachability.
+# The group unit's bounded bmc and scan tasks and the cover tasks are run by
+# hand. A task in FORMAL_KNOWN fails as the README's known issues say and does
+# not fail the target, but one that passes there does.
 FORMAL_TASKS ?= gbl_lookup_order:pipe gbl_lookup_order:order gbl_admit_order:prove \
-	gbl_port_grant:prove gbl_cmd_bound:prove gbl_alloc_pool:bmc gbl_group_keep:keep \
-	gbl_group_keep:bmc gbl_group_keep:scan
+	gbl_port_grant:prove gbl_cmd_bound:prove gbl_group_keep:keep gbl_group_keep:aging \
+	gbl_alloc_pool:bmc
 FORMAL_KNOWN ?=
 
 formal:

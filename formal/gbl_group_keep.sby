@@ -2,6 +2,7 @@
 bmc
 keep
 scan
+aging
 cover
 
 [options]
@@ -11,6 +12,8 @@ keep: mode prove
 keep: depth 2
 scan: mode bmc
 scan: depth 20
+aging: mode prove
+aging: depth 2
 cover: mode cover
 cover: depth 20
 
@@ -18,6 +21,7 @@ cover: depth 20
 bmc: smtbmc bitwuzla
 keep: smtbmc bitwuzla
 scan: smtbmc --keep-going bitwuzla
+aging: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
@@ -25,6 +29,7 @@ bmc: read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_group_quota_map.sv gbl_group_membe
 cover: read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_group_quota_map.sv gbl_group_member_port.sv gbl_group_bucket_port.sv gbl_group_activity_port.sv gbl_group_bucket.sv gbl_group_keep_fv.sv --top gbl_group_keep_fv
 keep: read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_group_quota_map.sv gbl_group_member_port.sv gbl_group_bucket_port.sv gbl_group_activity_port.sv gbl_group_bucket.sv gbl_group_keep_fv.sv -G MemberOnly=1 --top gbl_group_keep_fv
 scan: read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_group_quota_map.sv gbl_group_member_port.sv gbl_group_bucket_port.sv gbl_group_activity_port.sv gbl_group_bucket.sv gbl_group_keep_fv.sv -G ScanOnly=1 --top gbl_group_keep_fv
+aging: read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_group_quota_map.sv gbl_group_member_port.sv gbl_group_bucket_port.sv gbl_group_activity_port.sv gbl_group_bucket.sv gbl_group_keep_fv.sv -G ScanOnly=1 --top gbl_group_keep_fv
 prep -top gbl_group_keep_fv
 flatten
 opt -full

@@ -190,8 +190,11 @@ module gbl_group_keep_fv
     if (rst_ni) begin
       a_bucket_in_range : assert (!bkt_req.valid || (bkt_req.addr < MntAddrWidth'(Rows)));
     end
-    if (rst_ni && !MemberOnly) begin
+    if (rst_ni) begin
       a_member_in_range : assert (!mem_req.valid || (mem_req.addr < MntAddrWidth'(Rows)));
+    end
+    if (rst_ni && (MemberOnly || ScanOnly)) begin
+      h_member_base : assert (32'(u_bucket.member_base_q) + MemberCount <= Rows);
     end
   end
 
@@ -261,7 +264,7 @@ module gbl_group_keep_fv
   assign act_grant = act_gnt_i && act_req.valid;
 
   always_comb begin
-    if (rst_ni && !MemberOnly) begin
+    if (rst_ni) begin
       a_activity_in_range : assert (!act_req.valid || (act_req.addr < MntAddrWidth'(Rows)));
     end
   end
@@ -473,6 +476,192 @@ module gbl_group_keep_fv
           assert (u_bucket.u_bucket_port.buf_word_q[head+2'(idx)] ==
               bkt_ram_q[row_t'(base + decided + 32'(idx))]);
         end
+      end
+    end
+  end
+
+  // Helper invariants for k-induction of an aging visit
+  // A visit reads its activity entry and its bucket once each, decides, and
+  // writes the bucket at most once. The unit's copies of both words equal the
+  // harness's, its cancel flag equals the harness's hit flag once the read
+  // has armed it, a decided move has seen the bucket idle, and any write
+  // other than a move keeps the primary of the word in the table.
+  if (ScanOnly) begin : g_scan_inductive
+    localparam logic [3:0] StateIdle = 4'd0;
+    localparam logic [3:0] StateDrain = 4'd4;
+    localparam logic [3:0] StateScanRead = 4'd5;
+    localparam logic [3:0] StateScanPrimary = 4'd6;
+    localparam logic [3:0] StateScanTarget = 4'd7;
+    localparam logic [3:0] StateScanWrite = 4'd8;
+    localparam logic [3:0] StateCommitOld = 4'd9;
+    localparam logic [3:0] StateCommitNew = 4'd10;
+    localparam logic [3:0] StateDone = 4'd11;
+
+    logic bkt_written_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bkt_written_q <= 1'b0;
+      end else if (bkt_grant && bkt_req.we) begin
+        bkt_written_q <= 1'b1;
+      end
+    end
+
+    logic [BucketWidth:0] table_word;
+    gbl_bucket_t          table_bucket;
+    gbl_bucket_t          unit_bucket;
+    logic                 table_owned;
+    logic [          3:0] state;
+    logic                 act_req_read;
+    logic                 act_req_write;
+    logic                 bkt_req_read;
+    logic                 bkt_req_write;
+    logic                 wr_pend;
+    logic                 wr_move;
+    logic                 req_move;
+    gbl_bucket_t          pend_word;
+    gbl_bucket_t          req_word;
+    logic                 act_in_flight;
+    logic                 bkt_in_flight;
+
+    assign table_word = bkt_ram_q[row_t'(u_bucket.bucket_base_q)];
+    assign table_bucket = gbl_bucket_t'(table_word[BucketWidth-1:0]);
+    assign unit_bucket = gbl_bucket_t'(u_bucket.scan_word_q[BucketWidth-1:0]);
+    assign table_owned = !(^table_word) && table_bucket.primary.valid;
+    assign state = u_bucket.state_q;
+    assign act_req_read = u_bucket.u_activity_port.act_req_q.valid &&
+        !u_bucket.u_activity_port.act_req_q.we;
+    assign act_req_write = u_bucket.u_activity_port.act_req_q.valid &&
+        u_bucket.u_activity_port.act_req_q.we;
+    assign bkt_req_read = u_bucket.u_bucket_port.bkt_req_q.valid &&
+        !u_bucket.u_bucket_port.bkt_req_q.we;
+    assign bkt_req_write = u_bucket.u_bucket_port.bkt_req_q.valid &&
+        u_bucket.u_bucket_port.bkt_req_q.we;
+    assign wr_pend = u_bucket.u_bucket_port.bkt_wr_pend_q;
+    assign wr_move = u_bucket.u_bucket_port.bkt_wr_move_q;
+    assign req_move = u_bucket.u_bucket_port.bkt_move_q;
+    assign pend_word = u_bucket.u_bucket_port.bkt_wr_word_q;
+    assign req_word = gbl_bucket_t'(u_bucket.u_bucket_port.bkt_req_q.wdata[BucketWidth-1:0]);
+    assign act_in_flight = act_req_read || (u_bucket.u_activity_port.act_rd_pipe_q != '0);
+    assign bkt_in_flight = bkt_req_read || (u_bucket.u_bucket_port.bkt_rd_pipe_q != '0);
+
+    always_comb begin
+      if (rst_ni) begin
+        // Job and phase
+        h_state :
+        assert (state inside {StateIdle, StateDrain, StateScanRead, StateScanPrimary,
+            StateScanTarget, StateScanWrite, StateCommitOld, StateCommitNew, StateDone});
+        h_started : assert (started_q || (state == StateIdle));
+        h_mode : assert (!started_q || (u_bucket.mode_q == ModeScan));
+        h_offset : assert (u_bucket.proc_offset_q == '0);
+        h_before :
+        assert (started_q || (!u_bucket.u_activity_port.act_rd_want_q &&
+            !u_bucket.u_activity_port.act_req_q.valid && !u_bucket.scan_rd_want_q &&
+            !u_bucket.u_bucket_port.bkt_req_q.valid && !wr_pend && !act_in_flight &&
+            !bkt_in_flight && !u_bucket.u_activity_port.cand_armed_q &&
+            !u_bucket.u_activity_port.act_back_q && !u_bucket.bkt_back_q && !scan_word_valid_q &&
+            !bkt_written_q && !u_bucket.u_activity_port.act_wr_pend_q));
+        h_after :
+        assert (!(started_q && (state inside {StateIdle, StateDone, StateDrain})) ||
+            (!wr_pend && !bkt_req_write && !bkt_in_flight && !act_in_flight &&
+            !u_bucket.scan_rd_want_q && !u_bucket.u_activity_port.act_rd_want_q));
+
+        // Activity read, once
+        h_act_pipe :
+        assert (u_bucket.u_activity_port.act_rd_pipe_q == {act_read_c2_q, act_read_c1_q});
+        h_act_pipe_one : assert (!(act_read_c1_q && act_read_c2_q));
+        h_act_addr :
+        assert (!u_bucket.u_activity_port.act_req_q.valid ||
+            (u_bucket.u_activity_port.act_req_q.addr == MntAddrWidth'(u_bucket.bucket_base_q)));
+        h_act_want :
+        assert (!u_bucket.u_activity_port.act_rd_want_q || (!act_in_flight &&
+            !u_bucket.u_activity_port.cand_armed_q && !u_bucket.u_activity_port.act_back_q &&
+            !scan_word_valid_q && (state == StateScanRead)));
+        h_act_req :
+        assert (!act_req_read || (!(u_bucket.u_activity_port.act_rd_pipe_q != '0) &&
+            !u_bucket.u_activity_port.cand_armed_q && !u_bucket.u_activity_port.act_back_q &&
+            !scan_word_valid_q && (state == StateScanRead)));
+        h_act_flight :
+        assert ((u_bucket.u_activity_port.act_rd_pipe_q == '0) ||
+            (u_bucket.u_activity_port.cand_armed_q && !u_bucket.u_activity_port.act_back_q &&
+            !scan_word_valid_q && (state == StateScanRead)));
+        h_armed :
+        assert (!u_bucket.u_activity_port.cand_armed_q ||
+            ((u_bucket.u_activity_port.cand_bucket_q == u_bucket.bucket_base_q) &&
+            (scan_row_q == row_t'(u_bucket.bucket_base_q)) &&
+            (u_bucket.u_activity_port.cancel_q == scan_hit_q)));
+        h_cancel :
+        assert (!u_bucket.u_activity_port.cancel_q || u_bucket.u_activity_port.cand_armed_q ||
+            (state inside {StateIdle, StateDone}));
+        h_back :
+        assert (u_bucket.u_activity_port.act_back_q == scan_word_valid_q);
+        h_back_word :
+        assert (!scan_word_valid_q ||
+            (u_bucket.u_activity_port.act_word_q[ActivityWidth-1:0] == scan_word_q));
+        h_back_armed :
+        assert (!scan_word_valid_q || u_bucket.u_activity_port.cand_armed_q ||
+            (state inside {StateIdle, StateDone}));
+        h_move_idle :
+        assert (!u_bucket.scan_move_q || (scan_idle_seen_q && scan_word_valid_q && started_q &&
+            !(state inside {StateScanRead, StateScanPrimary})));
+
+        // Bucket read, once, of the table's word
+        h_bkt_pipe :
+        assert (u_bucket.u_bucket_port.bkt_rd_pipe_q == {bkt_read_c2_q, bkt_read_c1_q});
+        h_bkt_pipe_one : assert (!(bkt_read_c1_q && bkt_read_c2_q));
+        h_bkt_req_one : assert (!bkt_req_read || (u_bucket.u_bucket_port.bkt_rd_pipe_q == '0));
+        h_bkt_want :
+        assert (!u_bucket.scan_rd_want_q || (!bkt_in_flight && !u_bucket.bkt_back_q &&
+            (state == StateScanRead)));
+        h_bkt_flight :
+        assert (!bkt_in_flight || (!u_bucket.scan_rd_want_q && !u_bucket.bkt_back_q &&
+            !wr_pend && !bkt_req_write && !bkt_written_q && (state == StateScanRead)));
+        h_bkt_read_addr :
+        assert (!bkt_req_read ||
+            (u_bucket.u_bucket_port.bkt_req_q.addr == MntAddrWidth'(u_bucket.bucket_base_q)));
+        h_bkt_c1 : assert (!bkt_read_c1_q || (bkt_data_c1_q == table_word));
+        h_bkt_c2 : assert (!bkt_read_c2_q || (bkt_data_c2_q == table_word));
+        h_bkt_word :
+        assert (!u_bucket.bkt_back_q || bkt_written_q || (u_bucket.scan_word_q == table_word));
+        h_buffer_empty : assert (u_bucket.u_bucket_port.buf_count_q == '0);
+
+        // Bucket write, at most once, after both reads
+        h_write_after :
+        assert (!(wr_pend || bkt_req_write) || (u_bucket.bkt_back_q &&
+            u_bucket.u_activity_port.act_back_q && !bkt_written_q));
+        h_write_one : assert (!(wr_pend && bkt_req_write));
+        h_target_move :
+        assert (!((state == StateScanTarget) && unit_bucket.primary.valid) || u_bucket.scan_move_q);
+        h_repair_primary :
+        assert (!u_bucket.scan_move_q || (u_bucket.scan_repair_q.primary == unit_bucket.primary));
+        h_commit_idle :
+        assert (!(state inside {StateCommitOld, StateCommitNew}) || (!wr_pend && !bkt_req_write));
+        h_reads_done :
+        assert (!(state inside {StateScanPrimary, StateScanTarget, StateScanWrite, StateCommitOld,
+            StateCommitNew}) || (u_bucket.bkt_back_q && u_bucket.u_activity_port.act_back_q));
+        h_write_state :
+        assert (!(wr_pend || bkt_req_write || bkt_written_q) || (state inside {StateScanWrite,
+            StateCommitOld, StateCommitNew, StateDrain, StateDone, StateIdle}));
+        h_write_addr :
+        assert ((!(wr_pend || bkt_req_write) ||
+            (u_bucket.u_bucket_port.bkt_wr_addr_q == u_bucket.bucket_base_q)) &&
+            (!bkt_req_write ||
+            (u_bucket.u_bucket_port.bkt_req_q.addr == MntAddrWidth'(u_bucket.bucket_base_q))));
+        h_pend_keep :
+        assert (!(wr_pend && !wr_move && table_owned) ||
+            (pend_word.primary == table_bucket.primary));
+        h_pend_move :
+        assert (!(wr_pend && wr_move && table_owned) || (u_bucket.scan_move_q &&
+            (u_bucket.scan_repair_q.primary == table_bucket.primary)));
+        h_req_keep :
+        assert (!(bkt_req_write && !req_move && table_owned) ||
+            (req_word.primary == table_bucket.primary));
+        h_req_move :
+        assert (!(bkt_req_write && req_move) || (!u_bucket.u_activity_port.cancel_q &&
+            u_bucket.u_activity_port.cand_armed_q && (!table_owned || u_bucket.scan_move_q)));
+        h_move_flag : assert (!req_move || bkt_req_write);
+        h_unit_word : assert (!u_bucket.bkt_back_q || !(^u_bucket.scan_word_q) ||
+            (state inside {StateScanRead, StateIdle, StateDone}));
       end
     end
   end
