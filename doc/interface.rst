@@ -712,11 +712,29 @@ Concurrent access
 
 Lookups always win a table's port. Maintenance (initialization, commands and
 the scrubber) uses the cycles that lookups leave free, at least one in 16 on
-every table. Among commands and the scrubber the free cycles go round-robin,
-so neither can starve the other.
-Under full lookup load a raw read or write that finds no earlier command
-pending completes within 128 clocks of its last command beat, whatever the
-engines and the scrubber are doing.
+every table. Among the owning engine, raw access and the scrubber the free
+cycles go round-robin, so none can starve another. Once initialization has
+finished, a maintenance request that is held is therefore granted within 48
+clocks (three free cycles), whatever the lookups do. Next-hop copy A has one
+engine slot for the dispatcher's next-hop writes and the group engine's reads,
+and a request there is granted within 96 clocks, because the other side's
+request may already be waiting for its grant.
+
+A command that the dispatcher executes itself, arriving well formed when every
+earlier command's completion has been transferred, offers its completion
+header within the bound below after its last command beat, whatever the
+engines and the scrubber are doing. ``L`` is the clock in which a key's result
+is written into the result FIFO (53 in the large and small builds, 44 in the
+formal build), which bounds every drain mark. The bound holds for every status
+of the command.
+
+===================================  ===========  ============  ========
+Command                              Bound        large, small  formal
+===================================  ===========  ============  ========
+no operation, group down             ``L + 5``    58            49
+raw read, raw write, seed write      ``L + 52``   105           96
+next-hop write                       ``L + 148``  201           192
+===================================  ===========  ============  ========
 
 =========================================  ====================================
 Case                                       Outcome

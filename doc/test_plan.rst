@@ -205,6 +205,55 @@ remove bound while the scan opens a      top group_remove_bound_load
 512-member group under full load
 =======================================  ============================================
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the formal build (16-bit addresses, stride
+2, 16 buckets). Each property is also a concurrent assertion in a checker of
+``rtl/chk/``, so every simulation checks it too. A task marked unbounded is a
+k-induction proof, or a proof by property-directed reachability where its
+``.sby`` file names ``abc pdr``. A bounded task holds only to the depth given.
+
+=======================================  ============================================
+Property                                 Formal task; checker
+=======================================  ============================================
+every accepted key yields exactly one    ``gbl_lookup_order`` pipe and order on
+result, in order                         gbl_top with free table data and free
+                                         maintenance units, unbounded;
+                                         ``gbl_admit_order`` prove (admission with
+                                         any in-order channel), unbounded;
+                                         gbl_admit_chk a_one_result_in_order,
+                                         a_fifo_write_timing
+each key reaches the result FIFO         ``gbl_lookup_order`` pipe, unbounded;
+exactly 44 clocks (formal build) after   gbl_admit_chk a_fifo_write_timing,
+acceptance, which bounds every drain     gbl_top_chk alignment assertions
+lookups leave every table free at least  ``gbl_lookup_order`` pipe a_slot_free,
+one clock in 16                          unbounded; gbl_top_chk a_slot_free
+a held maintenance request is granted    ``gbl_port_grant`` prove, unbounded;
+within 48 clocks, 96 through the         gbl_port_arbiter_chk a_grant_wait,
+next-hop share                           a_round_robin; gbl_mnt_share_chk
+                                         a_one_turn
+no operation, raw read and write,        ``gbl_cmd_bound`` prove, unbounded, with
+next-hop, seed and group down commands   the grant and drain waits above;
+complete within the interface bounds     gbl_cmd_dispatch_bound_chk
+                                         a_own_cpl_bound
+route and group commands complete        not proved; member remove measured by
+within a bound                           top group_remove_bound
+a member add, remove or weight pass      ``gbl_group_keep`` keep on the bucket unit,
+keeps every surviving owner              unbounded (bmc, depth 16, by hand);
+                                         gbl_group_bucket_keep_chk a_owner_kept,
+                                         gbl_group_bucket_chk a_remove_keeps
+aging moves only idle buckets with no    ``gbl_group_keep`` aging on the bucket
+hit up to the write                      unit, unbounded (scan, depth 20, by hand);
+                                         gbl_group_bucket_chk a_scan_move_idle,
+                                         a_scan_no_hit, a_scan_hit_stops
+the allocator never hands out a block    ``gbl_alloc_pool`` bmc, depth 32, result
+in use                                   pool only; gbl_node_alloc_reuse_chk
+                                         a_alloc_not_reachable
+a lookup across a commit sees the old    not proved; top-level scoreboard
+or the new longest match
+=======================================  ============================================
+
 Measurements
 ------------
 

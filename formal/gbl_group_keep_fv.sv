@@ -14,9 +14,11 @@
 // bucket from that read until the clock before the write's grant; a second
 // assertion also counts a hit in the grant clock itself.
 //
-// With MemberOnly set the solver starts member passes only, and the helper
-// invariants at the end make a_owner_kept and a_bucket_in_range inductive, so
-// that task proves them without a depth limit.
+// With MemberOnly set the solver starts member passes only, and with ScanOnly
+// set aging visits only. The helper invariants at the end then make the
+// assertions of that kind of job inductive, so the keep and aging tasks prove
+// them without a depth limit. Each covers one job after reset, and the free
+// table contents at its start stand for whatever earlier jobs left.
 module gbl_group_keep_fv
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;

@@ -96,6 +96,42 @@ names.
 The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
 `tools/`, whose README gives their versions.
 
+## Formal proofs
+
+`make formal` runs SymbiYosys on the formal build (16-bit addresses, stride 2,
+16 buckets). Each property is also a concurrent assertion in a checker of
+`rtl/chk/`, so every simulation checks it too; `doc/test_plan.rst` names them.
+
+The lookup proof runs on `gbl_top` itself. It keeps the lookup path as built
+and frees everything that reaches it only as data: every table's read data is
+a free input at its RAM wrapper, and initialization, the route unit, the group
+engine, the scrubber, the command dispatcher, the registers, the next-hop
+share and the long-prefix engine are black boxes with free outputs. None of
+them drives a lookup's valid, key id or timing, so this is the smallest cut
+that still holds all of the pipeline's control, and the proof holds whatever
+those units do. The pipe task proves the FIFO write timing on the real
+pipeline, and the order task assumes exactly that timing with the pipeline
+units cut away, which keeps both tasks short.
+
+| task | property | mode | wall, CPU |
+| --- | --- | --- | --- |
+| `gbl_lookup_order` pipe | each key reaches the result FIFO exactly 44 clocks after acceptance with its own key id, and lookups leave every table one clock in 16 | k-induction | 277 s, 71 s |
+| `gbl_lookup_order` order | every accepted key yields exactly one result, in order, through admission, credits, the FIFO and output backpressure | k-induction | 196 s, 37 s |
+| `gbl_admit_order` prove | the same on `gbl_admit` alone with any in-order pipeline | k-induction | 115 s, 30 s |
+| `gbl_port_grant` prove | a held maintenance request is granted within 48 clocks, 96 through the next-hop share | property-directed reachability | 187 s, 44 s |
+| `gbl_cmd_bound` prove | every command the dispatcher executes completes within the bound of the interface specification | k-induction | 173 s, 47 s |
+| `gbl_group_keep` keep | a member add, remove or weight pass keeps every surviving owner | k-induction | 19 s, 6 s |
+| `gbl_group_keep` aging | an aging visit moves only a bucket that was idle with no hit up to its write | k-induction | 7 s, 3 s |
+| `gbl_alloc_pool` bmc | the result pool never hands out a block in use | bounded, depth 32 | 234 s, 66 s |
+
+The times are from one `make formal` run on this tree on a shared 8-core
+machine with a load average near 26, so the wall times are several times the
+CPU times. The whole run took 20.3 minutes of wall time and 5.1 CPU-minutes,
+and every task stays under two CPU-minutes. The bounded tasks `gbl_group_keep` bmc (depth 16) and scan (depth
+20) and every cover task stay in their `.sby` files and are run by hand; the
+cover tasks reach a tagged result (step 48), a share wait of 95 clocks, a
+next-hop write's completion and a moved bucket.
+
 ## Measured results
 
 | figure | target | measured | make target |
@@ -187,25 +223,29 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   that every region check loads before reading it, and has no proof yet.
   Rows 7 and 23 are proved equivalent in every mutation run, row 7 by the
   equiv passes and row 23 by eqy.
-- `make formal` proves two of the requirements' five properties without a
-  depth limit and checks two more to a bounded depth, at unit level on the
-  formal build. One result per key in order is proved on the admission unit
-  with the pipeline taken as any in-order channel, and the completion bound is
-  proved for raw table access with the arbiter's grant wait assumed, not
-  proved. The allocator property is checked on the result pool only to depth
-  32, which reaches one or two allocations after the free lists are built but
-  no reuse after a free, because a node pool cannot allocate in the formal
-  build. The member-pass property is checked to depth 16, and the aging
-  visit's rule that only idle buckets with no hit up to the write's own clock
-  move is checked to depth 20, both on the bucket unit with free quota maps
-  and member rows. The property that a
-  lookup across a commit sees the old or the new longest match has no proof,
-  because no route add that creates nodes completes in the formal build.
-  In simulation it is checked by the top-level scoreboard, which accepts for
-  a key in flight across commits only a state between the oldest and the
-  newest command in flight. No concurrent assertion states it, and the
-  route engine's checker asserts only that no walk is used after a row it
-  read was rewritten.
+- `make formal` proves three of the requirements' five properties without a
+  depth limit, one of them only in part, and checks a fourth to a bounded
+  depth, all on the formal build (see Formal proofs above). The completion
+  bound is proved only for the commands that the dispatcher executes itself.
+  Route add, delete, modify and prune, host routes, and group create, delete,
+  member and swap commands have no proved bound: no harness of the route unit
+  with its allocator, the long-prefix engine or the group engine was written,
+  so no depth was reached. The member remove bound of the specification is
+  measured in simulation only (`top group_remove_bound`). The grant waits are
+  proved once initialization has finished, and each command bound holds for a
+  command that finds no earlier command pending. The group proofs cover one
+  member pass or one aging visit of the bucket unit after reset, with the
+  quota maps, member rows and table contents free, not the group engine's
+  control around it. The allocator property is checked on the result pool
+  only to depth 32, which reaches one or two allocations after the free lists
+  are built but no reuse after a free, because a node pool cannot allocate in
+  the formal build. The property that a lookup across a commit sees the old
+  or the new longest match has no proof, because no route add that creates
+  nodes completes in the formal build. In simulation it is checked by the
+  top-level scoreboard, which accepts for a key in flight across commits only
+  a state between the oldest and the newest command in flight. No concurrent
+  assertion states it, and the route engine's checker asserts only that no
+  walk is used after a row it read was rewritten.
 - Coverage is measured by `make coverage` but is not part of CI. Building the
   test stage with coverage adds 7 to 14 CPU-minutes by measurement, which
   would take CI over its budget of 100 CPU-minutes. `make coverage` on the tree
