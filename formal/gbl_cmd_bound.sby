@@ -9,7 +9,7 @@ cover: mode cover
 cover: depth 12
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_cmd_parser.sv gbl_cmd_exec.sv gbl_cmd_cpl.sv gbl_cmd_dispatch.sv gbl_cmd_bound_fv.sv --top gbl_cmd_bound_fv

@@ -17,11 +17,11 @@
 // Completion ready is left free, because no completion can stand ahead of the
 // tracked one.
 //
-// Two conditions are taken as given rather than proved. When the tracked
-// header arrives, no engine holds a command and the hand-off register is
-// empty (the dispatcher's own queues are shown empty by h_owed). And no engine
-// completes a command while the tracked one runs; an engine completion fills
-// only a pending entry, which can only stand behind the tracked command.
+// One condition is taken as given rather than proved: when the tracked header
+// arrives, no engine holds a command and the hand-off register is empty (the
+// dispatcher's own queues are shown empty by h_owed). Engines may complete
+// later commands at any time while the tracked one runs; the invariants at the
+// end show that such a completion fills only a pending entry behind it.
 module gbl_cmd_bound_fv
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -339,7 +339,7 @@ module gbl_cmd_bound_fv
     end
   end
 
-  // Engines complete only commands they have taken, and none while the tracked command runs
+  // Engines complete only commands they have taken
   for (genvar eng = 0; eng < EngineCount; eng++) begin : g_engine
     logic hand_held;
 
@@ -348,12 +348,6 @@ module gbl_cmd_bound_fv
     always_comb begin
       assume (!eng_cpl_valid_i[eng] || (u_dispatch.cpl_exec_engine_open[eng] &&
           !(hand_held && (u_dispatch.u_cpl.g_pend[eng].open_q == 4'd1))));
-    end
-  end
-
-  always_comb begin
-    if (track_state_q inside {TrackBeats, TrackWait}) begin
-      assume (eng_cpl_valid_i == '0);
     end
   end
 
@@ -612,6 +606,90 @@ module gbl_cmd_bound_fv
           end
           default: h_phase_range : assert (1'b0);
         endcase
+      end
+    end
+  end
+
+  // Engine completions fill only pending entries behind the tracked one
+  logic [         3:0] open_count_all[EngineCount];
+  logic [CplDepth-1:0] queued_map;
+  logic [         4:0] pending_total;
+  logic [         4:0] open_total;
+
+  always_comb begin
+    pending_total = '0;
+    open_total    = '0;
+    for (int idx = 0; idx < CplDepth; idx++) begin
+      queued_map[idx] = (cpl_count == 4'(CplDepth)) ||
+          (CplPtrWidth'(CplPtrWidth'(idx) - cpl_rd_ptr) < cpl_count[CplPtrWidth-1:0]);
+      pending_total   = pending_total + 5'(cpl_pending[idx]);
+    end
+    open_total = 5'(u_dispatch.u_cpl.g_pend[0].open_q) + 5'(u_dispatch.u_cpl.g_pend[1].open_q) +
+        5'(u_dispatch.u_cpl.g_pend[2].open_q);
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      h_pending_queued : assert ((cpl_pending & ~queued_map) == '0);
+      h_pending_open : assert (pending_total == open_total);
+    end
+  end
+
+  // No two open commands name the same entry
+  for (genvar entry = 0; entry < CplDepth; entry++) begin : g_entry_open
+    logic [4:0] names;
+
+    always_comb begin
+      names = '0;
+      for (int eng = 0; eng < EngineCount; eng++) begin
+        for (int ahead = 0; ahead < CplDepth; ahead++) begin
+          if ((ahead < int'(open_count_all[eng])) &&
+              (u_dispatch.u_cpl.pend_slot_q[eng][u_dispatch.u_cpl.pend_rd_q[eng] +
+              CplPtrWidth'(ahead)] == CplPtrWidth'(entry))) begin
+            names = names + 1'b1;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        h_entry_named_once : assert (names == 5'(cpl_pending[entry]));
+      end
+    end
+  end
+
+  for (genvar eng = 0; eng < EngineCount; eng++) begin : g_open
+    logic [CplPtrWidth-1:0] pend_rd;
+    logic [CplPtrWidth-1:0] pend_wr;
+    logic [            3:0] open_count;
+
+    assign pend_rd    = u_dispatch.u_cpl.pend_rd_q[eng];
+    assign pend_wr    = u_dispatch.u_cpl.pend_wr_q[eng];
+    assign open_count = 4'(u_dispatch.u_cpl.g_pend[eng].open_q);
+    assign open_count_all[eng] = open_count;
+
+    always_comb begin
+      if (rst_ni) begin
+        h_open_ptr : assert (pend_wr == pend_rd + open_count[CplPtrWidth-1:0]);
+        h_open_range : assert (open_count <= 4'(CplDepth));
+      end
+    end
+
+    for (genvar ahead = 0; ahead < CplDepth; ahead++) begin : g_ahead
+      logic [CplPtrWidth-1:0] slot;
+
+      assign slot = u_dispatch.u_cpl.pend_slot_q[eng][pend_rd+CplPtrWidth'(ahead)];
+
+      always_comb begin
+        if (rst_ni && (32'(ahead) < 32'(open_count))) begin
+          h_open_pending : assert (cpl_pending[slot]);
+          h_open_queued : assert (CplPtrWidth'(slot - cpl_rd_ptr) < cpl_count[CplPtrWidth-1:0] ||
+              (cpl_count == 4'(CplDepth)));
+          h_open_behind :
+          assert (!((track_state_q == TrackWait) && (track_phase_q == PhaseQueue) &&
+              !cpl_offered) || (slot != track_slot_q));
+        end
       end
     end
   end

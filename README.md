@@ -119,15 +119,17 @@ units cut away, which keeps both tasks short.
 | `gbl_lookup_order` order | every accepted key yields exactly one result, in order, through admission, credits, the FIFO and output backpressure | k-induction | 196 s, 37 s |
 | `gbl_admit_order` prove | the same on `gbl_admit` alone with any in-order pipeline | k-induction | 115 s, 30 s |
 | `gbl_port_grant` prove | a held maintenance request is granted within 48 clocks, 96 through the next-hop share | property-directed reachability | 187 s, 44 s |
-| `gbl_cmd_bound` prove | every command the dispatcher executes completes within the bound of the interface specification | k-induction | 173 s, 47 s |
+| `gbl_cmd_bound` prove | every command the dispatcher executes completes within the bound of the interface specification | k-induction | 241 s, 195 s |
 | `gbl_group_keep` keep | a member add, remove or weight pass keeps every surviving owner | k-induction | 19 s, 6 s |
 | `gbl_group_keep` aging | an aging visit moves only a bucket that was idle with no hit up to its write | k-induction | 7 s, 3 s |
 | `gbl_alloc_pool` bmc | the result pool never hands out a block in use | bounded, depth 32 | 234 s, 66 s |
 
 The times are from one `make formal` run on this tree on a shared 8-core
 machine with a load average near 26, so the wall times are several times the
-CPU times. The whole run took 20.3 minutes of wall time and 5.1 CPU-minutes,
-and every task stays under two CPU-minutes. The bounded tasks `gbl_group_keep` bmc (depth 16) and scan (depth
+CPU times. The whole run took 20.3 minutes of wall time and 5.1 CPU-minutes;
+the `gbl_cmd_bound` figure is from a run of that task alone after its
+harness stopped assuming that engines complete nothing while the tracked
+command runs, which took it from 47 to 195 CPU-seconds. The bounded tasks `gbl_group_keep` bmc (depth 16) and scan (depth
 20) and every cover task stay in their `.sby` files and are run by hand; the
 cover tasks reach a tagged result (step 48), a share wait of 95 clocks, a
 next-hop write's completion and a moved bucket.
