@@ -17,11 +17,10 @@
 // Completion ready is left free, because no completion can stand ahead of the
 // tracked one.
 //
-// One condition is taken as given rather than proved: when the tracked header
-// arrives, no engine holds a command and the hand-off register is empty (the
-// dispatcher's own queues are shown empty by h_owed). Engines may complete
-// later commands at any time while the tracked one runs; the invariants at the
-// end show that such a completion fills only a pending entry behind it.
+// Engines may complete later commands at any time while the tracked one runs;
+// the invariants at the end show that such a completion fills only a pending
+// entry behind it, and that no engine holds a command when the tracked header
+// arrives.
 module gbl_cmd_bound_fv
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -259,8 +258,7 @@ module gbl_cmd_bound_fv
       OpSeedWrite, OpGroupDown};
   assign track_beats = 3'(1) + own_payload_beats(beat_hdr.opcode);
   assign track_start    = (track_state_q == TrackIdle) && track_pick_i && beat_accept &&
-      cmd_tuser_i && track_own && (owed_q == '0) && (u_dispatch.cpl_exec_engine_open == '0) &&
-      !u_dispatch.hand_valid_q;
+      cmd_tuser_i && track_own && (owed_q == '0);
 
   function automatic logic [2:0] own_payload_beats(input logic [7:0] opcode);
     case (opcode)
@@ -632,6 +630,8 @@ module gbl_cmd_bound_fv
     if (rst_ni) begin
       h_pending_queued : assert ((cpl_pending & ~queued_map) == '0);
       h_pending_open : assert (pending_total == open_total);
+      h_hand_open :
+      assert (!u_dispatch.hand_valid_q || (open_count_all[u_dispatch.hand_engine_q] != '0));
     end
   end
 

@@ -100,7 +100,8 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
 
 `make formal` runs SymbiYosys on the formal build (16-bit addresses, stride 2,
 16 buckets). Each property is also a concurrent assertion in a checker of
-`rtl/chk/`, so every simulation checks it too; `doc/test_plan.rst` names them.
+`rtl/chk/`, so every simulation checks it too, and the test plan's Formal
+proofs section names them.
 
 The lookup proof runs on `gbl_top` itself. It keeps the lookup path as built
 and frees everything that reaches it only as data: every table's read data is
@@ -126,13 +127,13 @@ units cut away, which keeps both tasks short.
 
 The times are from one `make formal` run on this tree on a shared 8-core
 machine with a load average near 26, so the wall times are several times the
-CPU times. The whole run took 20.3 minutes of wall time and 5.1 CPU-minutes;
-the `gbl_cmd_bound` figure is from a run of that task alone after its
-harness stopped assuming that engines complete nothing while the tracked
-command runs, which took it from 47 to 195 CPU-seconds. The bounded tasks `gbl_group_keep` bmc (depth 16) and scan (depth
-20) and every cover task stay in their `.sby` files and are run by hand; the
-cover tasks reach a tagged result (step 48), a share wait of 95 clocks, a
-next-hop write's completion and a moved bucket.
+CPU times. The whole run took 20.3 minutes of wall time and 5.1 CPU-minutes.
+The `gbl_cmd_bound` figure is from a run of that task alone after its harness
+stopped assuming that engines complete nothing while the tracked command runs,
+which took it from 47 to 195 CPU-seconds. The bounded tasks `gbl_group_keep`
+bmc (depth 16) and scan (depth 20) and every cover task stay in their `.sby`
+files and are run by hand. The cover tasks reach a tagged result (step 48), a
+share wait of 95 clocks, a next-hop write's completion and a moved bucket.
 
 ## Measured results
 
