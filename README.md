@@ -116,21 +116,18 @@ units cut away, which keeps both tasks short.
 
 | task | property | mode | wall, CPU |
 | --- | --- | --- | --- |
-| `gbl_lookup_order` pipe | each key reaches the result FIFO exactly 44 clocks after acceptance with its own key id, and lookups leave every table one clock in 16 | k-induction | 277 s, 71 s |
-| `gbl_lookup_order` order | every accepted key yields exactly one result, in order, through admission, credits, the FIFO and output backpressure | k-induction | 196 s, 37 s |
-| `gbl_admit_order` prove | the same on `gbl_admit` alone with any in-order pipeline | k-induction | 115 s, 30 s |
-| `gbl_port_grant` prove | a held maintenance request is granted within 48 clocks, 96 through the next-hop share | property-directed reachability | 187 s, 44 s |
-| `gbl_cmd_bound` prove | every command the dispatcher executes completes within the bound of the interface specification | k-induction | 241 s, 195 s |
-| `gbl_group_keep` keep | a member add, remove or weight pass keeps every surviving owner | k-induction | 19 s, 6 s |
-| `gbl_group_keep` aging | an aging visit moves only a bucket that was idle with no hit up to its write | k-induction | 7 s, 3 s |
-| `gbl_alloc_pool` bmc | the result pool never hands out a block in use | bounded, depth 32 | 234 s, 66 s |
+| `gbl_lookup_order` pipe | each key reaches the result FIFO exactly 44 clocks after acceptance with its own key id, and lookups leave every table one clock in 16 | k-induction | 61 s, 48 s |
+| `gbl_lookup_order` order | every accepted key yields exactly one result, in order, through admission, credits, the FIFO and output backpressure | k-induction | 23 s, 20 s |
+| `gbl_admit_order` prove | the same on `gbl_admit` alone with any in-order pipeline | k-induction | 20 s, 18 s |
+| `gbl_port_grant` prove | a held maintenance request is granted within 48 clocks, 96 through the next-hop share | property-directed reachability | 24 s, 22 s |
+| `gbl_cmd_bound` prove | every command the dispatcher executes completes within the bound of the interface specification | k-induction | 148 s, 139 s |
+| `gbl_group_keep` keep | a member add, remove or weight pass keeps every surviving owner | k-induction | 3 s, 3 s |
+| `gbl_group_keep` aging | an aging visit moves only a bucket that was idle with no hit up to its write | k-induction | 2 s, 1 s |
+| `gbl_alloc_pool` bmc | the result pool never hands out a block in use | bounded, depth 32 | 44 s, 39 s |
 
 The times are from one `make formal` run on this tree on a shared 8-core
-machine with a load average near 26, so the wall times are several times the
-CPU times. The whole run took 20.3 minutes of wall time and 5.1 CPU-minutes.
-The `gbl_cmd_bound` figure is from a run of that task alone after its harness
-stopped assuming that engines complete nothing while the tracked command runs,
-which took it from 47 to 195 CPU-seconds. The bounded tasks `gbl_group_keep`
+machine with a load average near 16. The whole run took 5.5 minutes of wall
+time and 4.8 CPU-minutes, one task at a time. The bounded tasks `gbl_group_keep`
 bmc (depth 16) and scan (depth 20) and every cover task stay in their `.sby`
 files and are run by hand. The cover tasks reach a tagged result (step 48), a
 share wait of 95 clocks, a next-hop write's completion and a moved bucket.
