@@ -13,11 +13,18 @@
 // idle at some clock up to the write and that no lookup hit the
 // bucket from that read until the clock before the write's grant; a second
 // assertion also counts a hit in the grant clock itself.
+//
+// With MemberOnly set the solver starts member passes only, and with ScanOnly
+// set aging visits only. The helper invariants at the end then make the
+// assertions of that kind of job inductive, so the keep and aging tasks prove
+// them without a depth limit. Each covers one job after reset, and the free
+// table contents at its start stand for whatever earlier jobs left.
 module gbl_group_keep_fv
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
 #(
-    parameter bit ScanOnly = 1'b0
+    parameter bit ScanOnly   = 1'b0,
+    parameter bit MemberOnly = 1'b0
 ) (
     input logic                            clk_i,
     input logic                            rst_ni,
@@ -89,6 +96,7 @@ module gbl_group_keep_fv
     if (start_i) begin
       assume (!started_q);
       assume (!ScanOnly || scan_i);
+      assume (!MemberOnly || !scan_i);
       assume ((log2_size_i >= Log2SizeWidth'(GroupLog2Min)) &&
           (log2_size_i <= Log2SizeWidth'(GroupLog2Max)));
       assume (scan_i || (32'(bucket_base_i) + (32'(1) << log2_size_i) <= Rows));
@@ -183,7 +191,12 @@ module gbl_group_keep_fv
     assume (!mem_gnt_i || mem_req.valid);
     if (rst_ni) begin
       a_bucket_in_range : assert (!bkt_req.valid || (bkt_req.addr < MntAddrWidth'(Rows)));
+    end
+    if (rst_ni) begin
       a_member_in_range : assert (!mem_req.valid || (mem_req.addr < MntAddrWidth'(Rows)));
+    end
+    if (rst_ni && (MemberOnly || ScanOnly)) begin
+      h_member_base : assert (32'(u_bucket.member_base_q) + MemberCount <= Rows);
     end
   end
 
@@ -343,6 +356,316 @@ module gbl_group_keep_fv
           scan_word_q, act_time_q
       )) && !scan_hit_q);
       a_scan_hit_at_grant : assert (!level_hit_now);
+    end
+  end
+
+  // Helper invariants for k-induction of a member pass
+  // A pass reads its buckets in ascending order into the port's buffer and
+  // writes each one once, after its read, so every word read and not yet
+  // written is still the table's word at its row, and a write waiting for its
+  // grant keeps the primary of the word at its row when that owner survives.
+  // Rows are offsets from the pass's bucket base: P has been decided, the
+  // buffer holds the next ones, and the reads in flight follow.
+  if (MemberOnly) begin : g_member_inductive
+    localparam logic [3:0] StateIdle = 4'd0;
+    localparam logic [3:0] StateNext = 4'd1;
+    localparam logic [3:0] StateCursor = 4'd2;
+    localparam logic [3:0] StateBackup = 4'd3;
+    localparam logic [3:0] StateDrain = 4'd4;
+    localparam logic [3:0] StateDone = 4'd11;
+
+    row_t bkt_addr_c1_q;
+    row_t bkt_addr_c2_q;
+
+    always_ff @(posedge clk_i) begin
+      bkt_addr_c1_q <= row_t'(bkt_req.addr);
+      bkt_addr_c2_q <= bkt_addr_c1_q;
+    end
+
+    function automatic logic keeps(input logic [BucketWidth:0] old_word_in,
+                                   input gbl_bucket_t new_word_in);
+      gbl_bucket_t old_value;
+      old_value = gbl_bucket_t'(old_word_in[BucketWidth-1:0]);
+      return (^old_word_in) || !old_value.primary.valid ||
+          ((u_bucket.mode_q == ModeRemove) && (old_value.primary.slot == u_bucket.slot_q)) ||
+          (new_word_in.primary == old_value.primary);
+    endfunction
+
+    logic [31:0] base;
+    logic [31:0] size;
+    logic [31:0] decided;
+    logic [31:0] buffered;
+    logic [31:0] flight;
+    logic [31:0] read_next;
+    logic [ 3:0] state;
+    logic        req_read;
+    logic        req_write;
+    logic [ 1:0] head;
+
+    assign base      = 32'(u_bucket.bucket_base_q);
+    assign size      = 32'(u_bucket.size_q);
+    assign decided   = 32'(u_bucket.proc_offset_q);
+    assign buffered  = 32'(u_bucket.u_bucket_port.buf_count_q);
+    assign flight    = 32'(u_bucket.u_bucket_port.in_flight_q);
+    assign read_next = 32'(u_bucket.u_bucket_port.rd_offset_q);
+    assign state     = u_bucket.state_q;
+    assign req_read  = u_bucket.u_bucket_port.bkt_req_q.valid && !u_bucket.u_bucket_port.bkt_req_q.we;
+    assign req_write = u_bucket.u_bucket_port.bkt_req_q.valid && u_bucket.u_bucket_port.bkt_req_q.we;
+    assign head      = u_bucket.u_bucket_port.buf_head_q;
+
+    always_comb begin
+      if (rst_ni) begin
+        h_state : assert (state inside {StateIdle, StateNext, StateCursor, StateBackup,
+            StateDrain, StateDone});
+        h_started : assert (started_q || (state == StateIdle));
+        h_mode : assert (!started_q || (u_bucket.mode_q inside {ModeAdd, ModeRemove}));
+        h_no_move :
+        assert (!u_bucket.u_bucket_port.bkt_move_q && !u_bucket.u_bucket_port.bkt_wr_move_q);
+        h_size : assert (!started_q || ((size >= 4) && (size <= 16) && ((size & (size - 1)) == 0) &&
+            (base + size <= Rows)));
+        h_read_count : assert (read_next == decided + buffered + flight);
+        h_head_held : assert (!(state inside {StateCursor, StateBackup}) || (buffered != 0));
+        h_pass_end :
+        assert (!((state inside {StateDrain, StateDone}) || (started_q && (state == StateIdle))) ||
+            (decided == size) || (u_bucket.mode_q == ModeAdd));
+        h_decided : assert (decided <= read_next);
+        h_buffer_tail : assert (u_bucket.u_bucket_port.buf_tail_q == head + 2'(buffered));
+        h_no_scan_read : assert (!u_bucket.scan_rd_want_q);
+        h_read_end : assert (read_next <= (started_q ? size : 0));
+        h_buffer_room : assert (buffered + flight <= 4);
+        h_flight :
+        assert (flight == 32'(req_read) + 32'(u_bucket.u_bucket_port.bkt_rd_pipe_q[0]) +
+            32'(u_bucket.u_bucket_port.bkt_rd_pipe_q[1]));
+        h_read_valid :
+        assert ((bkt_read_c1_q == u_bucket.u_bucket_port.bkt_rd_pipe_q[0]) &&
+            (bkt_read_c2_q == u_bucket.u_bucket_port.bkt_rd_pipe_q[1]));
+        h_idle_port :
+        assert ((state != StateIdle) || (!u_bucket.u_bucket_port.bkt_wr_pend_q &&
+            !u_bucket.u_bucket_port.bkt_req_q.valid && (flight == 0) &&
+            ((buffered == 0) || (u_bucket.mode_q == ModeAdd))));
+        h_req_read_addr :
+        assert (!req_read || (32'(u_bucket.u_bucket_port.bkt_req_q.addr) == base + read_next - 1));
+        h_pipe_c1 :
+        assert (!bkt_read_c1_q || ((32'(bkt_addr_c1_q) == base + decided + buffered +
+            32'(bkt_read_c2_q)) && (bkt_data_c1_q == bkt_ram_q[bkt_addr_c1_q])));
+        h_pipe_c2 :
+        assert (!bkt_read_c2_q || ((32'(bkt_addr_c2_q) == base + decided + buffered) &&
+            (bkt_data_c2_q == bkt_ram_q[bkt_addr_c2_q])));
+        h_pend_below :
+        assert (!u_bucket.u_bucket_port.bkt_wr_pend_q ||
+            ((32'(u_bucket.u_bucket_port.bkt_wr_addr_q) >= base) &&
+            (32'(u_bucket.u_bucket_port.bkt_wr_addr_q) < base + decided)));
+        h_req_write_below :
+        assert (!req_write || ((32'(u_bucket.u_bucket_port.bkt_req_q.addr) >= base) &&
+            (32'(u_bucket.u_bucket_port.bkt_req_q.addr) < base + decided)));
+        h_writes_apart :
+        assert (!(req_write && u_bucket.u_bucket_port.bkt_wr_pend_q) ||
+            (u_bucket.u_bucket_port.bkt_req_q.addr !=
+            MntAddrWidth'(u_bucket.u_bucket_port.bkt_wr_addr_q)));
+        h_pend_keeps :
+        assert (!u_bucket.u_bucket_port.bkt_wr_pend_q ||
+            keeps(bkt_ram_q[row_t'(u_bucket.u_bucket_port.bkt_wr_addr_q)],
+            u_bucket.u_bucket_port.bkt_wr_word_q));
+        h_req_keeps :
+        assert (!req_write || keeps(bkt_ram_q[row_t'(u_bucket.u_bucket_port.bkt_req_q.addr)],
+            gbl_bucket_t'(u_bucket.u_bucket_port.bkt_req_q.wdata[BucketWidth-1:0])));
+      end
+    end
+
+    for (genvar idx = 0; idx < 4; idx++) begin : g_buffer
+      always_comb begin
+        if (rst_ni && (32'(idx) < buffered)) begin
+          h_buffer_word :
+          assert (u_bucket.u_bucket_port.buf_word_q[head+2'(idx)] ==
+              bkt_ram_q[row_t'(base + decided + 32'(idx))]);
+        end
+      end
+    end
+  end
+
+  // Helper invariants for k-induction of an aging visit
+  // A visit reads its activity entry and its bucket once each, decides, and
+  // writes the bucket at most once. The unit's copies of both words equal the
+  // harness's, its cancel flag equals the harness's hit flag once the read
+  // has armed it, a decided move has seen the bucket idle, and any write
+  // other than a move keeps the primary of the word in the table.
+  if (ScanOnly) begin : g_scan_inductive
+    localparam logic [3:0] StateIdle = 4'd0;
+    localparam logic [3:0] StateDrain = 4'd4;
+    localparam logic [3:0] StateScanRead = 4'd5;
+    localparam logic [3:0] StateScanPrimary = 4'd6;
+    localparam logic [3:0] StateScanTarget = 4'd7;
+    localparam logic [3:0] StateScanWrite = 4'd8;
+    localparam logic [3:0] StateCommitOld = 4'd9;
+    localparam logic [3:0] StateCommitNew = 4'd10;
+    localparam logic [3:0] StateDone = 4'd11;
+
+    logic bkt_written_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bkt_written_q <= 1'b0;
+      end else if (bkt_grant && bkt_req.we) begin
+        bkt_written_q <= 1'b1;
+      end
+    end
+
+    logic [BucketWidth:0] table_word;
+    gbl_bucket_t          table_bucket;
+    gbl_bucket_t          unit_bucket;
+    logic                 table_owned;
+    logic [          3:0] state;
+    logic                 act_req_read;
+    logic                 act_req_write;
+    logic                 bkt_req_read;
+    logic                 bkt_req_write;
+    logic                 wr_pend;
+    logic                 wr_move;
+    logic                 req_move;
+    gbl_bucket_t          pend_word;
+    gbl_bucket_t          req_word;
+    logic                 act_in_flight;
+    logic                 bkt_in_flight;
+
+    assign table_word = bkt_ram_q[row_t'(u_bucket.bucket_base_q)];
+    assign table_bucket = gbl_bucket_t'(table_word[BucketWidth-1:0]);
+    assign unit_bucket = gbl_bucket_t'(u_bucket.scan_word_q[BucketWidth-1:0]);
+    assign table_owned = !(^table_word) && table_bucket.primary.valid;
+    assign state = u_bucket.state_q;
+    assign act_req_read = u_bucket.u_activity_port.act_req_q.valid &&
+        !u_bucket.u_activity_port.act_req_q.we;
+    assign act_req_write = u_bucket.u_activity_port.act_req_q.valid &&
+        u_bucket.u_activity_port.act_req_q.we;
+    assign bkt_req_read = u_bucket.u_bucket_port.bkt_req_q.valid &&
+        !u_bucket.u_bucket_port.bkt_req_q.we;
+    assign bkt_req_write = u_bucket.u_bucket_port.bkt_req_q.valid &&
+        u_bucket.u_bucket_port.bkt_req_q.we;
+    assign wr_pend = u_bucket.u_bucket_port.bkt_wr_pend_q;
+    assign wr_move = u_bucket.u_bucket_port.bkt_wr_move_q;
+    assign req_move = u_bucket.u_bucket_port.bkt_move_q;
+    assign pend_word = u_bucket.u_bucket_port.bkt_wr_word_q;
+    assign req_word = gbl_bucket_t'(u_bucket.u_bucket_port.bkt_req_q.wdata[BucketWidth-1:0]);
+    assign act_in_flight = act_req_read || (u_bucket.u_activity_port.act_rd_pipe_q != '0);
+    assign bkt_in_flight = bkt_req_read || (u_bucket.u_bucket_port.bkt_rd_pipe_q != '0);
+
+    always_comb begin
+      if (rst_ni) begin
+        // Job and phase
+        h_state :
+        assert (state inside {StateIdle, StateDrain, StateScanRead, StateScanPrimary,
+            StateScanTarget, StateScanWrite, StateCommitOld, StateCommitNew, StateDone});
+        h_started : assert (started_q || (state == StateIdle));
+        h_mode : assert (!started_q || (u_bucket.mode_q == ModeScan));
+        h_offset : assert (u_bucket.proc_offset_q == '0);
+        h_before :
+        assert (started_q || (!u_bucket.u_activity_port.act_rd_want_q &&
+            !u_bucket.u_activity_port.act_req_q.valid && !u_bucket.scan_rd_want_q &&
+            !u_bucket.u_bucket_port.bkt_req_q.valid && !wr_pend && !act_in_flight &&
+            !bkt_in_flight && !u_bucket.u_activity_port.cand_armed_q &&
+            !u_bucket.u_activity_port.act_back_q && !u_bucket.bkt_back_q && !scan_word_valid_q &&
+            !bkt_written_q && !u_bucket.u_activity_port.act_wr_pend_q));
+        h_after :
+        assert (!(started_q && (state inside {StateIdle, StateDone, StateDrain})) ||
+            (!wr_pend && !bkt_req_write && !bkt_in_flight && !act_in_flight &&
+            !u_bucket.scan_rd_want_q && !u_bucket.u_activity_port.act_rd_want_q));
+
+        // Activity read, once
+        h_act_pipe :
+        assert (u_bucket.u_activity_port.act_rd_pipe_q == {act_read_c2_q, act_read_c1_q});
+        h_act_pipe_one : assert (!(act_read_c1_q && act_read_c2_q));
+        h_act_addr :
+        assert (!u_bucket.u_activity_port.act_req_q.valid ||
+            (u_bucket.u_activity_port.act_req_q.addr == MntAddrWidth'(u_bucket.bucket_base_q)));
+        h_act_want :
+        assert (!u_bucket.u_activity_port.act_rd_want_q || (!act_in_flight &&
+            !u_bucket.u_activity_port.cand_armed_q && !u_bucket.u_activity_port.act_back_q &&
+            !scan_word_valid_q && (state == StateScanRead)));
+        h_act_req :
+        assert (!act_req_read || (!(u_bucket.u_activity_port.act_rd_pipe_q != '0) &&
+            !u_bucket.u_activity_port.cand_armed_q && !u_bucket.u_activity_port.act_back_q &&
+            !scan_word_valid_q && (state == StateScanRead)));
+        h_act_flight :
+        assert ((u_bucket.u_activity_port.act_rd_pipe_q == '0) ||
+            (u_bucket.u_activity_port.cand_armed_q && !u_bucket.u_activity_port.act_back_q &&
+            !scan_word_valid_q && (state == StateScanRead)));
+        h_armed :
+        assert (!u_bucket.u_activity_port.cand_armed_q ||
+            ((u_bucket.u_activity_port.cand_bucket_q == u_bucket.bucket_base_q) &&
+            (scan_row_q == row_t'(u_bucket.bucket_base_q)) &&
+            (u_bucket.u_activity_port.cancel_q == scan_hit_q)));
+        h_cancel :
+        assert (!u_bucket.u_activity_port.cancel_q || u_bucket.u_activity_port.cand_armed_q ||
+            (state inside {StateIdle, StateDone}));
+        h_back :
+        assert (u_bucket.u_activity_port.act_back_q == scan_word_valid_q);
+        h_back_word :
+        assert (!scan_word_valid_q ||
+            (u_bucket.u_activity_port.act_word_q[ActivityWidth-1:0] == scan_word_q));
+        h_back_armed :
+        assert (!scan_word_valid_q || u_bucket.u_activity_port.cand_armed_q ||
+            (state inside {StateIdle, StateDone}));
+        h_move_idle :
+        assert (!u_bucket.scan_move_q || (scan_idle_seen_q && scan_word_valid_q && started_q &&
+            !(state inside {StateScanRead, StateScanPrimary})));
+
+        // Bucket read, once, of the table's word
+        h_bkt_pipe :
+        assert (u_bucket.u_bucket_port.bkt_rd_pipe_q == {bkt_read_c2_q, bkt_read_c1_q});
+        h_bkt_pipe_one : assert (!(bkt_read_c1_q && bkt_read_c2_q));
+        h_bkt_req_one : assert (!bkt_req_read || (u_bucket.u_bucket_port.bkt_rd_pipe_q == '0));
+        h_bkt_want :
+        assert (!u_bucket.scan_rd_want_q || (!bkt_in_flight && !u_bucket.bkt_back_q &&
+            (state == StateScanRead)));
+        h_bkt_flight :
+        assert (!bkt_in_flight || (!u_bucket.scan_rd_want_q && !u_bucket.bkt_back_q &&
+            !wr_pend && !bkt_req_write && !bkt_written_q && (state == StateScanRead)));
+        h_bkt_read_addr :
+        assert (!bkt_req_read ||
+            (u_bucket.u_bucket_port.bkt_req_q.addr == MntAddrWidth'(u_bucket.bucket_base_q)));
+        h_bkt_c1 : assert (!bkt_read_c1_q || (bkt_data_c1_q == table_word));
+        h_bkt_c2 : assert (!bkt_read_c2_q || (bkt_data_c2_q == table_word));
+        h_bkt_word :
+        assert (!u_bucket.bkt_back_q || bkt_written_q || (u_bucket.scan_word_q == table_word));
+        h_buffer_empty : assert (u_bucket.u_bucket_port.buf_count_q == '0);
+
+        // Bucket write, at most once, after both reads
+        h_write_after :
+        assert (!(wr_pend || bkt_req_write) || (u_bucket.bkt_back_q &&
+            u_bucket.u_activity_port.act_back_q && !bkt_written_q));
+        h_write_one : assert (!(wr_pend && bkt_req_write));
+        h_target_move :
+        assert (!((state == StateScanTarget) && unit_bucket.primary.valid) || u_bucket.scan_move_q);
+        h_repair_primary :
+        assert (!u_bucket.scan_move_q || (u_bucket.scan_repair_q.primary == unit_bucket.primary));
+        h_commit_idle :
+        assert (!(state inside {StateCommitOld, StateCommitNew}) || (!wr_pend && !bkt_req_write));
+        h_reads_done :
+        assert (!(state inside {StateScanPrimary, StateScanTarget, StateScanWrite, StateCommitOld,
+            StateCommitNew}) || (u_bucket.bkt_back_q && u_bucket.u_activity_port.act_back_q));
+        h_write_state :
+        assert (!(wr_pend || bkt_req_write || bkt_written_q) || (state inside {StateScanWrite,
+            StateCommitOld, StateCommitNew, StateDrain, StateDone, StateIdle}));
+        h_write_addr :
+        assert ((!(wr_pend || bkt_req_write) ||
+            (u_bucket.u_bucket_port.bkt_wr_addr_q == u_bucket.bucket_base_q)) &&
+            (!bkt_req_write ||
+            (u_bucket.u_bucket_port.bkt_req_q.addr == MntAddrWidth'(u_bucket.bucket_base_q))));
+        h_pend_keep :
+        assert (!(wr_pend && !wr_move && table_owned) ||
+            (pend_word.primary == table_bucket.primary));
+        h_pend_move :
+        assert (!(wr_pend && wr_move && table_owned) || (u_bucket.scan_move_q &&
+            (u_bucket.scan_repair_q.primary == table_bucket.primary)));
+        h_req_keep :
+        assert (!(bkt_req_write && !req_move && table_owned) ||
+            (req_word.primary == table_bucket.primary));
+        h_req_move :
+        assert (!(bkt_req_write && req_move) || (!u_bucket.u_activity_port.cancel_q &&
+            u_bucket.u_activity_port.cand_armed_q && (!table_owned || u_bucket.scan_move_q)));
+        h_move_flag : assert (!req_move || bkt_req_write);
+        h_unit_word : assert (!u_bucket.bkt_back_q || !(^u_bucket.scan_word_q) ||
+            (state inside {StateScanRead, StateIdle, StateDone}));
+      end
     end
   end
 
