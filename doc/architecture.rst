@@ -312,7 +312,9 @@ row on its path. The frees need no check of their own. A freed block is linked
 only from the commit word or from other freed blocks, because the trie is a
 tree and copy-on-write rewrites only that one reachable word. So a walk that
 reached a freed block read the commit row, and it is repeated if it read that
-row before the commit. A command that tries to turn a sibling array into
+row before the commit. A walk holds the bad word it met until the back end
+takes it, so a stale pass that read a word the commit has just unlinked
+reports nothing. A command that tries to turn a sibling array into
 leaves holds the next walk until its copy has ended, because it may be planned
 again from its own walk. The held mark is watched every clock and dropped once it has
 passed, because a 16-bit mark compared after a long idle stretch would look

@@ -136,6 +136,8 @@ few /16s                                 route_dependent_region
 a childless node beside siblings goes    route_engine leaf_revert
 back to a leaf, or stays full when a
 sibling has children
+a stale walk that read a bad word which  route_engine stale_parity
+the commit before it unlinks
 =======================================  ============================================
 
 Long prefixes

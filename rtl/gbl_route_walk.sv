@@ -70,6 +70,7 @@ module gbl_route_walk
   logic         [   MntAddrWidth-1:0] row_q;
   logic         [       RowWidth-1:0] rdata_q;
   logic                               stale_q;
+  gbl_perr_t                          perr_pending_q;
   logic                               out_of_reset_q;
   logic         [   LevelIdxBits-1:0] level_idx;
   logic                               unused_cmd_bits;
@@ -375,14 +376,27 @@ module gbl_route_walk
     end
   end
 
-  // Parity report, one clock per bad word
+  // Parity report. A pass that a commit makes stale may have read a word that
+  // the commit has just unlinked, so the bad word is held and reported only
+  // when the walk is taken, and a repeated pass drops it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perr_pending_q <= '0;
+    end else if (state_q == WalkDecode || (state_q == WalkReady && stale_q)) begin
+      perr_pending_q <= '0;
+    end else if (state_q == WalkStep && step_bad_q) begin
+      perr_pending_q.valid    <= 1'b1;
+      perr_pending_q.table_id <= TblNode0 + TableIdWidth'(level_q);
+      perr_pending_q.addr     <= row_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       perr_o <= '0;
     end else begin
-      perr_o.valid    <= state_q == WalkStep && step_bad_q;
-      perr_o.table_id <= TblNode0 + TableIdWidth'(level_q);
-      perr_o.addr     <= row_q;
+      perr_o       <= perr_pending_q;
+      perr_o.valid <= perr_pending_q.valid && ready_o && take_i;
     end
   end
 

@@ -1286,6 +1286,7 @@ module tb_route_engine;
   int unsigned walk_reads_copying = 0;
   int unsigned walks_ready_held = 0;
   int unsigned walk_repeats = 0;
+  int unsigned walk_bad_reads = 0;
   int unsigned walks_rewritten = 0;
   int unsigned revert_tries = 0;
   int unsigned revert_retries = 0;
@@ -1311,6 +1312,9 @@ module tb_route_engine;
         walks_ready_held++;
       end
       if (u_dut.u_walk.stale_q && !$past(u_dut.u_walk.stale_q)) walk_repeats++;
+      if (u_dut.u_walk.state_q == u_dut.u_walk.WalkStep && u_dut.u_walk.step_bad_q) begin
+        walk_bad_reads++;
+      end
       // The checker's record of rows rewritten after the current walk read them
       if (u_dut.u_route_engine_chk.read_dirty_q != '0 && $past(
               u_dut.u_route_engine_chk.read_dirty_q
@@ -2586,6 +2590,51 @@ module tb_route_engine;
     end
   endtask
 
+  // A prune detaches a subtree that holds a leaf with bad parity, and the add
+  // behind it walks into that leaf while the prune copies the thirty-two
+  // children it keeps. The prune's commit makes that walk stale, and the
+  // repeated walk no longer reaches the leaf, so the add completes ok and
+  // nothing is reported.
+  task automatic test_stale_parity();
+    addr_t       addr;
+    bit          found;
+    int unsigned row;
+    bit          half;
+    bit          leaf;
+    int unsigned repeats_before;
+    int unsigned bad_before;
+    addr = random_addr();
+    addr[127-length_at(0, 3, 0)-:Stride] = '0;
+    run(OpRouteAdd, 9, 0, length_at(0, 4, 2), addr, random_fwd());
+    run(OpRouteAdd, 9, 0, length_at(0, 5, 4), addr, random_fwd());
+    for (int child = 32; child < 64; child++) begin
+      addr_t other;
+      other = addr;
+      other[127-length_at(0, 3, 0)-:Stride] = Stride'(child);
+      run(OpRouteAdd, 9, 0, length_at(0, 4, 2), other, random_fwd());
+    end
+    find_node(9, 0, addr, 5, found, row, half, leaf);
+    if (!found || !leaf) $fatal(1, "leaf to corrupt not found");
+    corrupt(5, row, half, leaf);
+    allow_perr = 1'b1;
+    perr_seen.delete();
+    repeats_before = walk_repeats;
+    bad_before = walk_bad_reads;
+    srv_issue(make_cmd(OpRoutePrune, 9, 0, length_at(0, 3, 1), addr, '0));
+    srv_issue(make_cmd(OpRouteAdd, 9, 0, length_at(0, 5, 2), addr, random_fwd()));
+    wait_idle();
+    $display("STALE_PARITY %0d bad words read by walks, %0d walks repeated, %0d reports",
+             walk_bad_reads - bad_before, walk_repeats - repeats_before, perr_seen.size());
+    if (walk_bad_reads == bad_before) $fatal(1, "no walk read the bad leaf before the commit");
+    if (walk_repeats == repeats_before) $fatal(1, "the walk through the bad leaf was not repeated");
+    if (perr_seen.size() != 0) begin
+      $fatal(1, "stale walk reported table %0d row %0d", perr_seen[0].table_id, perr_seen[0].addr);
+    end
+    if (last_status != StOk) $fatal(1, "add behind the prune gave %s", last_status.name());
+    allow_perr = 1'b0;
+    chk_around(9, 0, length_at(0, 5, 2), addr);
+  endtask
+
   // Every lookup across back-to-back commits sees the old or the new match
   task automatic test_atomic();
     random_commands(600, 2, 1'b0);
@@ -2614,6 +2663,7 @@ module tb_route_engine;
   `GBL_TB_TEST(modify)
   `GBL_TB_TEST(exhaust)
   `GBL_TB_TEST(parity)
+  `GBL_TB_TEST(stale_parity)
   `GBL_TB_TEST(prune)
   `GBL_TB_TEST(empty_vrf)
   `GBL_TB_TEST(reset_mid)
@@ -2696,6 +2746,7 @@ module tb_route_engine;
       "modify": return 13_000;
       "exhaust": return 17_000;
       "parity": return 2_000;
+      "stale_parity": return 24_000;
       "prune": return 11_000;
       "empty_vrf": return 1_000;
       "reset_mid": return 5_000;

@@ -37,6 +37,8 @@ Software uses `include/gbl_regs.h`.
   copy-on-write and committed with one write, each commit after the previous
   commit's drain mark. The next command's walk runs during the current
   command's copies and is repeated when the commit rewrites a row it has read.
+  A walk reports bad parity only once the back end takes it, so a pass that is
+  repeated reports nothing (`route_engine small stale_parity`).
   A binary buddy allocator per node bank and for the result memory, with limbo
   until the drain mark.
 - Host routes placed by one move where one will do, otherwise by cuckoo moves
@@ -149,9 +151,6 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   layout. Most such attempts in the random runs fall back, and each fallback
   costs one copy of the parent's array. A command that attempts it holds the
   next command's walk until its copy ends.
-- A stale walk runs to its end before it is repeated, so it can report a
-  parity error on a bad word that the command before it has just pruned. This
-  has been reasoned out but not tested.
 - A route delete needs new memory for its copy-on-write arrays, so on a full
   table a delete can complete with no space.
 - A host route is placed with one move when one will do, and otherwise by a
