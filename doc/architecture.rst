@@ -297,29 +297,68 @@ Route engine
 The route engine has a front end and a back end. The front end checks a
 command and walks its VRF's trie from the root entry to the node holding the
 prefix, one word per level, checking parity on each word and keeping the
-path. The back end turns the walk into at most one result-array rebuild, one
-child-array rebuild and a chain of new single nodes. It asks the allocator for
-all their blocks at once, then streams every rebuild on its own bank at the
-same time, with pipelined reads and one access per free cycle.
+path. It decodes the prefix part of every word it reads, inline or array, into
+entry bits, and keeps the inline entries of the last word. The back end turns
+the walk into at most one result-array job, one child-array rebuild and a
+chain of new single nodes. It asks the allocator for all their blocks at once,
+then streams every job on its own bank at the same time, with pipelined reads
+and one access per free cycle.
 
 When the builds are written and the previous commit's drain mark has passed,
 one write of an existing word commits the change. That word is the changed
-node, the nearest surviving ancestor, or the root entry. A modify instead
-rewrites its result word in place under the lock. The unlinked blocks are then
-freed with the commit's mark and wait in limbo. The next command's walk runs
-during the current command's copies and is repeated if the commit rewrote a
-row on its path. The frees need no check of their own. A freed block is linked
-only from the commit word or from other freed blocks, because the trie is a
-tree and copy-on-write rewrites only that one reachable word. So a walk that
-reached a freed block read the commit row, and it is repeated if it read that
-row before the commit. A walk holds the bad word it met until the back end
-takes it, so a stale pass that read a word the commit has just unlinked
-reports nothing. A command that tries to turn a sibling array into
-leaves holds the next walk until its copy has ended, because it may be planned
-again from its own walk. The held mark is watched every clock and dropped once it has
-passed, because a 16-bit mark compared after a long idle stretch would look
-like one still ahead.
+node, its parent, or the ancestor that gains a new child. A modify of an array
+entry instead rewrites its result word in place under the lock. The unlinked
+blocks are then freed with the commit's mark and wait in limbo. The next
+command's walk runs during the current command's copies and is repeated if
+the commit rewrote a row on its path. The frees need no check of their own. A
+freed block is linked only from the commit word or from other freed blocks,
+because the trie is a tree and copy-on-write rewrites only that one reachable
+word. So a walk that reached a freed block read the commit row, and it is
+repeated if it read that row before the commit. A walk holds the bad word it
+met until the back end takes it, so a stale pass that read a word the commit
+has just unlinked reports nothing. The held mark is watched every clock and
+dropped once it has passed, because a 16-bit mark compared after a long idle
+stretch would look like one still ahead.
 
+The forms of a prefix part change as follows. Every one of these commits is
+the one write above.
+
+==============================  ================================================
+Change                          Result
+==============================  ================================================
+add into an inline part with    the part is rewritten inline, no block
+room
+add of a fourth prefix          a result array is built from the inline entries
+                                and the new one, and the part becomes an array
+add that puts a fourth prefix,  the leaf becomes a full node with its
+one of them full-length, into   full-length prefixes in the child bitmap, in a
+a last-level leaf               copy of its parent's array
+add below a leaf                the parent's array is copied as full nodes, and
+                                every leaf keeps its prefix part as it is
+new node at the end of a path   a leaf (or a full node in an array of full
+                                nodes) with an inline part of one prefix
+new interior node of a chain    an inline part with no prefix
+delete or prune in an inline    the part is rewritten inline, possibly empty
+part
+delete or prune in an array     three prefixes or fewer left are gathered from
+part                            the result array into an inline part; more are
+                                rebuilt into a new array
+modify of an inline prefix      the part is rewritten inline
+==============================  ================================================
+
+A delete therefore never takes a node block, and a node or leaf whose last
+prefix goes stays in its parent's array with an empty inline part. A prune
+still drops the children under its prefix by a copy of the node's array and
+leaks their subtrees, and the node stays a full node when it loses its last
+child. A gather checks the parity of every result word it reads. If one is
+bad, the command writes nothing, frees the blocks it took, reports the row and
+completes with status parity, because the inline part would otherwise carry a
+wrong index with good parity.
+
+The engine has a parameter that turns inline writing off, and the route unit
+sets it off while the lookup pipeline of this tree does not match inline
+parts. With it off, new nodes have empty array parts, and a delete that
+empties an array part leaves it empty in place.
 
 Node allocator
 --------------

@@ -355,12 +355,15 @@ Route commands
 
 A route add installs a prefix (exists if it is already present, no space if a
 bank or the result memory is full). A route delete removes one (not found if
-absent). A delete builds its smaller arrays in free memory too, so on a full
-bank or result memory it can also complete with no space, and then it changes
-nothing. A route modify changes the forwarding index of an existing prefix. A
-route prune detaches the subtree under a prefix and leaks its memory, which is
-how software recovers a range whose words have bad parity before adding its
-routes again. IPv4 lengths 0 to 32 and IPv6 lengths 0 to 64 go to the trie.
+absent). A delete takes no node block, and its node stays in the trie even
+when it holds no prefix any more. It can rebuild the node's result array in
+free memory, so on a full result memory it can complete with no space, and
+then it changes nothing. A route modify changes the forwarding index of an
+existing prefix. A route prune detaches the subtree under a prefix and leaks
+its memory, which is how software recovers a range whose words have bad parity
+before adding its routes again. A prune completes with not found only when it
+finds neither a prefix nor a child to detach under its own, so a prune of a
+range that deletes have emptied completes ok. IPv4 lengths 0 to 32 and IPv6 lengths 0 to 64 go to the trie.
 IPv6 lengths 65 to 128 go to the long-prefix unit: 128 to the host table and 65
 to 127 to the ternary table. (The formal build's trie holds 16 address bits of
 either family, so there the long-prefix unit takes IPv6 lengths 17 to 128.) An IPv4 length above 32, a VRF at or above the
@@ -680,8 +683,9 @@ takes an entry from a word with bad parity with bad parity too, so a lookup of
 either entry of that new word traps, even when the other entry came from a good
 word or is the route just added. An entry that the command removes carries
 nothing forward. A word with bad parity that the route engine must decode (on
-its walk, or the node it changes) makes the command complete with status
-parity and change nothing.
+its walk, the node it changes, or a result word that a delete reads to move
+the node's remaining prefixes into the node word) makes the command complete
+with status parity and change nothing.
 
 A lookup trapped for bad VRF, or for parity in the seed, the trie or the
 long-prefix unit, has ``match_src`` and ``match_len`` zero. A parity error in

@@ -133,9 +133,17 @@ back-to-back commands on one path:       top route_dependent_convert,
 conversion, collapse, add and delete     route_dependent_collapse,
 flaps, modify, a random burst over a     route_dependent_flap, route_dependent_modify,
 few /16s                                 route_dependent_region
-a childless node beside siblings goes    route_engine leaf_revert
-back to a leaf, or stays full when a
-sibling has children
+a delete rewrites its node in place      route_engine delete_in_place
+without a node block, an emptied node
+stays, a prune leaves a childless full
+node, a gather of a bad result word
+changes nothing
+inline prefix parts: one to five         route_engine inline
+prefixes and back, a leaf gaining a
+child beside inline siblings, last-level
+full-length prefixes, modify, prune, a
+bad inline leaf, lookups across each
+commit
 a stale walk that read a bad word which  route_engine stale_parity
 the commit before it unlinks
 =======================================  ============================================

@@ -33,6 +33,7 @@ rtl/gbl_route_node_copy.sv
 rtl/gbl_route_result_copy.sv
 rtl/gbl_route_walk.sv
 rtl/gbl_route_plan.sv
+rtl/gbl_route_jobs.sv
 rtl/gbl_route_update.sv
 rtl/gbl_route_engine.sv
 rtl/gbl_node_alloc_pkg.sv

@@ -106,12 +106,14 @@ package gbl_pkg;
   localparam int unsigned V6Pad = V6Levels * Stride - V6AddrWidth;
   localparam int unsigned TrieKeyWidth = Levels * Stride;
 
+  // The low LeafWidth bits of a full node are its prefix part, laid out as a
+  // leaf, so a leaf and a full node carry their prefixes in the same form
   typedef struct packed {
     logic [ChildBits-1:0]      child_bitmap;
-    logic [InternalBits-1:0]   internal_bitmap;
-    logic [ResultPtrWidth-1:0] result_base;
     logic [NodePtrWidth-1:0]   child_base;
     logic                      child_leaf;
+    logic [InternalBits-1:0]   internal_bitmap;
+    logic [ResultPtrWidth-1:0] result_base;
   } gbl_node_t;
 
   typedef struct packed {

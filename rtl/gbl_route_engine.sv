@@ -17,7 +17,9 @@ module gbl_route_engine
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
   import gbl_route_pkg::*;
-(
+#(
+    parameter bit InlineWrite = InlineLeaves
+) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  logic                                 cmd_valid_i,
@@ -65,11 +67,11 @@ module gbl_route_engine
   logic                  [       Levels-1:0][  Stride-1:0] walk_chunk;
   gbl_route_path_t       [       Levels-1:0]               walk_path;
   gbl_perr_t                                               walk_perr;
+  gbl_leaf_inline_t                                        walk_inline;
 
   logic                                                    plan_load;
   logic                                                    plan_count;
   logic                                                    plan_order;
-  logic                                                    plan_siblings;
   gbl_route_plan_t                                         plan;
 
   logic                                                    commit_valid;
@@ -79,13 +81,14 @@ module gbl_route_engine
   logic                  [       Levels-1:0]               node_job_valid;
   gbl_route_node_job_t   [       Levels-1:0]               node_job;
   logic                  [       Levels-1:0]               node_busy;
-  logic                  [       Levels-1:0]               node_refused;
   logic                  [       Levels-1:0]               node_write_gnt;
   logic                                                    result_job_valid;
   gbl_route_result_job_t                                   result_job;
   logic                                                    result_busy;
   logic                                                    result_bad;
   logic                                                    result_write_gnt;
+  gbl_leaf_inline_t                                        result_gather;
+  logic                  [ MntAddrWidth-1:0]               result_bad_addr;
 
   gbl_perr_t                                               update_perr;
   gbl_perr_t                                               perr_held_q;
@@ -119,15 +122,17 @@ module gbl_route_engine
       .pos_o         (walk_pos),
       .chunk_o       (walk_chunk),
       .path_o        (walk_path),
+      .inline_o      (walk_inline),
       .perr_o        (walk_perr)
   );
 
-  gbl_route_plan u_plan (
+  gbl_route_plan #(
+      .InlineWrite(InlineWrite)
+  ) u_plan (
       .clk_i           (clk_i),
       .load_i          (plan_load),
       .count_i         (plan_count),
       .order_i         (plan_order),
-      .leaf_siblings_i (plan_siblings),
       .walk_op_i       (walk_op),
       .walk_status_i   (walk_status),
       .walk_fwd_i      (walk_fwd),
@@ -140,6 +145,7 @@ module gbl_route_engine
       .walk_pos_i      (walk_pos),
       .walk_chunk_i    (walk_chunk),
       .walk_path_i     (walk_path),
+      .walk_inline_i   (walk_inline),
       .plan_o          (plan)
   );
 
@@ -151,7 +157,6 @@ module gbl_route_engine
       .plan_load_o       (plan_load),
       .plan_count_o      (plan_count),
       .plan_order_o      (plan_order),
-      .plan_siblings_o   (plan_siblings),
       .plan_i            (plan),
       .commit_valid_o    (commit_valid),
       .commit_level_o    (commit_level),
@@ -159,13 +164,14 @@ module gbl_route_engine
       .node_job_valid_o  (node_job_valid),
       .node_job_o        (node_job),
       .node_busy_i       (node_busy),
-      .node_refused_i    (node_refused),
       .node_write_gnt_i  (node_write_gnt),
       .result_job_valid_o(result_job_valid),
       .result_job_o      (result_job),
       .result_busy_i     (result_busy),
       .result_bad_i      (result_bad),
       .result_write_gnt_i(result_write_gnt),
+      .result_gather_i   (result_gather),
+      .result_bad_addr_i (result_bad_addr),
       .cpl_valid_o       (cpl_valid_o),
       .cpl_ready_i       (cpl_ready_i),
       .cpl_o             (cpl_o),
@@ -196,7 +202,6 @@ module gbl_route_engine
         .job_valid_i  (node_job_valid[level]),
         .job_i        (node_job[level]),
         .job_busy_o   (node_busy[level]),
-        .job_refused_o(node_refused[level]),
         .write_gnt_o  (node_write_gnt[level]),
         .mnt_req_o    (mnt_req_o[level]),
         .mnt_lock_o   (mnt_lock_o[level]),
@@ -213,6 +218,8 @@ module gbl_route_engine
       .job_busy_o (result_busy),
       .job_bad_o  (result_bad),
       .write_gnt_o(result_write_gnt),
+      .gather_o   (result_gather),
+      .bad_addr_o (result_bad_addr),
       .mnt_req_o  (mnt_req_o[Levels]),
       .mnt_lock_o (mnt_lock_o[Levels]),
       .mnt_gnt_i  (mnt_gnt_i[Levels]),

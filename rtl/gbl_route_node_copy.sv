@@ -6,9 +6,8 @@
 // in its place, and the words go out through a small write queue. Reads are
 // pipelined, so a job runs at one port access per free cycle. A leaf that goes
 // alone into a row is merged into the row by a read-modify-write under the
-// table lock, because the other half belongs to someone else. Full nodes
-// copied into a leaf array become leaves, and the job reports one that has
-// children or bad parity, since its array must then stay full.
+// table lock, because the other half belongs to someone else. A leaf copied
+// into an array of full nodes becomes the prefix part of a childless node.
 module gbl_route_node_copy
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -24,7 +23,6 @@ module gbl_route_node_copy
     input  logic                                   job_valid_i,
     input  gbl_route_node_job_t                    job_i,
     output logic                                   job_busy_o,
-    output logic                                   job_refused_o,
     output logic                                   write_gnt_o,
     output gbl_mnt_req_t                           mnt_req_o,
     output logic                                   mnt_lock_o,
@@ -73,7 +71,6 @@ module gbl_route_node_copy
   logic                [ChildCountWidth-1:0] out_index_q;
   logic                                      lo_valid_q;
   logic                [      HalfWidth-1:0] lo_half_q;
-  logic                                      refused_q;
 
   logic                [       RowWidth-1:0] fifo_data_q      [ FifoDepth];
   logic                [      FifoDepth-1:0] fifo_sel_q;
@@ -124,8 +121,6 @@ module gbl_route_node_copy
   logic                [       RowWidth-1:0] fifo_row;
   logic                                      fifo_sel;
   logic                [      HalfWidth-1:0] fifo_half;
-  gbl_node_t                                 fifo_node;
-  logic                                      node_to_leaf;
 
   logic                [       RowWidth-1:0] emit_row;
   logic                [      HalfWidth-1:0] emit_half;
@@ -156,23 +151,12 @@ module gbl_route_node_copy
     return {^leaf, leaf};
   endfunction
 
-  // A childless node becomes a leaf. The new half is bad exactly when the row
-  // was, because its parity bit also takes the fields that the leaf drops.
-  function automatic logic [HalfWidth-1:0] node_to_half(input gbl_node_t node, input logic parity);
-    gbl_leaf_t leaf;
-    leaf.internal_bitmap = node.internal_bitmap;
-    leaf.result_base     = node.result_base;
-    return {parity ^ (^node.child_bitmap) ^ (^node.child_base) ^ node.child_leaf, leaf};
-  endfunction
-
-  // A leaf becomes a node with no children; a bad half stays bad
+  // A leaf becomes the prefix part of a node with no children, whichever its
+  // form; a bad half stays bad
   function automatic logic [RowWidth-1:0] leaf_to_row(input logic [HalfWidth-1:0] half);
-    gbl_leaf_t leaf;
     gbl_node_t node;
-    leaf                 = gbl_leaf_t'(half[LeafWidth-1:0]);
-    node                 = '0;
-    node.internal_bitmap = leaf.internal_bitmap;
-    node.result_base     = leaf.result_base;
+    node = '0;
+    {node.internal_bitmap, node.result_base} = half[LeafWidth-1:0];
     return node_row(node, ^half);
   endfunction
 
@@ -228,12 +212,9 @@ module gbl_route_node_copy
     end
   end
 
-  assign fifo_row = fifo_data_q[fifo_rd_q];
-  assign fifo_sel = fifo_sel_q[fifo_rd_q];
+  assign fifo_row  = fifo_data_q[fifo_rd_q];
+  assign fifo_sel  = fifo_sel_q[fifo_rd_q];
   assign fifo_half = fifo_sel ? fifo_row[2*HalfWidth-1:HalfWidth] : fifo_row[HalfWidth-1:0];
-  assign fifo_node = gbl_node_t'(fifo_row[NodeWidth-1:0]);
-  assign node_to_leaf = !job_q.old_leaf && job_q.new_leaf;
-
   // ---------------------------------------------------------------------------
   // Output words
   // ---------------------------------------------------------------------------
@@ -248,8 +229,6 @@ module gbl_route_node_copy
     end
     if (cs_is_new) begin
       emit_half = node_half(job_q.new_word.internal_bitmap, job_q.new_word.result_base);
-    end else if (node_to_leaf) begin
-      emit_half = node_to_half(fifo_node, fifo_row[RowWidth-1]);
     end else begin
       emit_half = fifo_half;
     end
@@ -420,18 +399,6 @@ module gbl_route_node_copy
   assign job_done = active_q && !cs_any && !lo_valid_q && queue_count_q == 0
       && rmw_state_q == RmwIdle && !(req_q.valid && req_tag_q != TagWalk);
   assign job_busy_o = active_q;
-  assign job_refused_o = refused_q;
-
-  // A node with children, or one whose row is bad, cannot become a leaf
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      refused_q <= 1'b0;
-    end else if (job_valid_i && !active_q) begin
-      refused_q <= 1'b0;
-    end else if (fifo_pop && node_to_leaf && (fifo_node.child_bitmap != '0 || ^fifo_row)) begin
-      refused_q <= 1'b1;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

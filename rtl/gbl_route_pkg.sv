@@ -11,9 +11,11 @@ package gbl_route_pkg;
   localparam int unsigned ChildCountWidth = $clog2(ChildBits + 1);
   localparam int unsigned LevelWidth = $clog2(Levels + 1);
   localparam int unsigned LevelIdxBits = $clog2(Levels);
+  localparam int unsigned UnitCountWidth = 8;
 
   typedef logic [LevelWidth-1:0] gbl_route_level_t;
   typedef logic [LevelIdxBits-1:0] gbl_route_level_idx_t;
+  typedef logic [UnitCountWidth-1:0] gbl_route_units_t;
 
   // One node-bank job: build a child array from an old one, or write one word.
   // Children are taken in child-bit order. An old child whose bit stays set is
@@ -35,7 +37,10 @@ package gbl_route_pkg;
     gbl_node_t               new_word;
   } gbl_route_node_job_t;
 
-  // One result-memory job: rebuild an entry array, or rewrite one entry
+  // One result-memory job: rebuild an entry array, or rewrite one entry. The
+  // old entries of an array built from an inline leaf come from old_leaf, and
+  // a gather collects the surviving entries into an inline leaf instead of
+  // writing them.
   typedef struct packed {
     logic                       modify;
     logic [WordPtrWidth-1:0]    old_base;
@@ -47,12 +52,18 @@ package gbl_route_pkg;
     logic [MatchPosWidth-1:0]   new_pos;
     gbl_fwd_t                   fwd;
     logic [ResultPtrWidth-1:0]  entry;
+    logic                       old_inline;
+    gbl_leaf_inline_t           old_leaf;
+    logic                       gather;
   } gbl_route_result_job_t;
 
-  // Path word at one level of a walk
+  // Path word at one level of a walk: the word as stored (a leaf in the low
+  // part), and its prefixes as entry bits whatever the form of its prefix part
   typedef struct packed {
     gbl_node_t                  word;
+    logic [MatchBits-1:0]       entries;
     logic                       leaf;
+    logic                       inline_part;
     logic [MntAddrWidth-1:0]    row;
     logic                       half;
     logic [ChildCountWidth-1:0] child_count;
@@ -81,7 +92,7 @@ package gbl_route_pkg;
     logic [WordPtrWidth-1:0]                 rj_old_base;
     logic [EntryCountWidth-1:0]              rj_old_count;
     logic [EntryCountWidth-1:0]              rj_new_count;
-    logic [OrderWidth-1:0]                   rj_order;
+    gbl_route_units_t                        rj_units;
     logic                                    cj_valid;
     logic [LevelWidth-1:0]                   cj_level;
     logic [ChildBits-1:0]                    cj_old_bits;
@@ -92,11 +103,11 @@ package gbl_route_pkg;
     logic                                    cj_new_valid;
     logic [Stride-1:0]                       cj_new_pos;
     logic [ChildCountWidth-1:0]              cj_new_count;
-    logic [OrderWidth-1:0]                   cj_order;
+    gbl_route_units_t                        cj_units;
     logic [ChildBits-1:0]                    e_child;
     logic [InternalBits-1:0]                 e_internal;
     logic                                    e_rb_new;
-    logic [ResultPtrWidth-1:0]               e_rb;
+    logic [LeafWidth-1:0]                    e_prefix;
     logic                                    e_chain;
     logic [Levels-1:0]                       chain_mask;
     logic [LevelWidth-1:0]                   commit_level;
@@ -106,28 +117,84 @@ package gbl_route_pkg;
     logic                                    commit_half;
     logic                                    commit_rj;
     logic                                    commit_cj;
-    logic                                    sibling_check;
+    logic                                    inline_write;
+    logic                                    new_inline;
+    logic                                    e_inline;
+    logic                                    commit_inline;
+    gbl_leaf_inline_t                        inline_word;
+    logic                                    rj_old_inline;
+    logic                                    rj_gather;
+    gbl_leaf_inline_t                        rj_old_leaf;
     logic [ChildBits-1:0]                    leak_bits;
     logic [ResultPtrWidth-1:0]               mod_entry;
     logic [FreeCount-1:0]                    free_mask;
     logic [FreeCount-1:0][PoolAddrWidth-1:0] free_base;
-    logic [FreeCount-1:0][OrderWidth-1:0]    free_order;
+    gbl_route_units_t [FreeCount-1:0]         free_units;
   } gbl_route_plan_t;
 
-  // Request order of a block of units
-  function automatic logic [OrderWidth-1:0] gbl_route_order(input logic [7:0] unit_count);
+  // Units of a block: result words of an entry array, half rows of a child array
+  function automatic gbl_route_units_t gbl_route_result_units(
+      input logic [EntryCountWidth-1:0] count);
+    return (UnitCountWidth'(count) + 1'b1) >> 1;
+  endfunction
+
+  function automatic gbl_route_units_t gbl_route_child_units(
+      input logic [ChildCountWidth-1:0] count, input logic leaf);
+    return leaf ? UnitCountWidth'(count) : UnitCountWidth'(count) << 1;
+  endfunction
+
+  // Allocator order of a block. Every request and free names its size only
+  // through this function.
+  function automatic logic [OrderWidth-1:0] gbl_route_order(input gbl_route_units_t units);
     logic [OrderWidth-1:0] order;
     order = '0;
     for (int unsigned k = 1; k <= 7; k++) begin
-      if (32'(unit_count) > (1 << (k - 1))) order = OrderWidth'(k);
+      if (32'(units) > (1 << (k - 1))) order = OrderWidth'(k);
     end
     return order;
   endfunction
 
-  // A new node is a leaf when it holds the target prefix and nothing below it
+  // A new node is a leaf when it holds the target prefix and nothing below it.
+  // A full-length prefix needs a full node unless it can sit in an inline leaf.
   function automatic logic gbl_route_nat_leaf(
-      input logic [LevelWidth-1:0] level, input logic [LevelWidth-1:0] target, input logic full);
-    return level == target && !full;
+      input logic [LevelWidth-1:0] level, input logic [LevelWidth-1:0] target, input logic full,
+      input logic inline_write);
+    return level == target && (!full || inline_write);
+  endfunction
+
+  // Positions of an inline leaf's prefixes, as entry bits of a node
+  function automatic logic [MatchBits-1:0] gbl_route_inline_bits(input gbl_leaf_inline_t leaf);
+    logic [MatchBits-1:0] bits;
+    logic                 unused_head;
+    unused_head = leaf.zero ^ leaf.is_inline;
+    bits = '0;
+    for (int unsigned slot = 0; slot < InlineTypeSlots; slot++) begin
+      if (slot < 32'(leaf.count)) bits[leaf.entry[slot].pos] = 1'b1;
+    end
+    return bits;
+  endfunction
+
+  // Inline leaf of a leaf's bits. The formal build's leaf is narrower than
+  // the type, which it never uses.
+  function automatic gbl_leaf_inline_t gbl_route_leaf_inline(input logic [LeafWidth-1:0] leaf);
+    logic unused_spare;
+    unused_spare = ^leaf;
+    return gbl_leaf_inline_t'(LeafInlineWidth'(leaf));
+  endfunction
+
+  // Prefix part in inline form, as the low bits of a node or a leaf
+  function automatic logic [LeafWidth-1:0] gbl_route_inline_part(input gbl_leaf_inline_t leaf);
+    logic unused_leaf;
+    unused_leaf = ^leaf;
+    return LeafWidth'(leaf);
+  endfunction
+
+  // Inline prefix part holding nothing
+  function automatic logic [LeafWidth-1:0] gbl_route_empty_part();
+    gbl_leaf_inline_t leaf;
+    leaf           = '0;
+    leaf.is_inline = 1'b1;
+    return gbl_route_inline_part(leaf);
   endfunction
 
   // Lowest set bit of up to 128, zero when none is set. Groups of eight find

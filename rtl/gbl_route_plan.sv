@@ -2,34 +2,35 @@
 //
 // We turn a walk into at most one result-array rebuild, one child-array
 // rebuild and a chain of new single nodes, with the word whose rewrite commits
-// the change and the blocks that the commit unlinks. The plan is loaded as the
-// walk is taken, counted on the next clock and its block orders on the one
-// after, and then holds still until the next load. When a node that goes back
-// to a leaf beside siblings cannot, because a sibling has children or the
-// leaves find no block, a second load from the same walk keeps it full.
+// the change and the blocks that the commit unlinks. A delete changes only the
+// prefix part of its node, in place, so it never needs a node block. The plan
+// is loaded as the walk is taken, counted on the next clock and its block
+// sizes on the one after, and then holds still until the next load.
 module gbl_route_plan
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
   import gbl_route_pkg::*;
-(
-    input  logic                                            clk_i,
-    input  logic                                            load_i,
-    input  logic                                            count_i,
-    input  logic                                            order_i,
-    input  logic                                            leaf_siblings_i,
-    input  logic            [              7:0]             walk_op_i,
-    input  gbl_status_e                                     walk_status_i,
-    input  gbl_fwd_t                                        walk_fwd_i,
-    input  logic            [   LevelWidth-1:0]             walk_target_i,
-    input  logic            [   LevelWidth-1:0]             walk_end_i,
-    input  logic            [   LevelWidth-1:0]             walk_depth_i,
-    input  logic            [   LevelWidth-1:0]             walk_last_i,
-    input  logic            [   LevelWidth-1:0]             walk_inner_len_i,
-    input  logic                                            walk_full_i,
-    input  logic            [MatchPosWidth-1:0]             walk_pos_i,
-    input  logic            [       Levels-1:0][Stride-1:0] walk_chunk_i,
-    input  gbl_route_path_t [       Levels-1:0]             walk_path_i,
-    output gbl_route_plan_t                                 plan_o
+#(
+    parameter bit InlineWrite = InlineLeaves
+) (
+    input  logic                                             clk_i,
+    input  logic                                             load_i,
+    input  logic                                             count_i,
+    input  logic                                             order_i,
+    input  logic             [              7:0]             walk_op_i,
+    input  gbl_status_e                                      walk_status_i,
+    input  gbl_fwd_t                                         walk_fwd_i,
+    input  logic             [   LevelWidth-1:0]             walk_target_i,
+    input  logic             [   LevelWidth-1:0]             walk_end_i,
+    input  logic             [   LevelWidth-1:0]             walk_depth_i,
+    input  logic             [   LevelWidth-1:0]             walk_last_i,
+    input  logic             [   LevelWidth-1:0]             walk_inner_len_i,
+    input  logic                                             walk_full_i,
+    input  logic             [MatchPosWidth-1:0]             walk_pos_i,
+    input  logic             [       Levels-1:0][Stride-1:0] walk_chunk_i,
+    input  gbl_route_path_t  [       Levels-1:0]             walk_path_i,
+    input  gbl_leaf_inline_t                                 walk_inline_i,
+    output gbl_route_plan_t                                  plan_o
 );
 
   // Walk outputs read by level number, padded to a power of two
@@ -38,110 +39,153 @@ module gbl_route_plan
   typedef logic [Stride-1:0] chunk_t;
 
   // Plan
-  gbl_status_e                                       status_q;
-  logic                                              modify_q;
-  logic                                              prune_q;
-  gbl_fwd_t                                          fwd_q;
-  logic            [     LevelWidth-1:0]             target_q;
-  logic            [     LevelWidth-1:0]             last_q;
-  logic                                              full_q;
-  logic            [  MatchPosWidth-1:0]             pos_q;
-  logic            [         Levels-1:0][Stride-1:0] chunk_q;
+  gbl_status_e                                        status_q;
+  logic                                               modify_q;
+  logic                                               prune_q;
+  gbl_fwd_t                                           fwd_q;
+  logic             [     LevelWidth-1:0]             target_q;
+  logic             [     LevelWidth-1:0]             last_q;
+  logic                                               full_q;
+  logic             [  MatchPosWidth-1:0]             pos_q;
+  logic             [         Levels-1:0][Stride-1:0] chunk_q;
 
-  logic                                              rj_valid_q;
-  logic            [      MatchBits-1:0]             rj_old_bits_q;
-  logic            [      MatchBits-1:0]             rj_new_bits_q;
-  logic                                              rj_new_valid_q;
-  logic            [   WordPtrWidth-1:0]             rj_old_base_q;
-  logic            [EntryCountWidth-1:0]             rj_old_count_q;
-  logic            [     LevelWidth-1:0]             rj_level_q;
+  logic                                               rj_valid_q;
+  logic             [      MatchBits-1:0]             rj_old_bits_q;
+  logic             [      MatchBits-1:0]             rj_new_bits_q;
+  logic                                               rj_new_valid_q;
+  logic             [   WordPtrWidth-1:0]             rj_old_base_q;
+  logic             [EntryCountWidth-1:0]             rj_old_count_q;
+  logic             [     LevelWidth-1:0]             rj_level_q;
+  logic                                               rj_old_inline_q;
+  logic                                               gather_q;
+  gbl_leaf_inline_t                                   walk_leaf_q;
 
-  logic                                              cj_valid_q;
-  logic            [     LevelWidth-1:0]             cj_level_q;
-  logic            [      ChildBits-1:0]             cj_old_bits_q;
-  logic            [      ChildBits-1:0]             cj_new_bits_q;
-  logic            [   NodePtrWidth-1:0]             cj_old_base_q;
-  logic                                              cj_old_leaf_q;
-  logic                                              cj_new_leaf_q;
-  logic                                              cj_new_valid_q;
-  logic            [         Stride-1:0]             cj_new_pos_q;
+  logic                                               cj_valid_q;
+  logic             [     LevelWidth-1:0]             cj_level_q;
+  logic             [      ChildBits-1:0]             cj_old_bits_q;
+  logic             [      ChildBits-1:0]             cj_new_bits_q;
+  logic             [   NodePtrWidth-1:0]             cj_old_base_q;
+  logic                                               cj_old_leaf_q;
+  logic                                               cj_new_leaf_q;
+  logic                                               cj_new_valid_q;
+  logic             [         Stride-1:0]             cj_new_pos_q;
 
-  logic            [      ChildBits-1:0]             e_child_q;
-  logic            [   InternalBits-1:0]             e_internal_q;
-  logic                                              e_rb_new_q;
-  logic            [ ResultPtrWidth-1:0]             e_rb_q;
-  logic                                              e_chain_q;
+  logic             [      ChildBits-1:0]             e_child_q;
+  logic             [   InternalBits-1:0]             e_internal_q;
+  logic                                               e_rb_new_q;
+  logic             [      LeafWidth-1:0]             e_prefix_q;
+  logic                                               e_chain_q;
+  logic                                               e_inline_q;
+  logic                                               new_inline_q;
 
-  logic            [         Levels-1:0]             chain_mask_q;
-  logic            [     LevelWidth-1:0]             commit_level_q;
-  gbl_node_t                                         commit_word_q;
-  logic                                              commit_leaf_q;
-  logic            [   MntAddrWidth-1:0]             commit_row_q;
-  logic                                              commit_half_q;
-  logic                                              commit_rj_q;
-  logic                                              commit_cj_q;
-  logic                                              siblings_q;
-  logic            [         Levels-1:0]             free_child_q;
-  logic                                              free_result_q;
-  logic            [      ChildBits-1:0]             leak_bits_q;
-  logic            [ ResultPtrWidth-1:0]             mod_base_q;
-  logic            [      MatchBits-1:0]             mod_below_q;
+  logic             [         Levels-1:0]             chain_mask_q;
+  logic             [     LevelWidth-1:0]             commit_level_q;
+  gbl_node_t                                          commit_word_q;
+  logic                                               commit_leaf_q;
+  logic             [   MntAddrWidth-1:0]             commit_row_q;
+  logic                                               commit_half_q;
+  logic                                               commit_rj_q;
+  logic                                               commit_cj_q;
+  logic                                               commit_inline_q;
+  gbl_leaf_inline_t                                   inline_word_q;
+  logic             [         Levels-1:0]             free_child_q;
+  logic                                               free_result_q;
+  logic             [      ChildBits-1:0]             leak_bits_q;
+  logic             [ ResultPtrWidth-1:0]             mod_base_q;
+  logic             [      MatchBits-1:0]             mod_below_q;
 
   // Counted plan
-  logic            [EntryCountWidth-1:0]             rj_new_count_q;
-  logic            [ChildCountWidth-1:0]             cj_new_count_q;
-  logic            [     OrderWidth-1:0]             rj_order_q;
-  logic            [     OrderWidth-1:0]             cj_order_q;
-  logic            [  PoolAddrWidth-1:0]             free_base_q      [FreeCount];
-  logic            [     OrderWidth-1:0]             free_order_q     [FreeCount];
-  logic            [ ResultPtrWidth-1:0]             mod_entry_q;
-  logic                                              unused_path;
+  logic             [EntryCountWidth-1:0]             rj_new_count_q;
+  logic             [ChildCountWidth-1:0]             cj_new_count_q;
+  gbl_route_units_t                                   rj_units_q;
+  gbl_route_units_t                                   cj_units_q;
+  logic             [  PoolAddrWidth-1:0]             free_base_q     [FreeCount];
+  gbl_route_units_t                                   free_units_q    [FreeCount];
+  logic             [ ResultPtrWidth-1:0]             mod_entry_q;
+  logic                                               unused_path;
 
   // Plan inputs
-  logic                                              op_add;
-  logic                                              op_delete;
-  logic                                              op_modify;
-  logic                                              op_prune;
-  gbl_route_path_t                                   path_t;
-  gbl_route_path_t                                   path_x;
-  gbl_route_path_t                                   path_d;
-  gbl_route_path_t                                   path_parent;
-  logic            [      MatchBits-1:0]             entries_t;
-  logic            [      MatchBits-1:0]             entries_x;
-  logic            [         Stride-1:0]             chunk_x;
-  logic            [     LevelWidth-1:0]             inner_x;
-  logic            [      MatchBits-1:0]             cover_entries;
-  logic            [      ChildBits-1:0]             cover_children;
-  logic            [      MatchBits-1:0]             remove_entries;
-  logic            [      ChildBits-1:0]             remove_children;
-  logic            [      MatchBits-1:0]             kept_entries;
-  logic            [      ChildBits-1:0]             kept_children;
-  logic                                              x_empty;
-  logic            [     LevelWidth-1:0]             keep_level;
-  gbl_route_path_t                                   path_keep;
-  gbl_route_path_t                                   path_keep_parent;
-  gbl_route_path_t                                   path_x_parent;
-  logic                                              keep_to_leaf;
-  logic                                              x_to_leaf;
-  logic            [      MatchBits-1:0]             pos_bit;
-  logic            [      MatchBits-1:0]             below_pos;
-  logic                                              found_t;
-  gbl_route_path_t [     LevelTable-1:0]             path_table;
-  chunk_t          [     LevelTable-1:0]             chunk_table;
+  logic                                               op_add;
+  logic                                               op_delete;
+  logic                                               op_modify;
+  logic                                               op_prune;
+  gbl_route_path_t                                    path_t;
+  gbl_route_path_t                                    path_x;
+  gbl_route_path_t                                    path_d;
+  gbl_route_path_t                                    path_parent;
+  logic             [      MatchBits-1:0]             entries_t;
+  logic             [      MatchBits-1:0]             entries_x;
+  logic             [      MatchBits-1:0]             added_t;
+  logic             [         Stride-1:0]             chunk_x;
+  logic             [     LevelWidth-1:0]             inner_x;
+  logic             [      MatchBits-1:0]             cover_entries;
+  logic             [      ChildBits-1:0]             cover_children;
+  logic             [      MatchBits-1:0]             remove_entries;
+  logic             [      ChildBits-1:0]             remove_children;
+  logic             [      MatchBits-1:0]             kept_entries;
+  logic             [      ChildBits-1:0]             kept_children;
+  logic             [      MatchBits-1:0]             pos_bit;
+  logic             [      MatchBits-1:0]             below_pos;
+  logic                                               found_t;
+  logic                                               inline_add;
+  logic                                               grows_full;
+  logic                                               new_leaf_d;
+  gbl_leaf_inline_t                                   inline_added;
+  gbl_leaf_inline_t                                   inline_kept;
+  gbl_leaf_inline_t                                   inline_modified;
+  gbl_route_path_t  [     LevelTable-1:0]             path_table;
+  chunk_t           [     LevelTable-1:0]             chunk_table;
 
-  function automatic logic [MatchBits-1:0] entry_bits(input logic [ChildBits-1:0] child_bitmap,
-                                                      input logic [InternalBits-1:0] internal,
-                                                      input logic last);
-    return {last ? child_bitmap : ChildBits'(0), internal};
+  // Inline leaf edits: entries stay in ascending position and unused ones zero
+  function automatic gbl_leaf_inline_t inline_insert(
+      input gbl_leaf_inline_t leaf, input logic [MatchPosWidth-1:0] pos, input gbl_fwd_t fwd);
+    gbl_leaf_inline_t        result;
+    gbl_inline_entry_t       entry;
+    logic              [1:0] place;
+    entry.pos = InlinePosWidth'(pos);
+    entry.fwd = fwd;
+    place = '0;
+    for (int unsigned slot = 0; slot < InlineTypeSlots; slot++) begin
+      if (slot < 32'(leaf.count) && 32'(leaf.entry[slot].pos) < 32'(pos)) place = 2'(slot + 1);
+    end
+    result = leaf;
+    result.count = leaf.count + 1'b1;
+    for (int unsigned slot = 0; slot < InlineTypeSlots; slot++) begin
+      if (slot == 32'(place)) result.entry[slot] = entry;
+      else if (slot > 32'(place)) result.entry[slot] = leaf.entry[slot-1];
+    end
+    return result;
   endfunction
 
-  function automatic logic [OrderWidth-1:0] words_order(input logic [EntryCountWidth-1:0] count);
-    return gbl_route_order((8'(count) + 8'd1) >> 1);
+  function automatic gbl_leaf_inline_t inline_remove(input gbl_leaf_inline_t leaf,
+                                                     input logic [MatchBits-1:0] remove);
+    gbl_leaf_inline_t       result;
+    logic             [1:0] kept;
+    logic                   unused_head;
+    unused_head      = leaf.zero ^ leaf.is_inline;
+    result           = '0;
+    result.is_inline = 1'b1;
+    kept             = '0;
+    for (int unsigned slot = 0; slot < InlineTypeSlots; slot++) begin
+      if (slot < 32'(leaf.count) && !remove[leaf.entry[slot].pos]) begin
+        result.entry[kept] = leaf.entry[slot];
+        kept               = kept + 1'b1;
+      end
+    end
+    result.count = kept;
+    return result;
   endfunction
 
-  function automatic logic [OrderWidth-1:0] nodes_order(input logic [ChildCountWidth-1:0] count,
-                                                        input logic leaf);
-    return gbl_route_order(leaf ? 8'(count) : 8'(count) << 1);
+  function automatic gbl_leaf_inline_t inline_modify(
+      input gbl_leaf_inline_t leaf, input logic [MatchPosWidth-1:0] pos, input gbl_fwd_t fwd);
+    gbl_leaf_inline_t result;
+    result = leaf;
+    for (int unsigned slot = 0; slot < InlineTypeSlots; slot++) begin
+      if (slot < 32'(leaf.count) && 32'(leaf.entry[slot].pos) == 32'(pos)) begin
+        result.entry[slot].fwd = fwd;
+      end
+    end
+    return result;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -160,16 +204,11 @@ module gbl_route_plan
   assign path_x = path_table[walk_end_i];
   assign path_d = path_table[walk_depth_i];
   assign path_parent = path_table[(walk_depth_i!='0)?walk_depth_i-1'b1 : '0];
-  assign entries_t = entry_bits(
-      path_t.word.child_bitmap, path_t.word.internal_bitmap, walk_target_i == walk_last_i
-  );
-  assign entries_x = entry_bits(
-      path_x.word.child_bitmap, path_x.word.internal_bitmap, walk_end_i == walk_last_i
-  );
+  assign entries_t = path_t.entries;
+  assign entries_x = path_x.entries;
+  assign added_t = entries_t | pos_bit;
   assign found_t = walk_depth_i == walk_target_i;
-  assign unused_path = ^{
-      path_t, path_x, path_d, path_parent, path_keep, path_keep_parent, path_x_parent
-  };
+  assign unused_path = ^{path_t, path_x, path_d, path_parent};
 
   always_comb begin
     pos_bit = '0;
@@ -178,6 +217,19 @@ module gbl_route_plan
       below_pos[idx] = idx < 32'(walk_pos_i);
     end
   end
+
+  // An inline prefix part with room takes an add in place. A leaf whose
+  // prefixes would include a full-length one and no longer fit inline must
+  // become a full node, because an array leaf has no child bitmap. A new node
+  // at the end of the path is a leaf unless it joins an array of full nodes.
+  assign inline_add = InlineWrite && path_t.inline_part && 32'(path_t.entry_count) < InlineSlots;
+  assign grows_full = added_t[MatchBits-1:InternalBits] != '0;
+  assign new_leaf_d = gbl_route_nat_leaf(
+      walk_depth_i + 1'b1, walk_target_i, walk_full_i, InlineWrite
+  ) && (path_d.word.child_bitmap == '0 || path_d.word.child_leaf);
+  assign inline_added = inline_insert(walk_inline_i, walk_pos_i, walk_fwd_i);
+  assign inline_kept = inline_remove(walk_inline_i, remove_entries);
+  assign inline_modified = inline_modify(walk_inline_i, walk_pos_i, walk_fwd_i);
 
   // Prefixes and children under the pruned prefix, at the node where it ends
   assign chunk_x = chunk_table[walk_end_i];
@@ -214,42 +266,8 @@ module gbl_route_plan
       remove_entries  = pos_bit & entries_x;
       remove_children = '0;
     end
-    kept_entries = entries_x & ~remove_entries;
-    kept_children = (walk_end_i == walk_last_i) ? '0 : path_x.word.child_bitmap & ~remove_children;
-    x_empty = kept_entries == '0 && kept_children == '0;
-  end
-
-  // Deepest ancestor that keeps something once the path below it goes
-  always_comb begin
-    keep_level = '0;
-    for (int unsigned level = 1; level < Levels; level++) begin
-      if (LevelWidth'(level) < walk_end_i
-          && (path_table[level].word.internal_bitmap != '0
-              || (path_table[level].word.child_bitmap & ~(ChildBits'(1) << chunk_table[level]))
-                 != '0)) begin
-        keep_level = LevelWidth'(level);
-      end
-    end
-  end
-
-  // A node that keeps prefixes but loses its last child goes back to a leaf, and
-  // its parent's new array is leaves. Beside siblings that needs every sibling
-  // childless, which only the copy of the array reads.
-  assign path_keep = path_table[keep_level];
-  assign path_keep_parent = path_table[keep_level-1'b1];
-  assign path_x_parent = path_table[walk_end_i-1'b1];
-
-  always_comb begin
-    keep_to_leaf = keep_level != '0
-        && (path_keep.word.child_bitmap & ~(ChildBits'(1) << chunk_table[keep_level])) == '0
-        && (path_keep_parent.child_count == ChildCountWidth'(1) || leaf_siblings_i);
-    if (walk_end_i == walk_last_i) begin
-      x_to_leaf = path_x.word.child_bitmap != '0 && kept_entries[MatchBits-1:InternalBits] == '0;
-    end else begin
-      x_to_leaf = path_x.word.child_bitmap != '0 && kept_children == '0;
-    end
-    x_to_leaf = x_to_leaf && walk_end_i != '0
-        && (path_x_parent.child_count == ChildCountWidth'(1) || leaf_siblings_i);
+    kept_entries  = entries_x & ~remove_entries;
+    kept_children = path_x.word.child_bitmap & ~remove_children;
   end
 
   // ---------------------------------------------------------------------------
@@ -258,67 +276,81 @@ module gbl_route_plan
 
   always_ff @(posedge clk_i) begin
     if (load_i) begin
-      status_q       <= walk_status_i;
-      modify_q       <= op_modify;
-      prune_q        <= op_prune;
-      fwd_q          <= walk_fwd_i;
-      target_q       <= walk_target_i;
-      last_q         <= walk_last_i;
-      full_q         <= walk_full_i;
-      pos_q          <= walk_pos_i;
-      chunk_q        <= walk_chunk_i;
+      status_q        <= walk_status_i;
+      modify_q        <= op_modify;
+      prune_q         <= op_prune;
+      fwd_q           <= walk_fwd_i;
+      target_q        <= walk_target_i;
+      last_q          <= walk_last_i;
+      full_q          <= walk_full_i;
+      pos_q           <= walk_pos_i;
+      chunk_q         <= walk_chunk_i;
+      walk_leaf_q     <= walk_inline_i;
 
-      rj_valid_q     <= 1'b0;
-      rj_old_bits_q  <= '0;
-      rj_new_bits_q  <= '0;
-      rj_new_valid_q <= 1'b0;
-      rj_old_base_q  <= '0;
-      rj_old_count_q <= '0;
-      rj_level_q     <= walk_target_i;
-      cj_valid_q     <= 1'b0;
-      cj_level_q     <= '0;
-      cj_old_bits_q  <= '0;
-      cj_new_bits_q  <= '0;
-      cj_old_base_q  <= '0;
-      cj_old_leaf_q  <= 1'b0;
-      cj_new_leaf_q  <= 1'b0;
-      cj_new_valid_q <= 1'b0;
-      cj_new_pos_q   <= '0;
-      e_child_q      <= '0;
-      e_internal_q   <= '0;
-      e_rb_new_q     <= 1'b0;
-      e_rb_q         <= '0;
-      e_chain_q      <= 1'b0;
-      chain_mask_q   <= '0;
-      commit_level_q <= walk_target_i;
-      commit_rj_q    <= 1'b0;
-      commit_cj_q    <= 1'b0;
-      siblings_q     <= 1'b0;
-      free_child_q   <= '0;
-      free_result_q  <= 1'b0;
-      leak_bits_q    <= '0;
-      mod_base_q     <= path_t.word.result_base;
-      mod_below_q    <= entries_t & below_pos;
+      rj_valid_q      <= 1'b0;
+      rj_old_bits_q   <= '0;
+      rj_new_bits_q   <= '0;
+      rj_new_valid_q  <= 1'b0;
+      rj_old_base_q   <= '0;
+      rj_old_count_q  <= '0;
+      rj_level_q      <= walk_target_i;
+      rj_old_inline_q <= 1'b0;
+      gather_q        <= 1'b0;
+      cj_valid_q      <= 1'b0;
+      cj_level_q      <= '0;
+      cj_old_bits_q   <= '0;
+      cj_new_bits_q   <= '0;
+      cj_old_base_q   <= '0;
+      cj_old_leaf_q   <= 1'b0;
+      cj_new_leaf_q   <= 1'b0;
+      cj_new_valid_q  <= 1'b0;
+      cj_new_pos_q    <= '0;
+      e_child_q       <= '0;
+      e_internal_q    <= '0;
+      e_rb_new_q      <= 1'b0;
+      e_prefix_q      <= '0;
+      e_chain_q       <= 1'b0;
+      e_inline_q      <= 1'b0;
+      new_inline_q    <= 1'b0;
+      chain_mask_q    <= '0;
+      commit_level_q  <= walk_target_i;
+      commit_rj_q     <= 1'b0;
+      commit_cj_q     <= 1'b0;
+      commit_inline_q <= 1'b0;
+      inline_word_q   <= '0;
+      free_child_q    <= '0;
+      free_result_q   <= 1'b0;
+      leak_bits_q     <= '0;
+      mod_base_q      <= path_t.word.result_base;
+      mod_below_q     <= entries_t & below_pos;
 
       if (walk_status_i == StOk && op_add) begin
         rj_valid_q     <= 1'b1;
         rj_new_valid_q <= 1'b1;
         if (found_t) begin
-          rj_old_bits_q  <= entries_t;
-          rj_new_bits_q  <= entries_t | pos_bit;
-          rj_old_base_q  <= WordPtrWidth'(path_t.word.result_base >> 1);
-          rj_old_count_q <= path_t.entry_count;
-          free_result_q  <= path_t.entry_count != '0;
+          rj_old_bits_q   <= entries_t;
+          rj_new_bits_q   <= added_t;
+          rj_old_base_q   <= WordPtrWidth'(path_t.word.result_base >> 1);
+          rj_old_count_q  <= path_t.entry_count;
+          rj_old_inline_q <= path_t.inline_part;
+          free_result_q   <= path_t.entry_count != '0 && !path_t.inline_part;
         end else begin
           rj_new_bits_q <= pos_bit;
         end
         if (found_t && (entries_t & pos_bit) != '0) begin
           status_q <= StExists;
-        end else if (found_t && !(walk_full_i && path_t.leaf)) begin
+        end else if (found_t && inline_add) begin
+          rj_valid_q      <= 1'b0;
+          free_result_q   <= 1'b0;
+          commit_level_q  <= walk_target_i;
+          commit_inline_q <= 1'b1;
+          inline_word_q   <= inline_added;
+        end else if (found_t && !(path_t.leaf && grows_full)) begin
           commit_level_q <= walk_target_i;
           commit_rj_q    <= 1'b1;
         end else if (found_t) begin
-          // The leaf on the last level gains a full-length route and becomes a node
+          // The leaf on the last level becomes a full node in a copy of its
+          // parent's array, with its full-length prefixes in the child bitmap
           cj_valid_q     <= 1'b1;
           cj_level_q     <= walk_target_i - 1'b1;
           cj_old_bits_q  <= path_parent.word.child_bitmap;
@@ -327,8 +359,8 @@ module gbl_route_plan
           cj_old_leaf_q  <= path_parent.word.child_leaf;
           cj_new_valid_q <= 1'b1;
           cj_new_pos_q   <= chunk_table[walk_target_i-1'b1];
-          e_child_q      <= ChildBits'(1) << chunk_table[walk_target_i];
-          e_internal_q   <= path_t.word.internal_bitmap;
+          e_child_q      <= added_t[MatchBits-1:InternalBits];
+          e_internal_q   <= added_t[InternalBits-1:0];
           e_rb_new_q     <= 1'b1;
           commit_level_q <= walk_target_i - 1'b1;
           commit_cj_q    <= 1'b1;
@@ -341,18 +373,21 @@ module gbl_route_plan
           cj_new_bits_q <= path_d.word.child_bitmap | (ChildBits'(1) << chunk_table[walk_depth_i]);
           cj_old_base_q <= path_d.word.child_base;
           cj_old_leaf_q <= path_d.word.child_leaf;
-          cj_new_leaf_q <= gbl_route_nat_leaf(
-              walk_depth_i + 1'b1, walk_target_i, walk_full_i
-          ) && (path_d.word.child_bitmap == '0 || path_d.word.child_leaf);
+          cj_new_leaf_q <= new_leaf_d;
           cj_new_valid_q <= 1'b1;
           cj_new_pos_q <= chunk_table[walk_depth_i];
+          rj_valid_q <= !InlineWrite;
+          new_inline_q <= InlineWrite;
           if (walk_depth_i + 1'b1 == walk_target_i) begin
-            e_child_q    <= walk_full_i ? (ChildBits'(1) << chunk_table[walk_target_i]) : '0;
-            e_internal_q <= walk_full_i ? '0 : pos_bit[InternalBits-1:0];
-            e_rb_new_q   <= 1'b1;
+            e_child_q <= (walk_full_i && !InlineWrite)
+                ? ChildBits'(1) << chunk_table[walk_target_i] : '0;
+            e_internal_q <= (walk_full_i || InlineWrite) ? '0 : pos_bit[InternalBits-1:0];
+            e_rb_new_q <= !InlineWrite;
+            e_inline_q <= InlineWrite;
           end else begin
-            e_child_q <= ChildBits'(1) << chunk_table[walk_depth_i+1'b1];
-            e_chain_q <= 1'b1;
+            e_child_q  <= ChildBits'(1) << chunk_table[walk_depth_i+1'b1];
+            e_prefix_q <= InlineWrite ? gbl_route_empty_part() : '0;
+            e_chain_q  <= 1'b1;
           end
           for (int unsigned level = 0; level < Levels; level++) begin
             chain_mask_q[level] <= LevelWidth'(level) > walk_depth_i + 1'b1
@@ -362,7 +397,8 @@ module gbl_route_plan
           commit_cj_q    <= 1'b1;
           free_child_q   <= (path_d.child_count != '0) ? (Levels'(1) << walk_depth_i) : '0;
         end else begin
-          // A leaf gains a child: its parent's array is copied as full nodes
+          // A leaf gains a child: its parent's array is copied as full nodes,
+          // and the leaf keeps its prefix part as it is
           cj_valid_q     <= 1'b1;
           cj_level_q     <= walk_depth_i - 1'b1;
           cj_old_bits_q  <= path_parent.word.child_bitmap;
@@ -372,9 +408,10 @@ module gbl_route_plan
           cj_new_valid_q <= 1'b1;
           cj_new_pos_q   <= chunk_table[walk_depth_i-1'b1];
           e_child_q      <= ChildBits'(1) << chunk_table[walk_depth_i];
-          e_internal_q   <= path_d.word.internal_bitmap;
-          e_rb_q         <= path_d.word.result_base;
+          e_prefix_q     <= {path_d.word.internal_bitmap, path_d.word.result_base};
           e_chain_q      <= 1'b1;
+          rj_valid_q     <= !InlineWrite;
+          new_inline_q   <= InlineWrite;
           for (int unsigned level = 0; level < Levels; level++) begin
             chain_mask_q[level] <= LevelWidth'(level) > walk_depth_i
                 && LevelWidth'(level) <= walk_target_i;
@@ -385,91 +422,48 @@ module gbl_route_plan
         end
       end
 
+      // A delete or prune rewrites the node's prefix part in place. Only a
+      // prune drops children, through a copy of the node's array.
       if (walk_status_i == StOk && (op_delete || op_prune)) begin
-        leak_bits_q <= remove_children;
+        leak_bits_q    <= remove_children;
+        commit_level_q <= walk_end_i;
+        rj_level_q     <= walk_end_i;
         if (walk_depth_i != walk_end_i || (remove_entries == '0 && remove_children == '0)) begin
           status_q <= StNotFound;
-        end else if (!x_empty || walk_end_i == '0) begin
-          rj_valid_q     <= remove_entries != '0;
+        end else if (remove_entries != '0 && path_x.inline_part) begin
+          commit_inline_q <= 1'b1;
+          inline_word_q   <= inline_kept;
+        end else if (remove_entries != '0) begin
+          // An array part left with few enough prefixes becomes inline
+          rj_valid_q     <= 1'b1;
           rj_old_bits_q  <= entries_x;
           rj_new_bits_q  <= kept_entries;
           rj_old_base_q  <= WordPtrWidth'(path_x.word.result_base >> 1);
           rj_old_count_q <= path_x.entry_count;
-          rj_level_q     <= walk_end_i;
-          cj_valid_q     <= remove_children != '0;
-          cj_level_q     <= walk_end_i;
-          cj_old_bits_q  <= path_x.word.child_bitmap;
-          cj_new_bits_q  <= kept_children;
-          cj_old_base_q  <= path_x.word.child_base;
-          cj_old_leaf_q  <= path_x.word.child_leaf;
-          cj_new_leaf_q  <= path_x.word.child_leaf;
-          commit_level_q <= walk_end_i;
-          commit_rj_q    <= remove_entries != '0;
-          commit_cj_q    <= remove_children != '0;
-          free_result_q  <= remove_entries != '0;
-          free_child_q   <= (remove_children != '0) ? (Levels'(1) << walk_end_i) : '0;
-          if (x_to_leaf) begin
-            // The node's leaf replaces it in its parent's array, whose other
-            // children become leaves too
-            siblings_q <= path_x_parent.child_count != ChildCountWidth'(1);
-            cj_valid_q <= 1'b1;
-            cj_level_q <= walk_end_i - 1'b1;
-            cj_old_bits_q <= path_x_parent.word.child_bitmap;
-            cj_new_bits_q <= path_x_parent.word.child_bitmap;
-            cj_old_base_q <= path_x_parent.word.child_base;
-            cj_old_leaf_q <= path_x_parent.word.child_leaf;
-            cj_new_leaf_q <= 1'b1;
-            cj_new_valid_q <= 1'b1;
-            cj_new_pos_q <= chunk_table[walk_end_i-1'b1];
-            e_internal_q <= kept_entries[InternalBits-1:0];
-            e_rb_new_q <= remove_entries != '0;
-            e_rb_q <= path_x.word.result_base;
-            commit_level_q <= walk_end_i - 1'b1;
-            commit_rj_q <= 1'b0;
-            commit_cj_q <= 1'b1;
-            free_child_q <= (Levels'(1) << (walk_end_i - 1'b1))
-                | ((remove_children != '0) ? (Levels'(1) << walk_end_i) : '0);
-          end
-        end else begin
-          // The node empties: unlink the path below the deepest ancestor that keeps something
-          rj_level_q <= walk_end_i;
-          cj_valid_q <= 1'b1;
-          cj_level_q <= keep_level;
-          cj_old_bits_q <= path_table[keep_level].word.child_bitmap;
-          cj_new_bits_q  <= path_table[keep_level].word.child_bitmap
-              & ~(ChildBits'(1) << chunk_table[keep_level]);
-          cj_old_base_q <= path_table[keep_level].word.child_base;
-          cj_old_leaf_q <= path_table[keep_level].word.child_leaf;
-          cj_new_leaf_q <= path_table[keep_level].word.child_leaf;
-          commit_level_q <= keep_level;
-          commit_cj_q <= 1'b1;
-          free_result_q <= path_x.entry_count != '0;
-          for (int unsigned level = 0; level < Levels; level++) begin
-            free_child_q[level] <= (LevelWidth'(level) >= keep_level
-                && LevelWidth'(level) < walk_end_i)
-                || (LevelWidth'(level) == walk_end_i && path_x.child_count != '0)
-                || (LevelWidth'(level) == keep_level - 1'b1 && keep_to_leaf);
-          end
-          if (keep_to_leaf) begin
-            // The ancestor's leaf replaces it in its parent's array
-            siblings_q     <= path_keep_parent.child_count != ChildCountWidth'(1);
-            cj_level_q     <= keep_level - 1'b1;
-            cj_old_bits_q  <= path_keep_parent.word.child_bitmap;
-            cj_new_bits_q  <= path_keep_parent.word.child_bitmap;
-            cj_old_base_q  <= path_keep_parent.word.child_base;
-            cj_old_leaf_q  <= path_keep_parent.word.child_leaf;
-            cj_new_leaf_q  <= 1'b1;
-            cj_new_valid_q <= 1'b1;
-            cj_new_pos_q   <= chunk_table[keep_level-1'b1];
-            e_internal_q   <= path_keep.word.internal_bitmap;
-            e_rb_q         <= path_keep.word.result_base;
-            commit_level_q <= keep_level - 1'b1;
-          end
+          gather_q       <= InlineWrite;
+          commit_rj_q    <= 1'b1;
+          free_result_q  <= 1'b1;
+        end
+        if (remove_children != '0) begin
+          cj_valid_q    <= 1'b1;
+          cj_level_q    <= walk_end_i;
+          cj_old_bits_q <= path_x.word.child_bitmap;
+          cj_new_bits_q <= kept_children;
+          cj_old_base_q <= path_x.word.child_base;
+          cj_old_leaf_q <= path_x.word.child_leaf;
+          cj_new_leaf_q <= path_x.word.child_leaf;
+          commit_cj_q   <= 1'b1;
+          free_child_q  <= Levels'(1) << walk_end_i;
         end
       end
 
       if (walk_status_i == StOk && op_modify && !(found_t && (entries_t & pos_bit) != '0)) begin
         status_q <= StNotFound;
+      end else if (walk_status_i == StOk && op_modify && path_t.inline_part) begin
+        // An inline prefix is changed by rewriting its prefix part
+        modify_q        <= 1'b0;
+        commit_inline_q <= 1'b1;
+        inline_word_q   <= inline_modified;
       end
     end
   end
@@ -485,7 +479,7 @@ module gbl_route_plan
   end
 
   // ---------------------------------------------------------------------------
-  // Counts, orders and blocks to free
+  // Counts, sizes and blocks to free
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk_i) begin
@@ -495,19 +489,19 @@ module gbl_route_plan
       mod_entry_q    <= mod_base_q + ResultPtrWidth'(gbl_route_count127(mod_below_q));
       for (int unsigned level = 0; level < Levels; level++) begin
         free_base_q[level] <= PoolAddrWidth'(path_table[level].word.child_base);
-        free_order_q[level] <= nodes_order(
+        free_units_q[level] <= gbl_route_child_units(
             path_table[level].child_count, path_table[level].word.child_leaf
         );
       end
       free_base_q[FreeResult]  <= PoolAddrWidth'(path_table[rj_level_q].word.result_base >> 1);
-      free_order_q[FreeResult] <= words_order(path_table[rj_level_q].entry_count);
+      free_units_q[FreeResult] <= gbl_route_result_units(path_table[rj_level_q].entry_count);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (order_i) begin
-      rj_order_q <= words_order(rj_new_count_q);
-      cj_order_q <= nodes_order(cj_new_count_q, cj_new_leaf_q);
+      rj_units_q <= gbl_route_result_units(rj_new_count_q);
+      cj_units_q <= gbl_route_child_units(cj_new_count_q, cj_new_leaf_q);
     end
   end
 
@@ -531,7 +525,10 @@ module gbl_route_plan
   assign plan_o.rj_old_base = rj_old_base_q;
   assign plan_o.rj_old_count = rj_old_count_q;
   assign plan_o.rj_new_count = rj_new_count_q;
-  assign plan_o.rj_order = rj_order_q;
+  assign plan_o.rj_units = rj_units_q;
+  assign plan_o.rj_old_inline = rj_old_inline_q;
+  assign plan_o.rj_old_leaf = walk_leaf_q;
+  assign plan_o.rj_gather = gather_q && 32'(rj_new_count_q) <= InlineSlots;
   assign plan_o.cj_valid = cj_valid_q;
   assign plan_o.cj_level = cj_level_q;
   assign plan_o.cj_old_bits = cj_old_bits_q;
@@ -542,12 +539,15 @@ module gbl_route_plan
   assign plan_o.cj_new_valid = cj_new_valid_q;
   assign plan_o.cj_new_pos = cj_new_pos_q;
   assign plan_o.cj_new_count = cj_new_count_q;
-  assign plan_o.cj_order = cj_order_q;
+  assign plan_o.cj_units = cj_units_q;
   assign plan_o.e_child = e_child_q;
   assign plan_o.e_internal = e_internal_q;
   assign plan_o.e_rb_new = e_rb_new_q;
-  assign plan_o.e_rb = e_rb_q;
+  assign plan_o.e_prefix = e_prefix_q;
   assign plan_o.e_chain = e_chain_q;
+  assign plan_o.e_inline = e_inline_q;
+  assign plan_o.inline_write = InlineWrite;
+  assign plan_o.new_inline = new_inline_q;
   assign plan_o.chain_mask = chain_mask_q;
   assign plan_o.commit_level = commit_level_q;
   assign plan_o.commit_word = commit_word_q;
@@ -556,13 +556,14 @@ module gbl_route_plan
   assign plan_o.commit_half = commit_half_q;
   assign plan_o.commit_rj = commit_rj_q;
   assign plan_o.commit_cj = commit_cj_q;
-  assign plan_o.sibling_check = siblings_q;
+  assign plan_o.commit_inline = commit_inline_q;
+  assign plan_o.inline_word = inline_word_q;
   assign plan_o.leak_bits = leak_bits_q;
   assign plan_o.mod_entry = mod_entry_q;
   assign plan_o.free_mask = {free_result_q, free_child_q};
   for (genvar slot = 0; slot < FreeCount; slot++) begin : g_free
     assign plan_o.free_base[slot]  = free_base_q[slot];
-    assign plan_o.free_order[slot] = free_order_q[slot];
+    assign plan_o.free_units[slot] = free_units_q[slot];
   end
 
 endmodule

@@ -2,9 +2,11 @@
 //
 // An array job reads every word of the old array in order, walks the old and
 // new entry bits together and packs the surviving entries and the new one two
-// to a word into the new block. A modify reads the one word under the table
-// lock, checks it and writes it back with the new entry, or gives up on bad
-// parity without a write.
+// to a word into the new block. The old entries of an inline prefix part come
+// with the job instead. A gather collects the surviving entries into an inline
+// prefix part, and any bad word it reads makes the job bad. A modify reads
+// the one word under the table lock, checks it and writes it back with the
+// new entry, or gives up on bad parity without a write.
 //
 // Bad parity in a rebuild. Parity covers a whole word, so we can't tell which
 // of its two entries is wrong. Every surviving entry of a bad old word is
@@ -18,17 +20,19 @@ module gbl_route_result_copy
   import gbl_cfg_pkg::*;
   import gbl_route_pkg::*;
 (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic                  job_valid_i,
-    input  gbl_route_result_job_t job_i,
-    output logic                  job_busy_o,
-    output logic                  job_bad_o,
-    output logic                  write_gnt_o,
-    output gbl_mnt_req_t          mnt_req_o,
-    output logic                  mnt_lock_o,
-    input  logic                  mnt_gnt_i,
-    input  gbl_mnt_rsp_t          mnt_rsp_i
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     job_valid_i,
+    input  gbl_route_result_job_t                    job_i,
+    output logic                                     job_busy_o,
+    output logic                                     job_bad_o,
+    output logic                                     write_gnt_o,
+    output gbl_leaf_inline_t                         gather_o,
+    output logic                  [MntAddrWidth-1:0] bad_addr_o,
+    output gbl_mnt_req_t                             mnt_req_o,
+    output logic                                     mnt_lock_o,
+    input  logic                                     mnt_gnt_i,
+    input  gbl_mnt_rsp_t                             mnt_rsp_i
 );
 
   localparam int unsigned FifoDepth = 4;
@@ -106,6 +110,10 @@ module gbl_route_result_copy
   logic                                             rsp_copy;
   logic                                             rsp_mod;
   logic                                             job_done;
+  gbl_fwd_t                                         old_inline_fwd;
+  gbl_leaf_inline_t                                 gather_q;
+
+  logic                  [        MntAddrWidth-1:0] bad_addr_q;
 
   function automatic logic [ResultWordWidth-1:0] pack_word(
       input logic [EntryWidth-1:0] high, input logic [EntryWidth-1:0] low, input logic bad);
@@ -125,16 +133,25 @@ module gbl_route_result_copy
   assign cs_emit = cs_is_new || (cs_old && cs_new_bits[cs_pos]);
   assign cs_last_old = cs_entry_q + 1'b1 == job_q.old_count;
   assign cs_step = active_q && !job_q.modify && cs_any && (!cs_emit || !out_valid_q)
-      && (!cs_old || fifo_count_q != 0);
-  assign fifo_pop = cs_step && cs_old && (cs_entry_q[0] || cs_last_old);
+      && (!cs_old || job_q.old_inline || fifo_count_q != 0);
+  assign fifo_pop = cs_step && cs_old && !job_q.old_inline && (cs_entry_q[0] || cs_last_old);
+
+  // Old entries of an inline leaf come from the job, in position order
+  always_comb begin
+    old_inline_fwd = '0;
+    for (int unsigned slot = 0; slot < InlineTypeSlots; slot++) begin
+      if (32'(cs_entry_q) == slot) old_inline_fwd = job_q.old_leaf.entry[slot].fwd;
+    end
+  end
 
   assign fifo_word = fifo_data_q[fifo_rd_q];
   assign emit_entry = cs_is_new ? EntryWidth'(job_q.fwd)
+      : job_q.old_inline ? EntryWidth'(old_inline_fwd)
       : cs_entry_q[0] ? fifo_word[2*EntryWidth-1:EntryWidth] : fifo_word[EntryWidth-1:0];
-  assign emit_bad = !cs_is_new && (^fifo_word);
+  assign emit_bad = !cs_is_new && !job_q.old_inline && (^fifo_word);
 
   assign flush_lo = active_q && !job_q.modify && !cs_any && lo_valid_q && !out_valid_q;
-  assign word_push = (cs_step && cs_emit && out_index_q[0]) || flush_lo;
+  assign word_push = ((cs_step && cs_emit && out_index_q[0]) || flush_lo) && !job_q.gather;
   assign word_addr = MntAddrWidth'(job_q.new_base) + MntAddrWidth'(out_index_q >> 1);
   assign word_data = flush_lo ? pack_word(
       '0, lo_entry_q, lo_bad_q
@@ -258,6 +275,8 @@ module gbl_route_result_copy
             bad_q       <= 1'b0;
           end else if (job_valid_i && !active_q) begin
             bad_q <= 1'b0;
+          end else if (fifo_pop && job_q.gather && (^fifo_word)) begin
+            bad_q <= 1'b1;
           end
         end
         ModRead: begin
@@ -303,6 +322,36 @@ module gbl_route_result_copy
   assign job_bad_o = bad_q;
 
   // ---------------------------------------------------------------------------
+  // Gather into an inline leaf
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i) begin
+    if (job_valid_i && !active_q) begin
+      gather_q           <= '0;
+      gather_q.is_inline <= 1'b1;
+    end else if (cs_step && cs_emit && job_q.gather) begin
+      for (int unsigned slot = 0; slot < InlineTypeSlots; slot++) begin
+        if (32'(out_index_q) == slot) begin
+          gather_q.entry[slot].pos <= InlinePosWidth'(cs_pos);
+          gather_q.entry[slot].fwd <= gbl_fwd_t'(emit_entry[FwdWidth-1:0]);
+        end
+      end
+      gather_q.count <= gather_q.count + 1'b1;
+    end
+  end
+
+  assign gather_o = gather_q;
+
+  // Row of the first bad word a gather reads, or of a modify's word
+  always_ff @(posedge clk_i) begin
+    if (fifo_pop && job_q.gather && (^fifo_word) && !bad_q) begin
+      bad_addr_q <= MntAddrWidth'(job_q.old_base) + MntAddrWidth'(cs_entry_q >> 1);
+    end
+  end
+
+  assign bad_addr_o = bad_addr_q;
+
+  // ---------------------------------------------------------------------------
   // Job state
   // ---------------------------------------------------------------------------
 
@@ -322,8 +371,8 @@ module gbl_route_result_copy
 
   always_ff @(posedge clk_i) begin
     if (job_valid_i && !active_q) begin
-      job_q      <= job_i;
-      rd_words_q <= EntryCountWidth'(({1'b0, job_i.old_count} + 1'b1) >> 1);
+      job_q <= job_i;
+      rd_words_q <= job_i.old_inline ? '0 : EntryCountWidth'(({1'b0, job_i.old_count} + 1'b1) >> 1);
     end
   end
 
@@ -346,7 +395,7 @@ module gbl_route_result_copy
       if (cs_step && cs_old) cs_entry_q <= cs_entry_q + 1'b1;
       if (cs_step && cs_emit) begin
         out_index_q <= out_index_q + 1'b1;
-        lo_valid_q  <= !out_index_q[0];
+        lo_valid_q  <= !out_index_q[0] && !job_q.gather;
       end else if (flush_lo) begin
         lo_valid_q <= 1'b0;
       end

@@ -47,7 +47,11 @@ module gbl_route_unit
   logic           [      PoolCount-1:0] alloc_mnt_gnt;
   gbl_mnt_rsp_t   [      PoolCount-1:0] alloc_mnt_rsp;
 
-  gbl_route_engine u_engine (
+  // Leaves are written in array form only, because the lookup pipeline of
+  // this tree does not match inline leaves yet
+  gbl_route_engine #(
+      .InlineWrite(1'b0)
+  ) u_engine (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .cmd_valid_i   (cmd_valid_i),

@@ -5,12 +5,9 @@
 // builds are written and the previous commit's drain mark has passed, one
 // write of an existing word (or the result word of a modify) makes the change
 // visible, and the blocks it unlinked are freed with that write's mark. A
-// command that fails before its commit frees what it took. The walk is
-// normally let go as the plan is counted, so that the next command walks
-// meanwhile. A plan that turns a node's siblings into leaves keeps the walk
-// until the copy has read them. If one has children, or the blocks for the
-// leaves are not there, the blocks are freed and the plan is loaded again from
-// the same walk without the reversion.
+// command that fails before its commit frees what it took, and so does one
+// whose gather into an inline prefix part read a bad result word. The walk is
+// let go as the plan is counted, so that the next command walks meanwhile.
 module gbl_route_update
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -23,7 +20,6 @@ module gbl_route_update
     output logic                                        plan_load_o,
     output logic                                        plan_count_o,
     output logic                                        plan_order_o,
-    output logic                                        plan_siblings_o,
     input  gbl_route_plan_t                             plan_i,
     output logic                                        commit_valid_o,
     output logic                  [     LevelWidth-1:0] commit_level_o,
@@ -31,13 +27,14 @@ module gbl_route_update
     output logic                  [         Levels-1:0] node_job_valid_o,
     output gbl_route_node_job_t   [         Levels-1:0] node_job_o,
     input  logic                  [         Levels-1:0] node_busy_i,
-    input  logic                  [         Levels-1:0] node_refused_i,
     input  logic                  [         Levels-1:0] node_write_gnt_i,
     output logic                                        result_job_valid_o,
     output gbl_route_result_job_t                       result_job_o,
     input  logic                                        result_busy_i,
     input  logic                                        result_bad_i,
     input  logic                                        result_write_gnt_i,
+    input  gbl_leaf_inline_t                            result_gather_i,
+    input  logic                  [   MntAddrWidth-1:0] result_bad_addr_i,
     output logic                                        cpl_valid_o,
     input  logic                                        cpl_ready_i,
     output gbl_eng_cpl_t                                cpl_o,
@@ -67,7 +64,6 @@ module gbl_route_update
   // index value reads a defined entry
   localparam int unsigned SlotTable = 1 << SlotWidth;
   localparam int unsigned FreeTable = 1 << FreeWidth;
-  localparam int unsigned LevelTable = 1 << LevelWidth;
   localparam int unsigned BankTable = 1 << LevelIdxBits;
 
   typedef enum logic [3:0] {
@@ -81,20 +77,15 @@ module gbl_route_update
     UpdCommit    = 4'd7,
     UpdCommitRun = 4'd8,
     UpdFree      = 4'd9,
-    UpdCpl       = 4'd10,
-    UpdReplan    = 4'd11
+    UpdCpl       = 4'd10
   } upd_e;
 
-  typedef logic [Stride-1:0] chunk_t;
   typedef logic [PoolAddrWidth-1:0] pool_addr_t;
-  typedef logic [OrderWidth-1:0] order_t;
 
   upd_e                                 state_q;
   logic                                 settle_q;
-  logic                                 walk_held_q;
-  logic                                 retry_q;
   logic                                 jobs_done;
-  logic                                 siblings_refused;
+  logic                                 gather_bad;
 
   gbl_status_e                          status_q;
   logic           [      FreeCount-1:0] free_mask_q;
@@ -128,26 +119,20 @@ module gbl_route_update
   gbl_perr_t                            perr_q;
 
   // Build
-  logic           [ ResultPtrWidth-1:0] rj_ptr;
-  logic           [   NodePtrWidth-1:0] cj_base;
-  gbl_node_t                            target_word;
-  gbl_node_t                            e_word;
-  gbl_node_t                            commit_word;
+  logic           [Levels-1:0][PoolAddrWidth-1:0] chain_base;
 
   // Padded tables
-  chunk_t         [     LevelTable-1:0] chunk_table;
   logic           [      BankTable-1:0] write_gnt_table;
   pool_addr_t     [      FreeTable-1:0] free_base_table;
-  order_t         [      FreeTable-1:0] free_order_table;
+  gbl_route_units_t [    FreeTable-1:0] free_units_table;
 
   // ---------------------------------------------------------------------------
   // Plan strobes and status
   // ---------------------------------------------------------------------------
 
-  assign plan_load_o = (state_q == UpdIdle && walk_ready_i) || state_q == UpdReplan;
+  assign plan_load_o = state_q == UpdIdle && walk_ready_i;
   assign plan_count_o = state_q == UpdPlan;
   assign plan_order_o = state_q == UpdCount;
-  assign plan_siblings_o = !retry_q;
 
   always_ff @(posedge clk_i) begin
     if (state_q == UpdCount) begin
@@ -157,6 +142,8 @@ module gbl_route_update
       // Status of a command that fails late
       status_q <= StNoSpace;
     end else if (state_q == UpdCommitRun && jobs_done && plan_i.modify && result_bad_i) begin
+      status_q <= StParity;
+    end else if (state_q == UpdJobs && jobs_done && gather_bad) begin
       status_q <= StParity;
     end
   end
@@ -169,26 +156,12 @@ module gbl_route_update
     end
   end
 
-  // A held walk goes once the copy has accepted the siblings, or as the
-  // command completes without its commit
-  assign walk_take_o = (state_q == UpdPlan && !plan_i.sibling_check)
-      || (walk_held_q && (state_q == UpdCommit || state_q == UpdCpl));
+  assign walk_take_o = state_q == UpdPlan;
 
   assign jobs_done = !settle_q && node_busy_i == '0 && !result_busy_i;
-  assign siblings_refused = walk_held_q && node_refused_i != '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_held_q <= 1'b0;
-      retry_q     <= 1'b0;
-    end else begin
-      if (walk_take_o) walk_held_q <= 1'b0;
-      else if (state_q == UpdPlan) walk_held_q <= 1'b1;
-      if (state_q == UpdJobs && jobs_done && siblings_refused) retry_q <= 1'b1;
-      else if (state_q == UpdAlloc && alloc_fail_q && walk_held_q) retry_q <= 1'b1;
-      else if (state_q == UpdPlan) retry_q <= 1'b0;
-    end
-  end
+  // A gather that read a bad result word writes nothing
+  assign gather_bad = plan_i.rj_gather && result_bad_i;
 
   // ---------------------------------------------------------------------------
   // Allocation
@@ -212,24 +185,26 @@ module gbl_route_update
     return slot;
   endfunction
 
-  // Pool and order of an allocation slot
+  // Pool and size of an allocation slot
   function automatic gbl_alloc_req_t slot_req(
-      input logic [SlotWidth-1:0] slot, input logic [OrderWidth-1:0] rj_order,
-      input logic [PoolIdWidth-1:0] cj_pool, input logic [OrderWidth-1:0] cj_order,
-      input logic [LevelWidth-1:0] target, input logic full);
+      input logic [SlotWidth-1:0] slot, input gbl_route_units_t rj_units,
+      input logic [PoolIdWidth-1:0] cj_pool, input gbl_route_units_t cj_units,
+      input logic [LevelWidth-1:0] target, input logic full, input logic inline_write);
     gbl_alloc_req_t req;
     logic [LevelWidth-1:0] level;
+    gbl_route_units_t units;
     level = LevelWidth'(slot - SlotWidth'(SlotChain));
     if (slot == SlotWidth'(SlotRj)) begin
-      req.pool  = PoolIdWidth'(PoolResult);
-      req.order = rj_order;
+      req.pool = PoolIdWidth'(PoolResult);
+      units    = rj_units;
     end else if (slot == SlotWidth'(SlotCj)) begin
-      req.pool  = cj_pool;
-      req.order = cj_order;
+      req.pool = cj_pool;
+      units    = cj_units;
     end else begin
-      req.pool  = PoolIdWidth'(level - 1'b1);
-      req.order = gbl_route_nat_leaf(level, target, full) ? OrderWidth'(0) : OrderWidth'(1);
+      req.pool = PoolIdWidth'(level - 1'b1);
+      units    = gbl_route_child_units(1, gbl_route_nat_leaf(level, target, full, inline_write));
     end
+    req.order = gbl_route_order(units);
     return req;
   endfunction
 
@@ -237,11 +212,12 @@ module gbl_route_update
   assign alloc_valid_o = state_q == UpdAlloc && alloc_need_q != '0;
   assign alloc_req_o = slot_req(
       alloc_slot,
-      plan_i.rj_order,
+      plan_i.rj_units,
       PoolIdWidth'(plan_i.cj_level),
-      plan_i.cj_order,
+      plan_i.cj_units,
       plan_i.target,
-      plan_i.full
+      plan_i.full,
+      plan_i.inline_write
   );
   assign done_slot = order_fifo_q[order_rd_q];
 
@@ -255,7 +231,7 @@ module gbl_route_update
       order_count_q <= '0;
     end else if (state_q == UpdCount) begin
       alloc_need_q <= '0;
-      alloc_need_q[SlotRj] <= plan_i.rj_valid && plan_i.rj_new_count != '0;
+      alloc_need_q[SlotRj] <= plan_i.rj_valid && plan_i.rj_new_count != '0 && !plan_i.rj_gather;
       alloc_need_q[SlotCj] <= plan_i.cj_valid && plan_i.cj_new_count != '0;
       for (int unsigned level = 0; level < Levels; level++) begin
         alloc_need_q[SlotChain+level] <= plan_i.chain_mask[level];
@@ -296,110 +272,26 @@ module gbl_route_update
   // Build jobs
   // ---------------------------------------------------------------------------
 
-  assign chunk_table = $bits(chunk_table)'(plan_i.chunk);
   assign write_gnt_table = $bits(write_gnt_table)'(node_write_gnt_i);
   assign free_base_table = $bits(free_base_table)'(plan_i.free_base);
-  assign free_order_table = $bits(free_order_table)'(plan_i.free_order);
+  assign free_units_table = $bits(free_units_table)'(plan_i.free_units);
 
-  assign rj_ptr = (plan_i.rj_new_count != '0) ? ResultPtrWidth'(slot_base_q[SlotRj]) << 1 : '0;
-  assign cj_base = (plan_i.cj_new_count != '0) ? NodePtrWidth'(slot_base_q[SlotCj]) : '0;
+  gbl_route_jobs u_jobs (
+      .plan_i            (plan_i),
+      .gather_i          (result_gather_i),
+      .build_i           (state_q == UpdBuild),
+      .commit_i          (state_q == UpdCommit && commit_ready_q),
+      .rj_base_i         (slot_base_q[SlotRj]),
+      .cj_base_i         (slot_base_q[SlotCj]),
+      .chain_base_i      (chain_base),
+      .node_job_valid_o  (node_job_valid_o),
+      .node_job_o        (node_job_o),
+      .result_job_valid_o(result_job_valid_o),
+      .result_job_o      (result_job_o)
+  );
 
-  always_comb begin
-    target_word = '0;
-    if (plan_i.full) target_word.child_bitmap = ChildBits'(1) << chunk_table[plan_i.target];
-    else target_word.internal_bitmap = InternalBits'(1) << plan_i.pos;
-    target_word.result_base = rj_ptr;
-
-    e_word                  = '0;
-    e_word.child_bitmap     = plan_i.e_child;
-    e_word.internal_bitmap  = plan_i.e_internal;
-    e_word.result_base      = plan_i.e_rb_new ? rj_ptr : plan_i.e_rb;
-    if (plan_i.e_chain) begin
-      e_word.child_base = NodePtrWidth'(slot_base_q[SlotWidth'(SlotChain+2+32'(plan_i.cj_level))]);
-      e_word.child_leaf =
-          gbl_route_nat_leaf(plan_i.cj_level + LevelWidth'(2), plan_i.target, plan_i.full);
-    end
-
-    commit_word = plan_i.commit_word;
-    if (plan_i.commit_rj) begin
-      commit_word.internal_bitmap = plan_i.rj_new_bits[InternalBits-1:0];
-      if (plan_i.commit_level == plan_i.last && !plan_i.commit_leaf) begin
-        commit_word.child_bitmap = plan_i.rj_new_bits[MatchBits-1:InternalBits];
-      end
-      commit_word.result_base = rj_ptr;
-    end
-    if (plan_i.commit_cj) begin
-      commit_word.child_bitmap = plan_i.cj_new_bits;
-      commit_word.child_base   = cj_base;
-      commit_word.child_leaf   = (plan_i.cj_new_count != '0) && plan_i.cj_new_leaf;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned level = 0; level < Levels; level++) begin
-      node_job_valid_o[level] = 1'b0;
-      node_job_o[level] = '0;
-      node_job_o[level].new_valid = 1'b1;
-      node_job_o[level].new_bits = ChildBits'(1);
-      node_job_o[level].new_single = 1'b1;
-      if (state_q == UpdBuild && plan_i.cj_valid && plan_i.cj_new_count != '0
-          && LevelWidth'(level) == plan_i.cj_level + 1'b1) begin
-        node_job_valid_o[level]      = 1'b1;
-        node_job_o[level].old_base   = plan_i.cj_old_base;
-        node_job_o[level].old_leaf   = plan_i.cj_old_leaf;
-        node_job_o[level].old_bits   = plan_i.cj_old_bits;
-        node_job_o[level].new_base   = cj_base;
-        node_job_o[level].new_leaf   = plan_i.cj_new_leaf;
-        node_job_o[level].new_bits   = plan_i.cj_new_bits;
-        node_job_o[level].new_single = plan_i.cj_new_count == ChildCountWidth'(1);
-        node_job_o[level].new_valid  = plan_i.cj_new_valid;
-        node_job_o[level].new_pos    = plan_i.cj_new_pos;
-        node_job_o[level].new_word   = e_word;
-      end else if (state_q == UpdBuild && plan_i.chain_mask[level]) begin
-        node_job_valid_o[level] = 1'b1;
-        node_job_o[level].new_base = NodePtrWidth'(slot_base_q[SlotChain+level]);
-        node_job_o[level].new_leaf =
-            gbl_route_nat_leaf(LevelWidth'(level), plan_i.target, plan_i.full);
-        if (LevelWidth'(level) == plan_i.target) begin
-          node_job_o[level].new_word = target_word;
-        end else begin
-          node_job_o[level].new_word.child_bitmap = ChildBits'(1) << plan_i.chunk[level];
-          if (level + 1 < Levels) begin
-            node_job_o[level].new_word.child_base = NodePtrWidth'(slot_base_q[SlotChain+level+1]);
-          end
-          node_job_o[level].new_word.child_leaf =
-              gbl_route_nat_leaf(LevelWidth'(level + 1), plan_i.target, plan_i.full);
-        end
-      end else if (state_q == UpdCommit && commit_ready_q && !plan_i.modify
-                   && LevelWidth'(level) == plan_i.commit_level) begin
-        node_job_valid_o[level] = 1'b1;
-        node_job_o[level].new_base = NodePtrWidth'({
-          plan_i.commit_row, plan_i.commit_half && plan_i.commit_leaf
-        });
-        node_job_o[level].new_leaf = plan_i.commit_leaf;
-        node_job_o[level].new_word = commit_word;
-      end
-    end
-  end
-
-  always_comb begin
-    result_job_valid_o = 1'b0;
-    result_job_o = '0;
-    result_job_o.old_base = plan_i.rj_old_base;
-    result_job_o.old_count = plan_i.rj_old_count;
-    result_job_o.old_bits = plan_i.rj_old_bits;
-    result_job_o.new_base = WordPtrWidth'(slot_base_q[SlotRj]);
-    result_job_o.new_bits = plan_i.rj_new_bits;
-    result_job_o.new_valid = plan_i.rj_new_valid;
-    result_job_o.new_pos = plan_i.pos;
-    result_job_o.fwd = plan_i.fwd;
-    result_job_o.entry = plan_i.mod_entry;
-    if (state_q == UpdBuild && plan_i.rj_valid && plan_i.rj_new_count != '0) begin
-      result_job_valid_o = 1'b1;
-    end else if (state_q == UpdCommit && commit_ready_q && plan_i.modify) begin
-      result_job_valid_o  = 1'b1;
-      result_job_o.modify = 1'b1;
-    end
+  for (genvar level = 0; level < Levels; level++) begin : g_chain_base
+    assign chain_base[level] = slot_base_q[SlotChain+level];
   end
 
   // ---------------------------------------------------------------------------
@@ -466,11 +358,12 @@ module gbl_route_update
 
   assign free_now_req = slot_req(
       free_now_slot,
-      plan_i.rj_order,
+      plan_i.rj_units,
       PoolIdWidth'(plan_i.cj_level),
-      plan_i.cj_order,
+      plan_i.cj_units,
       plan_i.target,
-      plan_i.full
+      plan_i.full,
+      plan_i.inline_write
   );
 
   always_comb begin
@@ -486,7 +379,7 @@ module gbl_route_update
       free_valid_o = free_mask_q != '0;
       free_o.pool  = (free_slot == FreeWidth'(FreeResult)) ? PoolIdWidth'(PoolResult)
                                                            : PoolIdWidth'(free_slot);
-      free_o.order = free_order_table[free_slot];
+      free_o.order = gbl_route_order(free_units_table[free_slot]);
       free_o.base = free_base_table[free_slot];
       free_o.now = free_late;
       free_o.mark = mark_q;
@@ -536,13 +429,13 @@ module gbl_route_update
           end
         end
         UpdFreeNow: begin
-          if (alloc_ok_q == '0) state_q <= retry_q ? UpdReplan : UpdCpl;
+          if (alloc_ok_q == '0) state_q <= UpdCpl;
         end
         UpdBuild: begin
           state_q <= UpdJobs;
         end
         UpdJobs: begin
-          if (jobs_done) state_q <= siblings_refused ? UpdFreeNow : UpdCommit;
+          if (jobs_done) state_q <= gather_bad ? UpdFreeNow : UpdCommit;
         end
         UpdCommit: begin
           if (commit_ready_q) begin
@@ -561,9 +454,6 @@ module gbl_route_update
         UpdCpl: begin
           if (cpl_ready_i) state_q <= UpdIdle;
         end
-        UpdReplan: begin
-          state_q <= UpdPlan;
-        end
         default: state_q <= UpdIdle;
       endcase
     end
@@ -577,7 +467,7 @@ module gbl_route_update
     cpl_o.mark       = mark_q;
   end
 
-  // Leaked subtrees and the parity report of a modify
+  // Leaked subtrees and the parity report of a modify or a gather
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       leak_count_q <= '0;
@@ -586,9 +476,10 @@ module gbl_route_update
       if (commit_gnt && plan_i.prune) begin
         leak_count_q <= leak_count_q + 32'(gbl_route_count64(plan_i.leak_bits));
       end
-      perr_q.valid    <= state_q == UpdCommitRun && jobs_done && plan_i.modify && result_bad_i;
+      perr_q.valid <= (state_q == UpdCommitRun && jobs_done && plan_i.modify && result_bad_i)
+          || (state_q == UpdJobs && jobs_done && gather_bad);
       perr_q.table_id <= TblResult;
-      perr_q.addr <= MntAddrWidth'(plan_i.mod_entry >> 1);
+      perr_q.addr <= plan_i.modify ? MntAddrWidth'(plan_i.mod_entry >> 1) : result_bad_addr_i;
     end
   end
 

@@ -10,34 +10,35 @@ module gbl_route_walk
   import gbl_cfg_pkg::*;
   import gbl_route_pkg::*;
 (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
-    input  logic                                              cmd_valid_i,
-    output logic                                              cmd_ready_o,
-    input  gbl_eng_cmd_t                                      cmd_i,
-    output logic            [       Levels-1:0]               walk_req_o,
-    output logic            [ MntAddrWidth-1:0]               walk_row_o,
-    input  logic            [       Levels-1:0]               walk_gnt_i,
-    input  logic            [       Levels-1:0]               walk_rvalid_i,
-    input  logic            [       Levels-1:0][RowWidth-1:0] walk_rdata_i,
-    input  logic                                              commit_valid_i,
-    input  logic            [   LevelWidth-1:0]               commit_level_i,
-    input  logic            [ MntAddrWidth-1:0]               commit_row_i,
-    output logic                                              ready_o,
-    input  logic                                              take_i,
-    output logic            [              7:0]               op_o,
-    output gbl_status_e                                       status_o,
-    output gbl_fwd_t                                          fwd_o,
-    output logic            [   LevelWidth-1:0]               target_o,
-    output logic            [   LevelWidth-1:0]               walk_end_o,
-    output logic            [   LevelWidth-1:0]               depth_o,
-    output logic            [   LevelWidth-1:0]               last_o,
-    output logic            [   LevelWidth-1:0]               inner_len_o,
-    output logic                                              full_o,
-    output logic            [MatchPosWidth-1:0]               pos_o,
-    output logic            [       Levels-1:0][  Stride-1:0] chunk_o,
-    output gbl_route_path_t [       Levels-1:0]               path_o,
-    output gbl_perr_t                                         perr_o
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic                                               cmd_valid_i,
+    output logic                                               cmd_ready_o,
+    input  gbl_eng_cmd_t                                       cmd_i,
+    output logic             [       Levels-1:0]               walk_req_o,
+    output logic             [ MntAddrWidth-1:0]               walk_row_o,
+    input  logic             [       Levels-1:0]               walk_gnt_i,
+    input  logic             [       Levels-1:0]               walk_rvalid_i,
+    input  logic             [       Levels-1:0][RowWidth-1:0] walk_rdata_i,
+    input  logic                                               commit_valid_i,
+    input  logic             [   LevelWidth-1:0]               commit_level_i,
+    input  logic             [ MntAddrWidth-1:0]               commit_row_i,
+    output logic                                               ready_o,
+    input  logic                                               take_i,
+    output logic             [              7:0]               op_o,
+    output gbl_status_e                                        status_o,
+    output gbl_fwd_t                                           fwd_o,
+    output logic             [   LevelWidth-1:0]               target_o,
+    output logic             [   LevelWidth-1:0]               walk_end_o,
+    output logic             [   LevelWidth-1:0]               depth_o,
+    output logic             [   LevelWidth-1:0]               last_o,
+    output logic             [   LevelWidth-1:0]               inner_len_o,
+    output logic                                               full_o,
+    output logic             [MatchPosWidth-1:0]               pos_o,
+    output logic             [       Levels-1:0][  Stride-1:0] chunk_o,
+    output gbl_route_path_t  [       Levels-1:0]               path_o,
+    output gbl_leaf_inline_t                                   inline_o,
+    output gbl_perr_t                                          perr_o
 );
 
   localparam int unsigned V4KeyShift = TrieKeyWidth - V4Levels * Stride;
@@ -61,58 +62,60 @@ module gbl_route_walk
   typedef logic [RowWidth-1:0] row_data_t;
   typedef logic [MntAddrWidth-1:0] row_addr_t;
 
-  walk_e                              state_q;
-  gbl_eng_cmd_t                       cmd_q;
-  gbl_status_e                        check_status_q;
-  logic         [     LevelWidth-1:0] level_q;
-  logic                               leaf_q;
-  logic                               half_q;
-  logic         [   MntAddrWidth-1:0] row_q;
-  logic         [       RowWidth-1:0] rdata_q;
-  logic                               stale_q;
-  gbl_perr_t                          perr_pending_q;
-  logic                               out_of_reset_q;
-  logic         [   LevelIdxBits-1:0] level_idx;
-  logic                               unused_cmd_bits;
+  walk_e                                  state_q;
+  gbl_eng_cmd_t                           cmd_q;
+  gbl_status_e                            check_status_q;
+  logic             [     LevelWidth-1:0] level_q;
+  logic                                   leaf_q;
+  logic                                   half_q;
+  logic             [   MntAddrWidth-1:0] row_q;
+  logic             [       RowWidth-1:0] rdata_q;
+  logic                                   stale_q;
+  gbl_perr_t                              perr_pending_q;
+  logic                                   out_of_reset_q;
+  logic             [   LevelIdxBits-1:0] level_idx;
+  logic                                   unused_cmd_bits;
 
-  logic         [     LevelWidth-1:0] levels_family;
-  logic         [       VrfWidth-1:0] cmd_vrf;
-  logic                               cmd_family;
-  logic         [       LenWidth-1:0] cmd_len;
-  logic         [      AddrWidth-1:0] cmd_addr;
-  gbl_fwd_t                           cmd_fwd;
-  logic         [    KeyLenWidth-1:0] key_len;
-  logic         [   TrieKeyWidth-1:0] key_raw;
-  logic         [   TrieKeyWidth-1:0] key_mask;
-  logic         [   TrieKeyWidth-1:0] key;
-  logic         [     LevelWidth-1:0] target;
-  logic                               full;
-  logic         [     LevelWidth-1:0] inner_len;
-  chunk_t       [     LevelTable-1:0] key_chunk;
-  logic         [         Stride-1:0] target_chunk;
-  logic         [  MatchPosWidth-1:0] pos;
-  logic                               range_bad;
-  logic         [    RootRowBits-1:0] root_row;
+  logic             [     LevelWidth-1:0] levels_family;
+  logic             [       VrfWidth-1:0] cmd_vrf;
+  logic                                   cmd_family;
+  logic             [       LenWidth-1:0] cmd_len;
+  logic             [      AddrWidth-1:0] cmd_addr;
+  gbl_fwd_t                               cmd_fwd;
+  logic             [    KeyLenWidth-1:0] key_len;
+  logic             [   TrieKeyWidth-1:0] key_raw;
+  logic             [   TrieKeyWidth-1:0] key_mask;
+  logic             [   TrieKeyWidth-1:0] key;
+  logic             [     LevelWidth-1:0] target;
+  logic                                   full;
+  logic             [     LevelWidth-1:0] inner_len;
+  chunk_t           [     LevelTable-1:0] key_chunk;
+  logic             [         Stride-1:0] target_chunk;
+  logic             [  MatchPosWidth-1:0] pos;
+  logic                                   range_bad;
+  logic             [    RootRowBits-1:0] root_row;
 
-  gbl_node_t                          check_word;
-  logic         [      HalfWidth-1:0] check_half;
-  logic                               check_bad;
-  logic         [     LevelWidth-1:0] check_last;
-  logic         [         Stride-1:0] check_chunk;
-  logic         [      ChildBits-1:0] below_mask;
-  logic         [      MatchBits-1:0] entry_bits;
-  logic         [   NodePtrWidth-1:0] step_child_base_q;
-  logic                               step_child_leaf_q;
-  logic                               step_bad_q;
-  logic                               step_descend_q;
-  logic         [ChildCountWidth-1:0] step_index_q;
-  logic         [   NodePtrWidth-1:0] next_half;
-  logic                               stop;
-  chunk_t       [     LevelTable-1:0] chunk_table;
-  logic         [     LevelTable-1:0] gnt_table;
-  logic         [     LevelTable-1:0] rvalid_table;
-  row_data_t    [     LevelTable-1:0] rdata_table;
-  row_addr_t    [     LevelTable-1:0] path_row_table;
+  gbl_node_t                              check_word;
+  logic             [      HalfWidth-1:0] check_half;
+  logic                                   check_bad;
+  logic                                   check_inline;
+  gbl_leaf_inline_t                       check_leaf_inline;
+  logic             [     LevelWidth-1:0] check_last;
+  logic             [         Stride-1:0] check_chunk;
+  logic             [      ChildBits-1:0] below_mask;
+  logic             [      MatchBits-1:0] entry_bits;
+  logic             [   NodePtrWidth-1:0] step_child_base_q;
+  logic                                   step_child_leaf_q;
+  logic                                   step_bad_q;
+  logic                                   step_descend_q;
+  logic             [ChildCountWidth-1:0] step_index_q;
+  logic             [   NodePtrWidth-1:0] next_half;
+  logic                                   stop;
+  chunk_t           [     LevelTable-1:0] chunk_table;
+  logic             [     LevelTable-1:0] gnt_table;
+  logic             [     LevelTable-1:0] rvalid_table;
+  row_data_t        [     LevelTable-1:0] rdata_table;
+  row_addr_t        [     LevelTable-1:0] path_row_table;
 
   // ---------------------------------------------------------------------------
   // Command fields
@@ -208,16 +211,20 @@ module gbl_route_walk
   assign check_last = levels_family - 1'b1;
   assign check_chunk = chunk_table[level_idx];
 
+  // The prefix part is the low half of a leaf or of a full node. An inline one
+  // is told apart by its bit 0, which an array part's result base has clear.
   always_comb begin
-    gbl_leaf_t leaf;
-    leaf = gbl_leaf_t'(check_half[LeafWidth-1:0]);
     check_word = gbl_node_t'(rdata_q[NodeWidth-1:0]);
     if (leaf_q) begin
-      check_word                 = '0;
-      check_word.internal_bitmap = leaf.internal_bitmap;
-      check_word.result_base     = leaf.result_base;
+      check_word = '0;
+      {check_word.internal_bitmap, check_word.result_base} = check_half[LeafWidth-1:0];
     end
   end
+
+  assign check_leaf_inline = gbl_route_leaf_inline(
+      {check_word.internal_bitmap, check_word.result_base}
+  );
+  assign check_inline = InlineLeaves && check_word.result_base[0];
 
   always_comb begin
     for (int unsigned child = 0; child < ChildBits; child++) begin
@@ -225,9 +232,10 @@ module gbl_route_walk
     end
   end
 
-  assign entry_bits = {
-    (level_q == check_last) ? check_word.child_bitmap : ChildBits'(0), check_word.internal_bitmap
-  };
+  assign entry_bits = check_inline ? gbl_route_inline_bits(
+      check_leaf_inline
+  ) : {(level_q == check_last) ? check_word.child_bitmap : ChildBits'(0),
+       check_word.internal_bitmap};
 
   always_ff @(posedge clk_i) begin
     if (state_q == WalkCheck) begin
@@ -237,10 +245,16 @@ module gbl_route_walk
       step_descend_q <= !leaf_q && level_q != check_last && check_word.child_bitmap[check_chunk];
       step_index_q <= gbl_route_count64(check_word.child_bitmap & below_mask);
       path_o[level_idx].word <= check_word;
-      path_o[level_idx].child_count <= (level_q == check_last) ? '0 : gbl_route_count64(
+      path_o[level_idx].entries <= entry_bits;
+      path_o[level_idx].inline_part <= check_inline;
+      path_o[level_idx].child_count <= (level_q == check_last || leaf_q) ? '0 : gbl_route_count64(
           check_word.child_bitmap
       );
-      path_o[level_idx].entry_count <= gbl_route_count127(entry_bits);
+      path_o[level_idx].entry_count <= check_inline ? EntryCountWidth'(check_leaf_inline.count)
+          : gbl_route_count127(
+          entry_bits
+      );
+      inline_o <= check_leaf_inline;
     end else if (state_q == WalkIssue && gnt_table[level_idx]) begin
       path_o[level_idx].leaf <= leaf_q;
       path_o[level_idx].row  <= row_q;

@@ -1233,6 +1233,7 @@ task automatic body_route_pool_exhaust();
   int                  full_at;
   int                  full_count;
   rt_prefix_t          victim;
+  rt_prefix_t          readd      [$];
   bit          [127:0] addr;
   longint              alloc_a    [PoolCount];
   longint              free_a     [PoolCount];
@@ -1287,24 +1288,28 @@ task automatic body_route_pool_exhaust();
   rt_run("still full");
   rt_sweep("every route after the pool ran out");
 
-  // A delete then an add that needs the blocks it frees, on consecutive commands
+  // A delete then an add of the same prefix, which goes back into the node that
+  // the delete left in place, on consecutive commands
   for (int round = 0; round < 20; round++) begin
     victim = rt_live[$urandom_range(rt_live.size()-1)];
     void'(rt_op(OpRouteDelete, victim.vrf, victim.family, victim.len, victim.addr));
-    void'(rt_op(OpRouteAdd, vrf, FamilyV6, 64, lk_random_addr(FamilyV6), lk_fwd(FwdNexthop, 2)));
+    void'(rt_op(OpRouteAdd, victim.vrf, victim.family, victim.len, victim.addr,
+                lk_fwd(FwdNexthop, 2)));
     rt_run("delete then add in a full pool");
   end
 
-  // Deletes succeed, and the space they free is used again
+  // Deletes succeed in a full pool, and their nodes take their prefixes again
   deleted = 0;
   for (int n = 0; n < 100 && rt_live.size() != 0; n++) begin
     victim = rt_live[$urandom_range(rt_live.size()-1)];
     void'(rt_op(OpRouteDelete, victim.vrf, victim.family, victim.len, victim.addr));
+    if (n < 20) readd.push_back(victim);
     deleted++;
   end
   rt_run("deletes in a full pool");
-  for (int n = 0; n < 20; n++) begin
-    void'(rt_op(OpRouteAdd, vrf, FamilyV6, 64, lk_random_addr(FamilyV6), lk_fwd(FwdNexthop, 3)));
+  foreach (readd[n]) begin
+    void'(rt_op(OpRouteAdd, readd[n].vrf, readd[n].family, readd[n].len, readd[n].addr,
+                lk_fwd(FwdNexthop, 3)));
   end
   rt_run("adds after the deletes");
   rt_sweep("every route at the end");
@@ -1798,8 +1803,10 @@ task automatic rt_delete_all(input string what);
   lk_check(rt_live.size() == 0, $sformatf("%s: %0d routes left", what, rt_live.size()));
 endtask
 
-// With every route gone and limbo drained, the pools hold what they held
-// after initialization and nothing has leaked
+// With every route gone and limbo drained, the result memory holds what it
+// held after initialization and nothing has leaked. Deletes leave their nodes
+// in place, so the node banks keep the emptied paths, and only their units
+// are checked to add up.
 task automatic rt_check_pools_empty(input string what);
   longint        allocated[PoolCount];
   longint        free     [PoolCount];
@@ -1808,8 +1815,9 @@ task automatic rt_check_pools_empty(input string what);
   repeat (1000) @(posedge clk_i);
   rt_pool_read(allocated, free, leaked);
   for (int p = 0; p < int'(PoolCount); p++) begin
-    lk_check(allocated[p] == 0 && free[p] == rt_pool_units[p] && leaked[p] == 0, $sformatf(
-             "%s: pool %0d allocated %0d free %0d leaked %0d, expected 0, %0d, 0",
+    lk_check((p != int'(PoolResult) || allocated[p] == 0)
+             && allocated[p] + free[p] == rt_pool_units[p] && leaked[p] == 0, $sformatf(
+             "%s: pool %0d allocated %0d free %0d leaked %0d of %0d",
              what,
              p,
              allocated[p],

@@ -270,7 +270,6 @@ module tb_route_engine;
   int unsigned free_now_count = 0;
   int unsigned refusals = 0;
   int unsigned refusal_cycle = 0;
-  int unsigned replan_cycle = 0;
 
   function automatic int unsigned pool_top_order(int unsigned pool);
     int unsigned order;
@@ -532,9 +531,28 @@ module tb_route_engine;
   typedef struct {
     bit          perr;
     bit          hit;
+    bit          direct;
     int unsigned len;
     gbl_fwd_t    fwd;
   } look_t;
+
+  // Inline leaf of a half row, as the trie layout gives it: bit 0 set, bit 1
+  // clear, a count and up to three entries of a position and a forwarding index
+  function automatic bit half_inline(bit [HalfWidth-1:0] half_word);
+    return InlineLeaves && half_word[0];
+  endfunction
+
+  function automatic gbl_leaf_inline_t inline_of(bit [HalfWidth-1:0] half_word);
+    return gbl_leaf_inline_t'(LeafInlineWidth'(half_word[LeafWidth-1:0]));
+  endfunction
+
+  // Length inside the node of an internal position
+  function automatic int unsigned position_len(int unsigned pos);
+    int unsigned len;
+    len = 0;
+    while ((1 << (len + 1)) - 1 <= pos) len++;
+    return len;
+  endfunction
 
   function automatic int unsigned key_chunk(bit family, addr_t addr, int unsigned level);
     int unsigned value;
@@ -578,16 +596,41 @@ module tb_route_engine;
         res.perr = 1'b1;
         return 1'b0;
       end
-      leaf_word            = gbl_leaf_t'(half_word[LeafWidth-1:0]);
-      node                 = '0;
-      node.internal_bitmap = leaf_word.internal_bitmap;
-      node.result_base     = leaf_word.result_base;
+      node = '0;
+      {node.internal_bitmap, node.result_base} = half_word[LeafWidth-1:0];
     end else begin
       if (^word[RowWidth-1:0]) begin
         res.perr = 1'b1;
         return 1'b0;
       end
       node = gbl_node_t'(word[NodeWidth-1:0]);
+    end
+    // An inline prefix part gives its forwarding index at once
+    if (half_inline({1'b0, node.internal_bitmap, node.result_base})) begin
+      gbl_leaf_inline_t leaf_inline;
+      leaf_inline = inline_of({1'b0, node.internal_bitmap, node.result_base});
+      for (int unsigned slot = 0; slot < InlineSlots && slot < leaf_inline.count; slot++) begin
+        int unsigned pos;
+        int unsigned len;
+        bit          match;
+        pos = leaf_inline.entry[slot].pos;
+        if (pos < InternalBits) begin
+          len   = position_len(pos);
+          match = pos - ((1 << len) - 1) == (chunk >> (Stride - len));
+          len   = level * Stride + len - family_pad(family);
+        end else begin
+          match = last && pos - InternalBits == chunk;
+          len   = family_width(family);
+        end
+        if (match) begin
+          res.hit    = 1'b1;
+          res.direct = 1'b1;
+          res.len    = len;
+          res.fwd    = leaf_inline.entry[slot].fwd;
+        end
+      end
+      node.internal_bitmap = '0;
+      if (last) node.child_bitmap = '0;
     end
     bits = '0;
     bits[InternalBits-1:0] = node.internal_bitmap;
@@ -597,6 +640,7 @@ module tb_route_engine;
       pos = (1 << len) - 1 + (chunk >> (Stride - len));
       if (node.internal_bitmap[pos]) begin
         res.hit   = 1'b1;
+        res.direct = 1'b0;
         res.len   = level * Stride + len - family_pad(family);
         best_bits = bits;
         best_base = node.result_base;
@@ -605,6 +649,7 @@ module tb_route_engine;
     end
     if (last && !leaf && node.child_bitmap[chunk]) begin
       res.hit   = 1'b1;
+      res.direct = 1'b0;
       res.len   = family_width(family);
       best_bits = bits;
       best_base = node.result_base;
@@ -629,7 +674,7 @@ module tb_route_engine;
     int unsigned                          entry;
     bit                [MntDataWidth-1:0] word;
     gbl_result_entry_t                    value;
-    if (!res.hit || res.perr) return;
+    if (!res.hit || res.perr || res.direct) return;
     entry = best_base + count_below(best_bits, best_pos);
     word  = mem_read(TblRes, entry >> 1);
     if (^word[ResultWordWidth-1:0]) begin
@@ -762,6 +807,33 @@ module tb_route_engine;
     reach[pool][base] = order;
   endfunction
 
+  int unsigned inline_leaves_seen = 0;
+
+  // An inline prefix part holds up to three prefixes in ascending position,
+  // each a prefix inside the node or a full-length one on the last level, with
+  // bit 1 and every unused entry zero. A node whose last prefix was deleted
+  // keeps an inline part that holds none.
+  function automatic void check_inline(gbl_leaf_inline_t leaf, bit last, bit bad, string where);
+    inline_leaves_seen++;
+    if (bad) return;
+    if (leaf.zero) $fatal(1, "%s: inline leaf with bit 1 set", where);
+    if (leaf.count > InlineSlots) begin
+      $fatal(1, "%s: inline leaf holds %0d prefixes", where, leaf.count);
+    end
+    for (int unsigned slot = 0; slot < InlineSlots; slot++) begin
+      if (slot >= leaf.count) begin
+        if (leaf.entry[slot] != '0) $fatal(1, "%s: unused inline entry %0d not zero", where, slot);
+      end else begin
+        if (leaf.entry[slot].pos >= (last ? InternalBits + ChildBits : InternalBits)) begin
+          $fatal(1, "%s: inline position %0d", where, leaf.entry[slot].pos);
+        end
+        if (slot > 0 && leaf.entry[slot].pos <= leaf.entry[slot-1].pos) begin
+          $fatal(1, "%s: inline positions out of order", where);
+        end
+      end
+    end
+  endfunction
+
   function automatic void walk_node(bit family, int unsigned level, int unsigned row, bit half,
                                     bit leaf, bit into_leak, string where);
     bit          [MntDataWidth-1:0] word;
@@ -769,30 +841,38 @@ module tb_route_engine;
     int unsigned                    entries;
     int unsigned                    children;
     bit                             last;
+    bit                             bad;
     word = mem_read(level, row);
     last = level == family_levels(family) - 1;
     nodes_seen++;
     if (leaf) begin
       bit [HalfWidth-1:0] half_word;
-      gbl_leaf_t leaf_word;
       half_word = half ? word[2*HalfWidth-1:HalfWidth] : word[HalfWidth-1:0];
       if (^half_word && !allow_perr) $fatal(1, "%s: leaf with bad parity", where);
-      leaf_word = gbl_leaf_t'(half_word[LeafWidth-1:0]);
+      bad  = ^half_word;
       node = '0;
-      node.internal_bitmap = leaf_word.internal_bitmap;
-      node.result_base = leaf_word.result_base;
+      {node.internal_bitmap, node.result_base} = half_word[LeafWidth-1:0];
     end else begin
       if (^word[RowWidth-1:0] && !allow_perr) $fatal(1, "%s: node with bad parity", where);
+      bad  = ^word[RowWidth-1:0];
       node = gbl_node_t'(word[NodeWidth-1:0]);
     end
-    entries = $countones(node.internal_bitmap) +
-        ((last && !leaf) ? $countones(node.child_bitmap) : 0);
     children = (last || leaf) ? 0 : $countones(node.child_bitmap);
-    if (node.result_base[0]) $fatal(1, "%s: odd result base %0d", where, node.result_base);
-    if (entries == 0 && node.result_base != 0) $fatal(1, "%s: result base without results", where);
     if (children == 0 && node.child_base != 0) $fatal(1, "%s: child base without children", where);
-    if (level > 0 && !leaf && entries == 0 && children == 0 && !into_leak) begin
-      $fatal(1, "%s: empty node left in the trie", where);
+    // The prefix part, inline or an array in the result memory
+    if (half_inline({1'b0, node.internal_bitmap, node.result_base})) begin
+      check_inline(inline_of({1'b0, node.internal_bitmap, node.result_base}), last, bad, where);
+      if (last && node.child_bitmap != '0 && !bad) begin
+        $fatal(1, "%s: last-level node with an inline part and a child bitmap", where);
+      end
+      entries = 0;
+    end else begin
+      entries = $countones(node.internal_bitmap) +
+          ((last && !leaf) ? $countones(node.child_bitmap) : 0);
+      if (node.result_base[0]) $fatal(1, "%s: odd result base %0d", where, node.result_base);
+      if (entries == 0 && node.result_base != 0) begin
+        $fatal(1, "%s: result base without results", where);
+      end
     end
     if (entries != 0) begin
       if (into_leak) leaked[PoolResult][node.result_base>>1] = order_of((entries + 1) / 2);
@@ -825,6 +905,7 @@ module tb_route_engine;
   function automatic void check_structure();
     for (int pool = 0; pool < PoolCount; pool++) reach[pool].delete();
     nodes_seen = 0;
+    inline_leaves_seen = 0;
     for (int unsigned family = 0; family < 2; family++) begin
       for (int unsigned vrf = 0; vrf < VrfCount; vrf++) begin
         walk_node(family, 0, family * VrfCount + vrf, 1'b0, 1'b0, 1'b0, $sformatf(
@@ -904,7 +985,9 @@ module tb_route_engine;
             doomed.push_back(other);
           end
         end
-        if (doomed.size() == 0) return StNotFound;
+        // Nodes left empty by deletes are detached like any other, so a prune
+        // that finds no route but detaches a child completes ok
+        if (doomed.size() == 0 && c.leak == 0) return StNotFound;
         foreach (doomed[idx]) ref_set(doomed[idx], 1'b0, '0);
       end
     endcase
@@ -1139,7 +1222,7 @@ module tb_route_engine;
       // planned again without turning an array into leaves
       if (refusals != refusals_seen) begin
         refusals_seen = refusals;
-        if (c.expect_status == StOk && replan_cycle <= refusal_cycle) begin
+        if (c.expect_status == StOk) begin
           if (pending.size() != 0) begin
             $fatal(1, "cycle %0d: command %0d ran out of space with later commands issued", cycle,
                    c.seq);
@@ -1287,9 +1370,8 @@ module tb_route_engine;
   int unsigned walks_ready_held = 0;
   int unsigned walk_repeats = 0;
   int unsigned walk_bad_reads = 0;
+  int unsigned node_allocs = 0;
   int unsigned walks_rewritten = 0;
-  int unsigned revert_tries = 0;
-  int unsigned revert_retries = 0;
   int unsigned commits_seen = 0;
   int unsigned commits_mid_walk = 0;
   int unsigned commits_on_request = 0;
@@ -1312,6 +1394,7 @@ module tb_route_engine;
         walks_ready_held++;
       end
       if (u_dut.u_walk.stale_q && !$past(u_dut.u_walk.stale_q)) walk_repeats++;
+      if (alloc_valid && alloc_ready && alloc_req.pool != PoolIdWidth'(PoolResult)) node_allocs++;
       if (u_dut.u_walk.state_q == u_dut.u_walk.WalkStep && u_dut.u_walk.step_bad_q) begin
         walk_bad_reads++;
       end
@@ -1332,12 +1415,6 @@ module tb_route_engine;
             )-1:0]] && u_dut.walk_row == u_dut.commit_row) begin
           commits_on_request++;
         end
-      end
-      // Arrays planned as leaves beside siblings, and plans loaded again
-      if (u_dut.plan_count && u_dut.plan.sibling_check) revert_tries++;
-      if (u_dut.plan_load && u_dut.u_update.state_q == u_dut.u_update.UpdReplan) begin
-        revert_retries++;
-        replan_cycle = cycle;
       end
       // The back end holds a command from taking its walk to its completion
       if (u_dut.walk_take) back_held = 1'b1;
@@ -1763,203 +1840,144 @@ module tb_route_engine;
       $fatal(1, "%s: node on level %0d is a %s", what, level, leaf ? "leaf" : "full node");
   endfunction
 
-  // A node that keeps prefixes and loses its last child goes back to a leaf:
-  // an ancestor whose only child empties, a last-level node that loses its
-  // last full-length route, a node whose children are pruned, and each of
-  // these beside siblings
-  task automatic test_leaf_revert();
+  // Prefixes at inner lengths 0 and up, so that with one more at inner length
+  // stride-2 a node holds as many as an inline part
+  task automatic fill_inline(int unsigned vrf, bit family, int unsigned level, addr_t addr);
+    for (int unsigned inner = 0; inner + 1 < InlineSlots; inner++) begin
+      run(OpRouteAdd, vrf, family, length_at(family, level, inner), addr, random_fwd());
+    end
+  endtask
+
+  // Deletes rewrite the prefix part of their node in place and never take a
+  // node block: a leaf or node whose last prefix goes stays in its parent's
+  // array with an empty inline part, an array part left with three prefixes or
+  // fewer becomes inline, and a last-level node whose full-length prefix goes
+  // keeps its place. A prune still detaches children. A delete whose gather
+  // reads a bad result word changes nothing.
+  task automatic test_delete_in_place();
     for (int family = 0; family < 2; family++) begin
       int unsigned last;
-      addr_t addr;
-      addr_t other;
+      int unsigned node_allocs_before;
+      addr_t       addr;
       last = family_levels(family) - 1;
+      node_allocs_before = node_allocs;
 
-      // Ancestor: the node below empties and is unlinked
+      // A lone child of an ancestor that keeps a prefix
       addr = random_addr();
       run(OpRouteAdd, 12, family, length_at(family, last - 1, Stride - 2), addr, random_fwd());
       run(OpRouteAdd, 12, family, length_at(family, last, Stride - 2), addr, random_fwd());
-      expect_form(12, family, addr, last - 1, 1'b0, "ancestor with a child");
+      node_allocs_before = node_allocs;
       run(OpRouteDelete, 12, family, length_at(family, last, Stride - 2), addr);
-      expect_form(12, family, addr, last - 1, 1'b1, "ancestor after the delete");
-      chk_structure();
-      run(OpRouteAdd, 12, family, length_at(family, last, Stride - 2), addr, random_fwd());
-      expect_form(12, family, addr, last - 1, 1'b0, "ancestor with its child again");
-      chk_structure();
-
-      // Last level: the last full-length route goes
-      addr = random_addr();
-      run(OpRouteAdd, 13, family, length_at(family, last, Stride - 2), addr, random_fwd());
-      run(OpRouteAdd, 13, family, family_width(family), addr, random_fwd());
-      expect_form(13, family, addr, last, 1'b0, "last-level node with a full-length route");
-      run(OpRouteDelete, 13, family, family_width(family), addr);
-      expect_form(13, family, addr, last, 1'b1, "last-level node after the delete");
-      chk_structure();
-
-      // Prune of every child under a node that keeps a shorter prefix
-      addr = random_addr();
-      run(OpRouteAdd, 14, family, length_at(family, last - 1, 1), addr, random_fwd());
-      run(OpRouteAdd, 14, family, length_at(family, last, Stride - 2), addr, random_fwd());
-      run(OpRoutePrune, 14, family, length_at(family, last - 1, Stride - 1), addr);
-      expect_form(14, family, addr, last - 1, 1'b1, "node after its children are pruned");
-      chk_structure();
-
-      leaf_revert_siblings(family);
-      for (int vrf = 12; vrf <= 19; vrf++) begin
-        route_key_t keys[$];
-        foreach (routes[key]) if (key[146:137] == vrf && key[136] == family) keys.push_back(key);
-        foreach (keys[idx]) run(OpRouteDelete, vrf, family, keys[idx][135:128], keys[idx][127:0]);
+      expect_form(12, family, addr, last - 1, 1'b0, "ancestor after its child's last prefix");
+      expect_form(12, family, addr, last, 1'b1, "leaf after its last prefix");
+      expect_inline(12, family, addr, last, InlineSlots > 0, "leaf after its last prefix");
+      run(OpRouteAdd, 12, family, length_at(family, last, Stride - 3), addr, random_fwd());
+      expect_inline(12, family, addr, last, InlineSlots > 0, "emptied leaf taking a prefix");
+      if (node_allocs != node_allocs_before) begin
+        $fatal(1, "a delete or an add into an emptied leaf took a node block");
       end
       chk_structure();
-    end
-  endtask
 
-  // Fails unless the command just completed fell back from turning an array
-  // into leaves, or did not, as the test expects
-  function automatic void check_retry(int unsigned retries_before, bit retry_want, string what);
-    if ((revert_retries != retries_before) != retry_want) begin
-      $fatal(1, "%s: the reversion %s", what, retry_want ? "was not retried" : "was retried");
-    end
-  endfunction
-
-  // Beside siblings, a node that loses its last child turns its parent's array
-  // into leaves when every sibling is childless, and the array stays full
-  // nodes when a sibling has children or a bad row
-  task automatic leaf_revert_siblings(bit family);
-    int unsigned last;
-    int unsigned split;
-    int unsigned split_last;
-    int unsigned retries;
-    int unsigned refused;
-    addr_t       addr;
-    addr_t       other;
-    addr_t       many       [$];
-    last = family_levels(family) - 1;
-    split = length_at(family, last - 2, 0);
-    split_last = length_at(family, last - 1, 0);
-
-    // One sibling, childless and then with a child of its own
-    addr = random_addr();
-    other = addr;
-    other[127-split] = !other[127-split];
-    run(OpRouteAdd, 15, family, length_at(family, last - 1, Stride - 2), addr, random_fwd());
-    run(OpRouteAdd, 15, family, length_at(family, last, Stride - 2), addr, random_fwd());
-    run(OpRouteAdd, 15, family, length_at(family, last - 1, Stride - 2), other, random_fwd());
-    expect_form(15, family, other, last - 1, 1'b0, "sibling in an array of full nodes");
-    retries = revert_retries;
-    run(OpRouteDelete, 15, family, length_at(family, last, Stride - 2), addr);
-    check_retry(retries, 1'b0, "childless sibling");
-    expect_form(15, family, addr, last - 1, 1'b1, "node beside a childless sibling");
-    expect_form(15, family, other, last - 1, 1'b1, "childless sibling after the reversion");
-    chk_structure();
-    run(OpRouteAdd, 15, family, length_at(family, last, Stride - 2), addr, random_fwd());
-    run(OpRouteAdd, 15, family, length_at(family, last, Stride - 2), other, random_fwd());
-    retries = revert_retries;
-    run(OpRouteDelete, 15, family, length_at(family, last, Stride - 2), addr);
-    check_retry(retries, 1'b1, "sibling with a child");
-    expect_form(15, family, addr, last - 1, 1'b0, "node beside a sibling with a child");
-    expect_form(15, family, other, last - 1, 1'b0, "sibling with a child");
-    chk_structure();
-    run(OpRouteDelete, 15, family, length_at(family, last, Stride - 2), other);
-    expect_form(15, family, addr, last - 1, 1'b1, "node once its sibling's child goes");
-    expect_form(15, family, other, last - 1, 1'b1, "sibling once its child goes");
-    chk_structure();
-
-    // Six childless siblings
-    addr = random_addr();
-    for (int sib = 0; sib < 7; sib++) begin
-      other = addr;
-      other[127-split-:3] = 3'(sib);
-      many.push_back(other);
-      run(OpRouteAdd, 16, family, length_at(family, last - 1, Stride - 1), other, random_fwd());
-    end
-    run(OpRouteAdd, 16, family, length_at(family, last, 1), many[3], random_fwd());
-    expect_form(16, family, many[0], last - 1, 1'b0, "sibling in an array of seven full nodes");
-    run(OpRouteDelete, 16, family, length_at(family, last, 1), many[3]);
-    foreach (many[idx]) begin
-      expect_form(16, family, many[idx], last - 1, 1'b1, "array of seven after the reversion");
-    end
-    chk_structure();
-
-    // Last level: the last full-length route goes beside a sibling, which
-    // then gains a full-length route of its own
-    addr = random_addr();
-    other = addr;
-    other[127-split_last] = !other[127-split_last];
-    run(OpRouteAdd, 17, family, length_at(family, last, Stride - 2), addr, random_fwd());
-    run(OpRouteAdd, 17, family, family_width(family), addr, random_fwd());
-    run(OpRouteAdd, 17, family, length_at(family, last, Stride - 2), other, random_fwd());
-    expect_form(17, family, other, last, 1'b0, "last-level sibling in an array of full nodes");
-    run(OpRouteDelete, 17, family, family_width(family), addr);
-    expect_form(17, family, addr, last, 1'b1, "last-level node beside a childless sibling");
-    expect_form(17, family, other, last, 1'b1, "last-level sibling after the reversion");
-    run(OpRouteAdd, 17, family, family_width(family), addr, random_fwd());
-    run(OpRouteAdd, 17, family, family_width(family), other, random_fwd());
-    retries = revert_retries;
-    run(OpRouteDelete, 17, family, family_width(family), addr);
-    check_retry(retries, 1'b1, "last-level sibling with a full-length route");
-    expect_form(17, family, addr, last, 1'b0, "last-level node beside a full-length sibling");
-    chk_structure();
-
-    // Prune of every child under a node beside a childless sibling
-    addr = random_addr();
-    other = addr;
-    other[127-split] = !other[127-split];
-    run(OpRouteAdd, 18, family, length_at(family, last - 1, 1), addr, random_fwd());
-    run(OpRouteAdd, 18, family, length_at(family, last, Stride - 2), addr, random_fwd());
-    run(OpRouteAdd, 18, family, length_at(family, last - 1, 1), other, random_fwd());
-    run(OpRoutePrune, 18, family, length_at(family, last - 1, Stride - 1), addr);
-    expect_form(18, family, addr, last - 1, 1'b1, "node beside a sibling after a prune");
-    expect_form(18, family, other, last - 1, 1'b1, "sibling after a prune beside it");
-    chk_structure();
-
-    // No blocks for the leaves: the command is planned again and completes
-    // without them, as a delete that needs no new block
-    addr = random_addr();
-    other = addr;
-    other[127-split] = !other[127-split];
-    run(OpRouteAdd, 19, family, length_at(family, last - 1, Stride - 2), addr, random_fwd());
-    run(OpRouteAdd, 19, family, length_at(family, last, Stride - 2), addr, random_fwd());
-    run(OpRouteAdd, 19, family, length_at(family, last - 1, Stride - 2), other, random_fwd());
-    repeat (2 * RetireDelay) @(posedge clk);
-    pool_park(last - 2);
-    retries = revert_retries;
-    refused = refusals;
-    run(OpRouteDelete, 19, family, length_at(family, last, Stride - 2), addr);
-    pool_unpark(last - 2);
-    if (refusals == refused) $fatal(1, "the leaves' block was not refused");
-    check_retry(retries, 1'b1, "no block for the leaves");
-    expect_form(19, family, addr, last - 1, 1'b0, "node when the leaves find no block");
-    chk_structure();
-
-    // A sibling with a bad row stays a bad full node. Its routes stay in the
-    // trie, so lookups from here on may meet the bad word.
-    begin
-      bit          found;
-      int unsigned row;
-      bit          half;
-      bit          leaf;
-      look_t       got;
+      // Five prefixes in a node with a child, deleted one by one
       addr = random_addr();
-      other = addr;
-      other[127-split] = !other[127-split];
-      run(OpRouteAdd, 20, family, length_at(family, last - 1, Stride - 2), addr, random_fwd());
-      run(OpRouteAdd, 20, family, length_at(family, last, Stride - 2), addr, random_fwd());
-      run(OpRouteAdd, 20, family, length_at(family, last - 1, Stride - 2), other, random_fwd());
-      find_node(20, family, other, last - 1, found, row, half, leaf);
-      if (!found || leaf) $fatal(1, "sibling to corrupt is not a full node");
-      corrupt(last - 1, row, half, leaf);
-      allow_perr = 1'b1;
-      retries = revert_retries;
-      run(OpRouteDelete, 20, family, length_at(family, last, Stride - 2), addr);
-      check_retry(retries, 1'b1, "sibling with a bad row");
-      expect_form(20, family, addr, last - 1, 1'b0, "node beside a bad sibling");
-      lookup(20, family, other, got);
-      if (!got.perr) $fatal(1, "bad sibling lost its bad parity");
-      check_addr(20, family, addr);
+      run(OpRouteAdd, 13, family, length_at(family, last, 1), addr, random_fwd());
+      for (int inner = 0; inner < 5; inner++) begin
+        run(OpRouteAdd, 13, family, length_at(family, last - 1, inner), addr, random_fwd());
+      end
+      node_allocs_before = node_allocs;
+      for (int inner = 4; inner >= 0; inner--) begin
+        run(OpRouteDelete, 13, family, length_at(family, last - 1, inner), addr);
+        expect_form(13, family, addr, last - 1, 1'b0, "node with a child after a delete");
+        expect_inline(13, family, addr, last - 1, inner <= InlineSlots, "node shrinking");
+        chk_around(13, family, length_at(family, last - 1, inner), addr);
+      end
+      if (node_allocs != node_allocs_before) $fatal(1, "a delete took a node block");
+      chk_structure();
+
+      // A last-level node whose full-length prefix goes keeps its place, and
+      // its three other prefixes go inline
+      addr = random_addr();
+      run(OpRouteAdd, 14, family, length_at(family, last, Stride - 2), addr, random_fwd());
+      fill_inline(14, family, last, addr);
+      run(OpRouteAdd, 14, family, family_width(family), addr, random_fwd());
+      expect_form(14, family, addr, last, 1'b0, "last-level node with a full-length route");
+      node_allocs_before = node_allocs;
+      run(OpRouteDelete, 14, family, family_width(family), addr);
+      expect_form(14, family, addr, last, 1'b0, "last-level node after the delete");
+      expect_inline(14, family, addr, last, InlineSlots > 0, "last-level node after the delete");
+      if (node_allocs != node_allocs_before) $fatal(1, "a last-level delete took a node block");
+      chk_around(14, family, family_width(family), addr);
+      chk_structure();
+
+      // A prune detaches every child of a node, which stays a full node
+      addr = random_addr();
+      run(OpRouteAdd, 15, family, length_at(family, last - 1, 1), addr, random_fwd());
+      run(OpRouteAdd, 15, family, length_at(family, last, Stride - 2), addr, random_fwd());
+      run(OpRoutePrune, 15, family, length_at(family, last - 1, Stride - 1), addr);
+      expect_form(15, family, addr, last - 1, 1'b0, "node after its children are pruned");
+      chk_around(15, family, length_at(family, last - 1, 1), addr);
+      chk_structure();
+
+      // A gather that reads a bad result word writes nothing
+      if (InlineSlots > 0) begin
+        bit                           found;
+        int unsigned                  row;
+        bit                           half;
+        bit                           leaf;
+        int unsigned                  entry_row;
+        int unsigned                  allocs_before;
+        int unsigned                  frees_before;
+        bit          [MntDataWidth-1:0] word;
+        cmd_t                         c;
+        gbl_fwd_t                     saved;
+        addr = random_addr();
+        for (int inner = 0; inner < 4; inner++) begin
+          run(OpRouteAdd, 16, family, length_at(family, last - 1, inner), addr, random_fwd());
+        end
+        find_node(16, family, addr, last - 1, found, row, half, leaf);
+        if (!found) $fatal(1, "node to corrupt not found");
+        word = mem_read(last - 1, row);
+        if (leaf) word = word >> (half * HalfWidth);
+        begin
+          gbl_leaf_t part;
+          // The prefix part is the low bits of a leaf or a full node alike
+          part = gbl_leaf_t'(word[LeafWidth-1:0]);
+          entry_row = part.result_base >> 1;
+        end
+        word = mem_read(TblRes, entry_row + 1);
+        word[ResultWordWidth-1] = !word[ResultWordWidth-1];
+        poke(TblRes, entry_row + 1, word);
+        perr_seen.delete();
+        allocs_before = alloc_count;
+        frees_before = free_count;
+        c = make_cmd(OpRouteDelete, 16, family, length_at(family, last - 1, 0), addr, '0);
+        saved = routes[route_key(16, family, c.len, addr)];
+        check_status = 1'b0;
+        send(c);
+        wait_idle();
+        check_status = 1'b1;
+        routes[route_key(16, family, c.len, addr)] = saved;
+        if (last_status != StParity) begin
+          $fatal(1, "a gather of a bad result word gave %s", last_status.name());
+        end
+        if (perr_seen.size() != 1 || perr_seen[0].table_id != TblResult
+            || perr_seen[0].addr != entry_row + 1) begin
+          $fatal(1, "gather parity report wrong: %0d reports", perr_seen.size());
+        end
+        if (alloc_count != allocs_before || free_count != frees_before) begin
+          $fatal(1, "a failed gather took or freed blocks");
+        end
+        expect_inline(16, family, addr, last - 1, 1'b0, "node after the failed gather");
+        allow_perr = 1'b1;
+        run(OpRoutePrune, 16, family, length_at(family, last - 1, 0), addr);
+        allow_perr = 1'b0;
+        chk_structure();
+      end
     end
   endtask
 
-  // A lone deep route, then its delete empties every node back to the root
+  // A lone deep route and a shorter one, deleted: the path stays with empty
+  // prefix parts until a prune of /0 detaches it
   task automatic test_collapse();
     for (int family = 0; family < 2; family++) begin
       addr_t addr;
@@ -1971,11 +1989,12 @@ module tb_route_engine;
       chk_structure();
       run(OpRouteDelete, 5, family, 9, addr);
       chk_structure();
-      for (int pool = 0; pool < PoolCount; pool++) begin
-        if (allocated[pool].num() != 0)
-          $fatal(1, "pool %0d still holds %0d blocks", pool, allocated[pool].num());
+      if (allocated[PoolResult].num() != 0) begin
+        $fatal(1, "result pool still holds %0d blocks", allocated[PoolResult].num());
       end
+      run(OpRoutePrune, 5, family, 0, addr);
       if (mem_read(0, (family ? VrfCount : 0) + 5) != '0) $fatal(1, "root entry not empty");
+      chk_structure();
     end
   endtask
 
@@ -2117,6 +2136,9 @@ module tb_route_engine;
       bit [MntDataWidth-1:0] word;
       other = random_addr();
       run(OpRouteAdd, 9, 0, 16, other, random_fwd());
+      // Enough longer prefixes in the node that they sit in a result array
+      // behind the /16's entry
+      for (int len = 17; len < 20; len++) run(OpRouteAdd, 9, 0, len, other, random_fwd());
       find_node(9, 0, other, level_of(0, 16), found, row, half, leaf);
       if (!found) $fatal(1, "node not found");
       word = mem_read(level_of(0, 16), row);
@@ -2435,27 +2457,19 @@ module tb_route_engine;
     chk_structure();
   endtask
 
-  localparam int unsigned HazardKinds = 7;
-  localparam int unsigned HazardFirstHeld = 5;
+  localparam int unsigned HazardKinds = 5;
 
   // One case of a commit on the next walk's path: routes to set up and the
   // pair of commands, the second offered some clocks after the first is taken.
-  //   0 both add into one node, whose word the first rewrites
+  //   0 both add into one node of four or more prefixes, whose word the
+  //     first rewrites
   //   1 the first turns a leaf into a node, so the leaf array that holds the
   //     second's node is copied
   //   2 the first adds a child beside the second's node, so the array that
   //     holds it is copied
-  //   3 the first deletes a lone deep route, unlinking the path under the
-  //     nearest ancestor that keeps a route, and the second adds on that path
+  //   3 the first deletes one of five prefixes of a deep leaf, rebuilding its
+  //     result array, and the second adds into that leaf
   //   4 the first prunes the subtree in which the second modifies a route
-  //   5 the first turns a node and its childless sibling into leaves, and the
-  //     second adds into the sibling
-  //   6 as 5, but the sibling has a child, so the first is planned again and
-  //     rewrites the node, into which the second adds
-  // In 5 and 6 the first command keeps the walk until its copy has read the
-  // sibling and commits soon after, so the second walk does not read the
-  // rewritten row first here; these cases run the held walk and the plan
-  // loaded again with a command waiting.
   // The levels are those of IPv4 in both families, so that the second walk
   // reaches the rewritten row before a short first command commits.
   function automatic void hazard_case(int unsigned kind, bit family, addr_t addr,
@@ -2472,6 +2486,10 @@ module tb_route_engine;
     case (kind)
       0: begin
         beside = addr ^ (128'd1 << (128 - length_at(family, low, 4)));
+        // The node's prefixes sit in a result array, which each add rebuilds
+        for (int unsigned inner = 1; inner < Stride; inner += 2) begin
+          setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, low, inner), addr, '0));
+        end
         setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, low, 2), addr, '0));
         pair[0] = make_cmd(OpRouteAdd, 2, family, length_at(family, low, 4), addr, '0);
         pair[1] = make_cmd(OpRouteAdd, 2, family, length_at(family, low, 4), beside, '0);
@@ -2493,21 +2511,11 @@ module tb_route_engine;
       end
       3: begin
         setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, low, 2), addr, '0));
-        setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, last, 2), addr, '0));
-        pair[0] = make_cmd(OpRouteDelete, 2, family, length_at(family, last, 2), addr, '0);
-        pair[1] = make_cmd(OpRouteAdd, 2, family, length_at(family, last, 4), addr, '0);
-      end
-      5, 6: begin
-        beside = addr ^ (128'd1 << (128 - length_at(family, mid, 0)));
-        setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, mid, 2), addr, '0));
-        setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, last, 2), addr, '0));
-        setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, mid, 2), beside, '0));
-        if (kind == 6) begin
-          setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, last, 2), beside, '0));
+        for (int unsigned inner = 0; inner < 5; inner++) begin
+          setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, last, inner), addr, '0));
         end
         pair[0] = make_cmd(OpRouteDelete, 2, family, length_at(family, last, 2), addr, '0);
-        pair[1] = make_cmd(OpRouteAdd, 2, family, length_at(family, mid, 4),
-                           (kind == 5) ? beside : addr, '0);
+        pair[1] = make_cmd(OpRouteAdd, 2, family, length_at(family, last, 5), addr, '0);
       end
       default: begin
         setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, low, 2), addr, '0));
@@ -2522,12 +2530,12 @@ module tb_route_engine;
     pair[1].fwd = random_fwd();
   endfunction
 
-  // Cases 0 to 4 run with the second command offered every delay from 0 to 47
+  // Every case runs with the second command offered every delay from 0 to 47
   // clocks after the first is taken, then every eighth up to 143, so the
   // first's commit falls before, during and after the second walk's read of
   // the row it rewrites. Some of these delays must see that row rewritten
   // after the second walk read it, and some must not repeat the walk at all.
-  // Cases 5 and 6 run delays 0 to 15. The reference model checks every pair,
+  // The reference model checks every pair,
   // and the checker's a_walk_fresh every walk the back end takes. +FAMILY
   // picks one family. At least one commit must fall in a clock in which the
   // walk requests the row being rewritten.
@@ -2547,7 +2555,7 @@ module tb_route_engine;
         rewritten = 0;
         for (
             int unsigned delay = 0;
-            delay < ((kind < HazardFirstHeld) ? 144 : 16);
+            delay < 144;
             delay += (delay < 48) ? 1 : 8
         ) begin
           cmd_t        setup            [$];
@@ -2576,7 +2584,7 @@ module tb_route_engine;
         $display(
             "HAZARD family %0d case %0d: %0d walks rewritten after a read, %0d repeated, %0d not",
             family, kind, rewritten, repeated, fresh);
-        if (kind < HazardFirstHeld && (rewritten == 0 || fresh == 0)) begin
+        if (rewritten == 0 || fresh == 0) begin
           $fatal(1, "family %0d case %0d: the commit never fell %s the second walk's read", family,
                  kind, (rewritten == 0) ? "after" : "before");
         end
@@ -2635,6 +2643,173 @@ module tb_route_engine;
     chk_around(9, 0, length_at(0, 5, 2), addr);
   endtask
 
+  // Fails unless the prefix part of the node that holds a prefix's path on a
+  // level is inline, or is not, as the test expects
+  task automatic expect_inline(int unsigned vrf, bit family, addr_t addr, int unsigned level,
+                               bit inline_want, string what);
+    bit                           found;
+    int unsigned                  row;
+    bit                           half;
+    bit                           leaf;
+    bit                           is_inline;
+    bit          [MntDataWidth-1:0] word;
+    find_node(vrf, family, addr, level, found, row, half, leaf);
+    if (!found) $fatal(1, "%s: no node on level %0d", what, level);
+    word = mem_read(level, row);
+    is_inline = half_inline((leaf && half) ? word[2*HalfWidth-1:HalfWidth] : word[HalfWidth-1:0]);
+    if (is_inline != inline_want) begin
+      $fatal(1, "%s: node on level %0d has %s prefix part", what, level,
+             is_inline ? "an inline" : "an array");
+    end
+  endtask
+
+  task automatic inline_run(gbl_opcode_e op, bit family, int unsigned len, addr_t addr);
+    if (family == 0 && walker_addrs.size() < 64) walker_addrs.push_back(addr & prefix_mask(len));
+    run(op, 22, family, len, addr, random_fwd());
+  endtask
+
+  // Inline leaves through every change, with lookups across each commit
+  task automatic test_inline();
+    walker_vrf = 22;
+    walker_family = 0;
+    walkers_on = 1'b1;
+    for (int family = 0; family < 2; family++) begin
+      int unsigned last;
+      int unsigned mid;
+      addr_t       addr;
+      addr_t       sibling  [3];
+      last = family_levels(family) - 1;
+      mid  = last - 1;
+
+      // One to five prefixes in one leaf, and back: inline up to three
+      addr = random_addr();
+      for (int inner = 0; inner < 5; inner++) begin
+        inline_run(OpRouteAdd, family, length_at(family, mid, inner), addr);
+        expect_inline(22, family, addr, mid, inner < InlineSlots, "leaf growing");
+        chk_around(22, family, length_at(family, mid, inner), addr);
+      end
+      chk_structure();
+      for (int inner = 4; inner > 0; inner--) begin
+        inline_run(OpRouteDelete, family, length_at(family, mid, inner), addr);
+        expect_inline(22, family, addr, mid, inner <= InlineSlots, "leaf shrinking");
+        chk_around(22, family, length_at(family, mid, inner), addr);
+      end
+      inline_run(OpRouteDelete, family, length_at(family, mid, 0), addr);
+      chk_structure();
+
+      // A leaf gains a child beside inline siblings, which become full nodes
+      // with result words of their own, and loses it again
+      addr = random_addr();
+      foreach (sibling[idx]) begin
+        sibling[idx] = addr;
+        sibling[idx][127-length_at(family, mid - 1, 0)-:Stride] = Stride'(3 * idx + 1);
+        inline_run(OpRouteAdd, family, length_at(family, mid, 2), sibling[idx]);
+        inline_run(OpRouteAdd, family, length_at(family, mid, 4), sibling[idx]);
+        expect_inline(22, family, sibling[idx], mid, InlineSlots > 0, "sibling");
+      end
+      inline_run(OpRouteAdd, family, length_at(family, last, 3), sibling[0]);
+      foreach (sibling[idx]) begin
+        expect_form(22, family, sibling[idx], mid, 1'b0, "sibling after one gained a child");
+        chk_around(22, family, length_at(family, mid, 4), sibling[idx]);
+      end
+      chk_structure();
+      inline_run(OpRouteDelete, family, length_at(family, last, 3), sibling[0]);
+      foreach (sibling[idx]) begin
+        expect_form(22, family, sibling[idx], mid, 1'b0, "sibling after the child's prefix went");
+        expect_inline(22, family, sibling[idx], mid, InlineSlots > 0, "sibling's prefix part");
+        chk_around(22, family, length_at(family, mid, 2), sibling[idx]);
+      end
+      chk_structure();
+
+      // Full-length prefixes sit in inline leaves on the last level
+      addr = random_addr();
+      inline_run(OpRouteAdd, family, family_width(family), addr);
+      expect_inline(22, family, addr, last, InlineSlots > 0, "lone full-length prefix");
+      inline_run(OpRouteAdd, family, length_at(family, last, 3), addr);
+      inline_run(OpRouteAdd, family, length_at(family, last, 5), addr);
+      expect_inline(22, family, addr, last, InlineSlots > 0, "full-length prefix and two more");
+      chk_around(22, family, family_width(family), addr);
+      inline_run(OpRouteAdd, family, length_at(family, last, 1), addr);
+      expect_form(22, family, addr, last, 1'b0, "full-length prefix and three more");
+      inline_run(OpRouteDelete, family, family_width(family), addr);
+      expect_form(22, family, addr, last, 1'b0, "three prefixes after the full-length one");
+      expect_inline(22, family, addr, last, InlineSlots > 0, "three prefixes gathered inline");
+      inline_run(OpRouteDelete, family, length_at(family, last, 1), addr);
+      expect_inline(22, family, addr, last, InlineSlots > 0, "two prefixes of a full node");
+      chk_structure();
+
+      // Modify of an inline prefix rewrites its leaf
+      inline_run(OpRouteModify, family, length_at(family, last, 3), addr);
+      expect_inline(22, family, addr, last, InlineSlots > 0, "leaf after a modify");
+      chk_around(22, family, length_at(family, last, 3), addr);
+
+      // Prune inside an inline leaf, then of the leaf
+      inline_run(OpRouteAdd, family, length_at(family, last, 1), addr);
+      inline_run(OpRoutePrune, family, length_at(family, last, 2), addr);
+      expect_inline(22, family, addr, last, InlineSlots > 0, "leaf after a prune inside it");
+      chk_around(22, family, length_at(family, last, 2), addr);
+      inline_run(OpRoutePrune, family, length_at(family, last, 0), addr);
+      chk_around(22, family, length_at(family, last, 0), addr);
+      chk_structure();
+
+      // A bad inline leaf is not changed, and a prune recovers its range
+      addr = random_addr();
+      inline_run(OpRouteAdd, family, length_at(family, mid, 1), addr);
+      inline_run(OpRouteAdd, family, length_at(family, mid, 3), addr);
+      begin
+        bit          found;
+        int unsigned row;
+        bit          half;
+        bit          leaf;
+        cmd_t        c;
+        gbl_fwd_t    saved;
+        bit [MntDataWidth-1:0] prior_word;
+        find_node(22, family, addr, mid, found, row, half, leaf);
+        if (!found || !leaf) $fatal(1, "inline leaf to corrupt not found");
+        corrupt(mid, row, half, leaf);
+        prior_word = mem_read(mid, row);
+        allow_perr = 1'b1;
+        perr_seen.delete();
+        c = make_cmd(OpRouteDelete, 22, family, length_at(family, mid, 3), addr, '0);
+        saved = routes[route_key(22, family, c.len, addr)];
+        check_status = 1'b0;
+        send(c);
+        wait_idle();
+        check_status = 1'b1;
+        routes[route_key(22, family, c.len, addr)] = saved;
+        if (last_status != StParity) begin
+          $fatal(1, "delete in a bad inline leaf gave %s", last_status.name());
+        end
+        if (perr_seen.size() != 1 || perr_seen[0].table_id != TblNode0 + mid
+            || perr_seen[0].addr != row) begin
+          $fatal(1, "bad inline leaf: %0d parity reports", perr_seen.size());
+        end
+        if (mem_read(mid, row) != prior_word) $fatal(1, "failed delete changed the bad leaf");
+        // An add into the bad leaf fails the same way
+        c = make_cmd(OpRouteAdd, 22, family, length_at(family, mid, 2), addr, random_fwd());
+        check_status = 1'b0;
+        send(c);
+        wait_idle();
+        check_status = 1'b1;
+        routes.delete(route_key(22, family, c.len, addr));
+        if (last_status != StParity) begin
+          $fatal(1, "add into a bad inline leaf gave %s", last_status.name());
+        end
+        if (mem_read(mid, row) != prior_word) $fatal(1, "failed add changed the bad leaf");
+        inline_run(OpRoutePrune, family, length_at(family, mid, 0), addr);
+        allow_perr = 1'b0;
+        inline_run(OpRouteAdd, family, length_at(family, mid, 3), addr);
+        expect_inline(22, family, addr, mid, InlineSlots > 0, "leaf added after the prune");
+        chk_around(22, family, length_at(family, mid, 3), addr);
+      end
+      chk_structure();
+    end
+    walkers_on = 1'b0;
+    repeat (60) @(posedge clk);
+    $display("INLINE_TEST %0d lookups across commits checked", walker_checks);
+    if (walker_checks < 200) $fatal(1, "only %0d lookups were checked across commits", walker_checks);
+  endtask
+
   // Every lookup across back-to-back commits sees the old or the new match
   task automatic test_atomic();
     random_commands(600, 2, 1'b0);
@@ -2659,11 +2834,12 @@ module tb_route_engine;
   `GBL_TB_TEST(boundaries)
   `GBL_TB_TEST(leaf_convert)
   `GBL_TB_TEST(collapse)
-  `GBL_TB_TEST(leaf_revert)
+  `GBL_TB_TEST(delete_in_place)
   `GBL_TB_TEST(modify)
   `GBL_TB_TEST(exhaust)
   `GBL_TB_TEST(parity)
   `GBL_TB_TEST(stale_parity)
+  `GBL_TB_TEST(inline)
   `GBL_TB_TEST(prune)
   `GBL_TB_TEST(empty_vrf)
   `GBL_TB_TEST(reset_mid)
@@ -2715,8 +2891,7 @@ module tb_route_engine;
              walks_ready_held, walk_repeats);
     $display("OVERLAP %0d commits, %0d during the next walk, %0d on the row it requested then",
              commits_seen, commits_mid_walk, commits_on_request);
-    $display("REVERT %0d arrays planned as leaves beside siblings, %0d planned again as full nodes",
-             revert_tries, revert_retries);
+    $display("INLINE %0d inline prefix parts in the last structure check", inline_leaves_seen);
     $display("TEST LENGTH %0d clocks, watchdog at %0d", cycle, watchdog_limit);
     $display("TEST PASSED");
     $finish;
@@ -2742,18 +2917,19 @@ module tb_route_engine;
       "boundaries": return 127_000;
       "leaf_convert": return 4_000;
       "collapse": return 1_000;
-      "leaf_revert": return 23_000;
+      "delete_in_place": return 9_000;
       "modify": return 13_000;
-      "exhaust": return 17_000;
+      "exhaust": return 24_000;
       "parity": return 2_000;
-      "stale_parity": return 24_000;
+      "stale_parity": return 23_000;
+      "inline": return 11_000;
       "prune": return 11_000;
       "empty_vrf": return 1_000;
       "reset_mid": return 5_000;
       "atomic": return 68_000;
       "mark_wrap": return 74_000;
       "overlap": return 33_000;
-      "walk_hazard": return 254_000;
+      "walk_hazard": return 455_000;
       default: return 127_000;
     endcase
   endfunction
@@ -2767,8 +2943,8 @@ module tb_route_engine;
         "boundaries": return 126_000;
         "parity": return 2_000;
         "mark_wrap": return 74_000;
-        "leaf_revert": return 23_000;
-        "walk_hazard": return 254_000;
+        "delete_in_place": return 9_000;
+        "walk_hazard": return 389_000;
         default: longest = 126_000;
       endcase
     end else if (VrfCount < 64) begin

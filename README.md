@@ -38,7 +38,12 @@ Software uses `include/gbl_regs.h`.
   commit's drain mark. The next command's walk runs during the current
   command's copies and is repeated when the commit rewrites a row it has read.
   A walk reports bad parity only once the back end takes it, so a pass that is
-  repeated reports nothing (`route_engine small stale_parity`).
+  repeated reports nothing (`route_engine small stale_parity`). The route
+  engine writes prefix parts inline where they fit and moves them between the
+  inline and array forms with one commit write (`route_engine small inline`),
+  and a delete rewrites its node's prefix part in place without a node block
+  (`route_engine small delete_in_place`). The route unit keeps inline writing
+  off at the top, see the known issues.
   A binary buddy allocator per node bank and for the result memory, with limbo
   until the drain mark.
 - Host routes placed by one move where one will do, otherwise by cuckoo moves
@@ -105,7 +110,7 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
 | lookup rate, IPv4 and IPv6, output always ready | 312 M/s | 0.9375 per clock = 312.2 M/s at 333 MHz | `make test` (`top small rate`) |
 | latency, both families | at most 56 clocks | 54 clocks | `make test` (`top small rate`, `top large lookup_latency`) |
 | failover after a liveness fall | within 16 clocks | 3 clocks | `make test` (`top small lookup_failover`) |
-| route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 106 to 116 clocks per update | `make test` (`route_engine small rate`, `route_engine large rate`) |
+| route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 101 to 104 clocks per update, inline writing on | `make test` (`route_engine small rate`, `route_engine large rate`) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
 | worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns | +6 ps by the layout estimate, +73 ps by ideal-clock timing (510,071 cells, no failing path) | `make synth` |
 | worst setup slack, group engine alone, large build, slow corner | at least 0 at 3.0 ns | +30 ps by the layout estimate, +90 ps by ideal-clock timing (55,894 cells) | `make synth-units SYN_UNITS=gbl_group_engine` |
@@ -145,14 +150,19 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   the node pools cannot allocate there; only the result pool works. Stride 2
   leaves a 3-bit internal bitmap, so the record format has to change, not the
   configuration.
-- A node that loses its last child beside siblings goes back to a leaf only
-  when every sibling is childless. Otherwise, or when no block is free for the
-  leaves, the array stays full nodes, which is valid but not the smallest
-  layout. Most such attempts in the random runs fall back, and each fallback
-  costs one copy of the parent's array. A command that attempts it holds the
-  next command's walk until its copy ends.
-- A route delete needs new memory for its copy-on-write arrays, so on a full
-  table a delete can complete with no space.
+- The route unit builds the route engine with inline writing off, because
+  the lookup pipeline of this tree does not match inline prefix parts yet. So
+  the top-level tests and `make measure` run with array parts only, and the
+  inline forms are tested only by the route engine's unit bench.
+- A delete leaves its node in place, with an empty prefix part once its last
+  prefix goes, and a node that loses its children to a prune stays a full
+  node. No add drops empty slots when it copies an array, so the memory that
+  emptied nodes hold comes back only through a prune of their range.
+- A route delete that leaves more than three prefixes in a node rebuilds the
+  node's result array, so on a full result memory a delete can complete with
+  no space (with inline writing off, every delete that leaves a prefix does).
+- The formal build keeps array leaves only, so no proof covers the inline
+  forms or their commits.
 - A host route is placed with one move when one will do, and otherwise by a
   random path of at most eight moves, so a /128 can overflow to the ternary
   table while a longer path of moves exists.
