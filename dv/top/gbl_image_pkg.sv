@@ -77,6 +77,32 @@ package gbl_image_pkg;
     return word;
   endfunction
 
+  // A full node holds a leaf-shaped prefix part in its low bits when its
+  // internal bitmap and result base sit there in the leaf's order
+  function automatic bit img_prefix_part_low();
+    gbl_node_t node;
+    gbl_leaf_t leaf;
+    node = '0;
+    node.internal_bitmap = '1;
+    leaf = '0;
+    leaf.internal_bitmap = '1;
+    return MntDataWidth'(node) == MntDataWidth'(leaf);
+  endfunction
+
+  // Inline prefix part: entries in ascending position, unused ones zero
+  function automatic gbl_leaf_t img_inline_leaf(input int unsigned positions[$],
+                                                input gbl_fwd_t fwds[$]);
+    gbl_leaf_inline_t value;
+    value = '0;
+    value.is_inline = 1'b1;
+    value.count = 2'(positions.size());
+    foreach (positions[i]) begin
+      value.entry[i].pos = InlinePosWidth'(positions[i]);
+      value.entry[i].fwd = fwds[i];
+    end
+    return gbl_leaf_t'(LeafWidth'(value));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Builder
   // ---------------------------------------------------------------------------
@@ -89,6 +115,18 @@ package gbl_image_pkg;
     // Write full nodes and other words with their parity as built (mode 2)
     // instead of letting the block compute it (mode 0)
     bit verbatim_all;
+
+    // Prefix parts in the inline form where their prefixes fit, each with a
+    // chance of inline_pct percent (root entries of inline_root_pct); a leaf
+    // that holds a full-length prefix is always inline
+    bit inline_parts;
+    int unsigned inline_pct;
+    int unsigned inline_root_pct;
+    int unsigned inline_leaves;
+    int unsigned inline_nodes;
+
+    // Result entries below this one are left unused
+    int unsigned result_floor;
 
     // Bump allocators: half rows per bank, entries in the result memory
     int unsigned next_half[Levels];
@@ -106,15 +144,19 @@ package gbl_image_pkg;
     int unsigned overflow;
 
     function new(input gbl_ref_model model);
-      this.model   = model;
+      this.model = model;
       verbatim_all = 1'b0;
+      inline_parts = 1'b0;
+      inline_pct = 100;
+      inline_root_pct = 0;
+      result_floor = 0;
       clear();
     endfunction
 
     function void clear();
       writes = {};
       foreach (next_half[bank]) next_half[bank] = 0;
-      next_entry = 0;
+      next_entry = result_floor;
       node_row.delete();
       row_leaf.delete();
       entry.delete();
@@ -123,7 +165,9 @@ package gbl_image_pkg;
       node_loc.delete();
       full_nodes = 0;
       leaf_nodes = 0;
-      overflow   = 0;
+      overflow = 0;
+      inline_leaves = 0;
+      inline_nodes = 0;
     endfunction
 
     static function string loc_name(input bit [VrfWidth-1:0] vrf, input bit family,
@@ -218,15 +262,23 @@ package gbl_image_pkg;
       int unsigned count;
       int unsigned child_base;
       int unsigned slot;
+      int unsigned prefixes;
+      int unsigned pct;
       bit [InternalBits-1:0] internal;
       bit [ChildBits-1:0] child;
       bit all_leaf;
+      bit use_inline;
       int route_at_position[int];
       int route_at_child[int];
+      int unsigned child_routes[int];
+      bit child_full[int];
+      int unsigned inline_positions[$];
+      gbl_fwd_t inline_fwds[$];
       gbl_image_route_t subset[$];
       gbl_node_t node;
       gbl_leaf_t leaf_word;
       gbl_image_node_loc_t loc;
+      bit [MntDataWidth-1:0] node_bits;
 
       first_bit = level * Stride;
       child_bit = first_bit + Stride;
@@ -251,29 +303,58 @@ package gbl_image_pkg;
         end
       end
 
+      // Prefix part form. A leaf on the last level that holds a full-length
+      // prefix has no array form.
+      prefixes = $countones(internal) + ((level == last) ? $countones(child) : 0);
+      pct = (level == 0) ? inline_root_pct : inline_pct;
+      use_inline = inline_parts && InlineLeaves && prefixes <= InlineSlots &&
+          (leaf || img_prefix_part_low());
+      if (use_inline && !(leaf && level == last && child != '0))
+        use_inline = $urandom_range(99) < pct;
+
       // Result array: internal prefixes in position order, then full-length ones
-      results = $countones(internal) + ((level == last) ? $countones(child) : 0);
+      results = use_inline ? 0 : prefixes;
       result_base = (results == 0) ? 0 : alloc_entries(results);
       index = result_base;
       for (int p = 0; p < InternalBits; p++) begin
         if (!internal[p]) continue;
-        put_entry(index, routes[route_at_position[p]].fwd, routes[route_at_position[p]].name);
-        index++;
+        if (use_inline) begin
+          inline_positions.push_back(p);
+          inline_fwds.push_back(routes[route_at_position[p]].fwd);
+        end else begin
+          put_entry(index, routes[route_at_position[p]].fwd, routes[route_at_position[p]].name);
+          index++;
+        end
       end
       if (level == last) begin
         for (int c = 0; c < ChildBits; c++) begin
           if (!child[c]) continue;
-          put_entry(index, routes[route_at_child[c]].fwd, routes[route_at_child[c]].name);
-          index++;
+          if (use_inline) begin
+            inline_positions.push_back(InlineFullPos + c);
+            inline_fwds.push_back(routes[route_at_child[c]].fwd);
+          end else begin
+            put_entry(index, routes[route_at_child[c]].fwd, routes[route_at_child[c]].name);
+            index++;
+          end
         end
       end
 
-      // Children: all leaves when none of them has children of its own
+      // Children: all leaves when none of them has children of its own. A
+      // last-level child's full-length prefixes count as its children unless
+      // they can go inline.
       child_base = 0;
       all_leaf   = 1'b1;
       if (level != last && child != '0) begin
         foreach (routes[i]) begin
-          if (routes[i].key_len >= child_bit + Stride) all_leaf = 1'b0;
+          if (routes[i].key_len < child_bit) continue;
+          chunk = ref_chunk(routes[i].key_bits, level);
+          if (!child_routes.exists(chunk)) child_routes[chunk] = 0;
+          child_routes[chunk]++;
+          if (routes[i].key_len >= child_bit + Stride) child_full[chunk] = 1'b1;
+        end
+        foreach (child_full[c]) begin
+          if (level + 1 != last || !inline_parts || !InlineLeaves || child_routes[c] > InlineSlots)
+            all_leaf = 1'b0;
         end
         count = $countones(child);
         child_base = all_leaf ? alloc_halves(level + 1, count, 1'b0) :
@@ -307,19 +388,31 @@ package gbl_image_pkg;
       node_loc[loc_name(vrf, family, level, path)] = loc;
       if (!node_row.exists(level) || !node_row[level].exists(row)) node_row[level][row] = '0;
       if (leaf) begin
-        if (child != '0) $error("image: leaf with children at level %0d", level);
-        leaf_word.internal_bitmap = internal;
-        leaf_word.result_base = ResultPtrWidth'(result_base);
+        if (child != '0 && !(use_inline && level == last))
+          $error("image: leaf with children at level %0d", level);
+        if (use_inline) begin
+          leaf_word = img_inline_leaf(inline_positions, inline_fwds);
+          inline_leaves++;
+        end else begin
+          leaf_word.internal_bitmap = internal;
+          leaf_word.result_base = ResultPtrWidth'(result_base);
+        end
         node_row[level][row] = img_put_leaf(node_row[level][row], half, leaf_word);
         row_leaf[level][row] = 1'b1;
         leaf_nodes++;
       end else begin
-        node.child_bitmap = child;
-        node.internal_bitmap = internal;
-        node.result_base = ResultPtrWidth'(result_base);
+        // With an inline prefix part the last level's child bitmap is zero
+        node.child_bitmap = (use_inline && level == last) ? '0 : child;
+        node.internal_bitmap = use_inline ? '0 : internal;
+        node.result_base = use_inline ? '0 : ResultPtrWidth'(result_base);
         node.child_base = NodePtrWidth'(child_base);
         node.child_leaf = all_leaf && child != '0 && level != last;
-        node_row[level][row] = img_node_word(node);
+        node_bits = MntDataWidth'(node);
+        if (use_inline) begin
+          node_bits = node_bits | MntDataWidth'(img_inline_leaf(inline_positions, inline_fwds));
+          inline_nodes++;
+        end
+        node_row[level][row] = img_with_parity(node_bits, RowWidth);
         row_leaf[level][row] = 1'b0;
         full_nodes++;
       end
