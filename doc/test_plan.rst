@@ -8,7 +8,8 @@ through bus-functional models of every port, and every result is compared with
 the reference model in ``dv/top/gbl_ref_pkg.sv``, which keeps routes in
 associative arrays and finds the longest match by brute force. Tables are
 loaded by raw writes built from the model's routes and groups by the image
-builder in ``dv/top/gbl_image_pkg.sv``. Every run starts from a random initial
+builder in ``dv/top/gbl_image_pkg.sv``, which can also write prefix parts in
+the inline form wherever they fit. Every run starts from a random initial
 state, with all bound checkers in ``rtl/chk/`` active.
 
 Tests are named ``bench build test`` and listed in ``dv/unit/*/tests.list`` and
@@ -51,6 +52,11 @@ bad VRF, last VRF                        top lookup_bad_vrf, lookup_last_vrf
 parity in node, leaf, result, group,     top lookup_parity_node, lookup_parity_leaf,
 bucket, next hop                         lookup_parity_result, lookup_parity_group,
                                          lookup_parity_bucket, raw_parity
+inline prefix parts in leaves and full   top lookup_inline_image
+nodes, counts 0 to 3, full-length
+entries on the last level; unused
+result words with bad parity never
+read (DR-21, DR-22)
 activity written on every hit            top lookup_activity
 CRC-32 and CRC-16 against Python         top lookup_crc, key_hash vectors
 symmetric hashing, per-VRF seeds         top lookup_symmetric, lookup_vrf_seeds
@@ -136,6 +142,34 @@ few /16s                                 route_dependent_region
 a childless node beside siblings goes    route_engine leaf_revert
 back to a leaf, or stays full when a
 sibling has children
+one node grown from one to five          top route_inline_grow
+prefixes and shrunk in random order
+(inline to array form and back), with
+position-0 prefixes, in-place modifies
+and a covering route in one pass
+the last level: three prefixes with a    top route_inline_last_level
+full-length one, then a fourth and a
+fifth (review finding DR-15)
+a child under one of several inline      top route_inline_child
+siblings turns the leaf array into full
+nodes, then a prefix added to and
+deleted from a full node's prefix part
+(DR-17)
+deletes on a full node bank all          top route_delete_full
+complete ok, deleted routes go in
+again, pool registers add up
+a bad word in the leaf or node a         top route_inline_parity
+command changes (inline, array, last
+level, IPv6): status parity, nothing
+changed, the row logged; a bad sibling
+only copied keeps its bad parity
+(DR-16)
+a prune, and right behind it a command   top route_stale_walk_parity
+whose walk passes the pruned subtree
+with a bad word in it: no parity report
+reset during an add that converts a      top route_reset_inline
+node, then an add and a lookup waiting
+in the first clock after reset (DR-26)
 =======================================  ============================================
 
 Long prefixes

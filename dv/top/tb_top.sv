@@ -158,6 +158,7 @@ module tb_top;
   `include "dv/top/tb_cmds.svh"
   `include "dv/top/tests_lookup.svh"
   `include "dv/top/tests_route.svh"
+  `include "dv/top/tests_inline.svh"
   `include "dv/top/tests_group.svh"
   `include "dv/top/tests_long.svh"
   `include "dv/top/tests_measure.svh"

@@ -149,9 +149,15 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   layout. Most such attempts in the random runs fall back, and each fallback
   costs one copy of the parent's array. A command that attempts it holds the
   next command's walk until its copy ends.
-- A stale walk runs to its end before it is repeated, so it can report a
-  parity error on a bad word that the command before it has just pruned. This
-  has been reasoned out but not tested.
+- A stale walk runs to its end before it is repeated, so it reports a parity
+  error on a bad word that the command before it has just pruned.
+  `top small route_stale_walk_parity` shows it in every round whose second
+  command walks through the bad word: `PERR_COUNT` moves and interrupt bit 2
+  is set, although both commands complete with the status the specification
+  gives them.
+- The lookup does not decode inline prefix parts yet, so
+  `top lookup_inline_image`, which loads an image with inline leaves, fails in
+  both builds.
 - A route delete needs new memory for its copy-on-write arrays, so on a full
   table a delete can complete with no space.
 - A host route is placed with one move when one will do, and otherwise by a
