@@ -159,7 +159,10 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   `top lookup_inline_image`, which loads an image with inline leaves, fails in
   both builds.
 - A route delete needs new memory for its copy-on-write arrays, so on a full
-  table a delete can complete with no space.
+  table a delete can complete with no space. `top small route_delete_full`
+  meets it in its second pass, which deletes routes one /46 after the other
+  while the level-9 bank is full: 20 of the first deletes complete with no
+  space.
 - A host route is placed with one move when one will do, and otherwise by a
   random path of at most eight moves, so a /128 can overflow to the ternary
   table while a longer path of moves exists.
