@@ -222,10 +222,12 @@ package gbl_image_pkg;
       return first;
     endfunction
 
+    // A result array starts on a word, so an array leaf's result base is even
+    // and its bit 0 never reads as the inline mark
     function int unsigned alloc_entries(input int unsigned count);
       int unsigned first;
-      first = next_entry;
-      next_entry += count;
+      first = next_entry + next_entry % 2;
+      next_entry = first + count;
       if (next_entry > 2 * ResultWords) begin
         $error("image: result memory full (%0d entries of %0d)", next_entry, 2 * ResultWords);
         overflow++;
@@ -512,6 +514,118 @@ package gbl_image_pkg;
       emit_seeds();
       emit_groups();
       emit_nexthops();
+    endfunction
+
+    // The walk of a lookup through the built words, as the trie layout gives
+    // it, independent of the placement above. Returns whether a prefix matched
+    // and its length and forwarding index.
+    function bit walk(input bit [VrfWidth-1:0] vrf, input bit family, input bit [127:0] addr,
+                      output int unsigned len, output gbl_fwd_t fwd);
+      bit [127:0] key_bits;
+      bit [MntDataWidth-1:0] row_word;
+      bit [LeafWidth-1:0] part_bits;
+      gbl_node_t node;
+      gbl_leaf_t leaf;
+      gbl_leaf_inline_t part;
+      int unsigned level;
+      int unsigned last;
+      int unsigned pad;
+      int unsigned chunk;
+      int unsigned row;
+      int unsigned half;
+      int unsigned position;
+      int unsigned below;
+      int unsigned index;
+      bit is_leaf;
+      bit hit;
+      bit part_inline;
+
+      key_bits = ref_key_bits(family, addr);
+      last = ref_last_level(family);
+      pad = ref_pad(family);
+      hit = 1'b0;
+      len = 0;
+      fwd = '0;
+      row = int'(family) * VrfCount + int'(vrf);
+      half = 0;
+      is_leaf = 1'b0;
+      for (level = 0; level <= last; level++) begin
+        row_word = (node_row.exists(level) && node_row[level].exists(row)) ? node_row[level][row] :
+            '0;
+        chunk = ref_chunk(key_bits, level);
+        if (is_leaf) begin
+          part_bits = row_word[half*HalfWidth+:LeafWidth];
+          node = '0;
+        end else begin
+          node = gbl_node_t'(row_word[NodeWidth-1:0]);
+          part_bits = img_prefix_part_low() ? row_word[LeafWidth-1:0] : '0;
+        end
+        part = gbl_leaf_inline_t'(LeafInlineWidth'(part_bits));
+        part_inline = InlineLeaves && part.is_inline && (is_leaf || img_prefix_part_low());
+
+        if (part_inline) begin
+          // The last entry whose position lies on the key's path wins
+          for (int i = 0; i < InlineSlots; i++) begin
+            if (i >= int'(part.count)) break;
+            position = part.entry[i].pos;
+            if (position >= InlineFullPos) begin
+              if (level == last && chunk == position - InlineFullPos) begin
+                hit = 1'b1;
+                len = (level + 1) * Stride - pad;
+                fwd = part.entry[i].fwd;
+              end
+            end else begin
+              for (int j = 0; j < Stride; j++) begin
+                if (position == (1 << j) - 1 + (chunk >> (Stride - j)) &&
+                    position < (2 << j) - 1) begin
+                  hit = 1'b1;
+                  len = level * Stride + j - pad;
+                  fwd = part.entry[i].fwd;
+                end
+              end
+            end
+          end
+        end else begin
+          if (is_leaf) begin
+            leaf = gbl_leaf_t'(part_bits);
+            node.internal_bitmap = leaf.internal_bitmap;
+            node.result_base = leaf.result_base;
+          end
+          for (int j = 0; j < Stride; j++) begin
+            position = (1 << j) - 1 + (chunk >> (Stride - j));
+            if (!node.internal_bitmap[position]) continue;
+            below = 0;
+            for (int p = 0; p < int'(position); p++) below += node.internal_bitmap[p];
+            index = int'(node.result_base) + below;
+            hit   = 1'b1;
+            len   = level * Stride + j - pad;
+            fwd   = entry.exists(index) ? entry[index].fwd : '0;
+          end
+          if (level == last && !is_leaf && node.child_bitmap[chunk]) begin
+            below = $countones(node.internal_bitmap);
+            for (int c = 0; c < int'(chunk); c++) below += node.child_bitmap[c];
+            index = int'(node.result_base) + below;
+            hit   = 1'b1;
+            len   = (level + 1) * Stride - pad;
+            fwd   = entry.exists(index) ? entry[index].fwd : '0;
+          end
+        end
+
+        // Next level
+        if (is_leaf || level == last || !node.child_bitmap[chunk]) break;
+        below = 0;
+        for (int c = 0; c < int'(chunk); c++) below += node.child_bitmap[c];
+        if (node.child_leaf) begin
+          row = (int'(node.child_base) + below) / 2;
+          half = (int'(node.child_base) + below) % 2;
+          is_leaf = 1'b1;
+        end else begin
+          row = int'(node.child_base) / 2 + below;
+          half = 0;
+          is_leaf = 1'b0;
+        end
+      end
+      return hit;
     endfunction
 
     // Trie and result memory in bits per trie prefix, as allocated

@@ -1306,6 +1306,31 @@ endtask
 // Lookups through an image with inline prefix parts
 // ---------------------------------------------------------------------------
 
+function automatic bit il_image_agrees(int unsigned vrf, bit family, bit [127:0] addr);
+  gbl_ref_route_t route;
+  gbl_match_src_e source;
+  int unsigned    len;
+  gbl_fwd_t       fwd;
+  bit             model_hit;
+  bit             image_hit;
+  model_hit = lk_model.longest_match(VrfWidth'(vrf), family, addr, route, source);
+  image_hit = lk_image.walk(VrfWidth'(vrf), family, addr, len, fwd);
+  if (model_hit == image_hit && (!model_hit || (route.len == len && route.fwd == fwd))) return 1'b1;
+  lk_fail($sformatf(
+          "inline image: walk of the image for VRF %0d family %0d address %032h gives hit %0d /%0d %05h, the model hit %0d /%0d %05h",
+          vrf,
+          family,
+          addr,
+          image_hit,
+          len,
+          fwd,
+          model_hit,
+          route.len,
+          route.fwd
+          ));
+  return 1'b0;
+endfunction
+
 // Sparse nodes of both families at every level, written as an image whose
 // prefix parts are inline where they fit (leaves, and full nodes when the
 // node format keeps a leaf-shaped part in its low bits). Result entries start
@@ -1317,10 +1342,12 @@ task automatic il_inline_image();
   int unsigned         kinds;
   bit                  family;
   bit          [127:0] node;
-  rt_prefix_t          taken  [$];
-  rt_prefix_t          routes [$];
+  rt_prefix_t          taken      [$];
+  rt_prefix_t          routes     [$];
   rt_prefix_t          prefix;
   logic        [ 31:0] value;
+  bit          [127:0] addr;
+  int unsigned         mismatches;
 
   lk_setup();
   lk_model_groups();
@@ -1363,6 +1390,27 @@ task automatic il_inline_image();
   else
     tb_info(
         "inline image: the node format keeps no leaf-shaped part in its low bits, so full nodes are in the array form");
+
+  // The image itself, walked by the testbench as the trie layout gives it,
+  // agrees with the model on every key the test sends and on random ones
+  mismatches = 0;
+  foreach (routes[i]) begin
+    prefix = routes[i];
+    for (int k = 0; k < 5; k++) begin
+      case (k)
+        0: addr = lk_inside(prefix.family, prefix.len, prefix.addr);
+        1: addr = prefix.addr;
+        2: addr = lk_diverge(prefix.family, prefix.len == 0 ? 0 : prefix.len - 1, prefix.addr);
+        3: addr = lk_diverge(prefix.family, prefix.len, prefix.addr);
+        default: addr = il_random_addr(prefix.family);
+      endcase
+      if (!il_image_agrees(prefix.vrf, prefix.family, addr)) mismatches++;
+    end
+  end
+  lk_check(mismatches == 0, $sformatf(
+           "inline image: the testbench's own walk of the image disagrees with the model on %0d keys",
+           mismatches
+           ));
 
   for (int pass = 0; pass < 2; pass++) begin
     if (pass == 1) begin
