@@ -54,9 +54,10 @@ bucket, next hop                         lookup_parity_result, lookup_parity_gro
                                          lookup_parity_bucket, raw_parity
 inline prefix parts in leaves and full   top lookup_inline_image
 nodes, counts 0 to 3, full-length
-entries on the last level; unused
-result words with bad parity never
-read (DR-21, DR-22)
+entries on the last level, checked by
+the testbench's own walk of the image
+first; unused result words with bad
+parity never read (DR-21, DR-22)
 activity written on every hit            top lookup_activity
 CRC-32 and CRC-16 against Python         top lookup_crc, key_hash vectors
 symmetric hashing, per-VRF seeds         top lookup_symmetric, lookup_vrf_seeds
@@ -156,8 +157,11 @@ nodes, then a prefix added to and
 deleted from a full node's prefix part
 (DR-17)
 deletes on a full node bank all          top route_delete_full
-complete ok, deleted routes go in
-again, pool registers add up
+complete ok, at random and one large
+child array after another; deleted
+routes go in again, refused adds leave
+the pools as they were, pool registers
+add up
 a bad word in the leaf or node a         top route_inline_parity
 command changes (inline, array, last
 level, IPv6): status parity, nothing
