@@ -1294,12 +1294,15 @@ task automatic body_route_reset_inline();
     lk_check(value == 0, $sformatf("reset inline: round %0d, PERR_COUNT %0d", round, value));
     vsb_report("reset inline");
 
+    // Counts start again at each reset, so these are the round's own: the new
+    // route forwards and the routes from before the reset are gone
+    lk_require(RsnNone, 4, $sformatf("reset inline, round %0d", round));
+    lk_require(RsnNoRoute, 12, $sformatf("reset inline, round %0d", round));
+
     // The next round's model starts empty
     void'(rt_op(OpRouteDelete, vrf, family, convert.len, convert.addr));
     rt_run("route of the round deleted");
   end
-  lk_require(RsnNoRoute, 30, "reset inline");
-  lk_require(RsnNone, 30, "reset inline");
 endtask
 
 // ---------------------------------------------------------------------------
