@@ -374,10 +374,9 @@ bad, the command writes nothing, frees the blocks it took, reports the row and
 completes with status parity, because the inline part would otherwise carry a
 wrong index with good parity.
 
-The engine has a parameter that turns inline writing off, and the route unit
-sets it off while the lookup pipeline of this tree does not match inline
-parts. With it off, new nodes have empty array parts, and a delete that
-empties an array part leaves it empty in place.
+The formal build's leaf has no room for an inline entry, so there the engine
+writes array parts only. New nodes then have empty array parts, and a delete
+that empties an array part leaves it empty in place.
 
 Node allocator
 --------------

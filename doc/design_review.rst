@@ -282,3 +282,130 @@ integrated. The cases marked ER came out of that review.
      - A hit cancels the move and the idle mark only; a backup rewrite goes
        ahead.
      - ``top small group_hit_cancel``, ``top small group_backup_port``
+
+Review of the memory format
+---------------------------
+
+Inline prefix parts, exact-size blocks, pools of any size and the delete
+reserve were written into the architecture first and reviewed the same way,
+by a reviewer given only the requirements and the new text. Cases DR-14 to
+DR-28 came out of that review. Where the fix is not built, the row says so and
+the README lists the gap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-14
+     - A node bank is filled until adds are refused. A delete that shrinks a
+       large child array takes the last large block, its freed array cannot
+       merge back because a small array holds its buddy, and a second such
+       delete finds no space.
+     - high
+     - A delete never allocates on a node bank. A node that loses its last
+       prefix gets an empty inline part in place and keeps its slot in the
+       parent's array. The result pool keeps a reserve, and its residual case
+       is a known issue.
+     - ``route_engine small delete_in_place``, ``top small
+       route_delete_full``, ``top small route_delete_on_full``
+   * - DR-15
+     - On the last level, an inline leaf holding a /32 gets a fourth prefix
+       and is committed as an array leaf, which cannot hold the /32, so a
+       lookup returns the shorter match.
+     - high
+     - Such a leaf becomes a full node with the full-length prefixes in its
+       child bitmap, in a copy of its parent's array.
+     - ``top small route_inline_last_level``, ``route_engine small inline``
+   * - DR-16
+     - An add rewrites an inline leaf whose entry has a flipped bit, giving
+       the bad entry fresh parity, so lookups stop trapping and misforward. A
+       flipped result base in an array leaf brought down to three frees words
+       of another array.
+     - high
+     - Every word the engine decodes is parity-checked, and a bad one stops
+       the command before any write with status parity. Words copied as they
+       are keep their bad parity.
+     - ``top small route_inline_parity``, ``route_engine small inline``
+   * - DR-17
+     - A leaf in an array of inline siblings gains a child, so the whole
+       array becomes full nodes, and every sibling needs a result array of
+       its own: up to 63 allocations in one add.
+     - medium-high
+     - A full node's low half is a prefix part laid out as a leaf, in either
+       form, so a leaf array becomes a full-node array by a plain copy.
+     - ``top small route_inline_child``, ``trie_walk small inline_leaves``
+   * - DR-18
+     - Once a delete has taken the reserve on a fragmented pool, every add
+       fails, even one of a single unit, while most of the pool is free.
+     - medium-high
+     - The reserve refuses only an add that would take or split the last
+       block of the reserve's order. Node banks have no reserve.
+     - ``node_alloc small reserve``
+   * - DR-19
+     - An add refused by the reserve fails at once, although a block in limbo
+       would let it fit one drain later.
+     - medium
+     - A refused add waits while the pool has blocks in limbo.
+     - ``node_alloc small reserve_wait``
+   * - DR-20
+     - The tail given back was sized from the order of the list the block
+       came from, not from the order after the split, so a piece went onto a
+       free list twice.
+     - medium
+     - The tail is ``2^m - n`` with ``m = ceil(log2 n)``.
+     - ``node_alloc small tail_after_split``
+   * - DR-21
+     - Zeroed unused inline entries have position 0 and match every key, so
+       a lookup returns forwarding index 0.
+     - low
+     - Only the first ``count`` entries take part in a match.
+     - ``trie_walk small inline_leaves``, ``top small lookup_inline_image``
+   * - DR-22
+     - A lookup whose best match is inline still reads a result word and
+       traps on its bad parity.
+     - medium
+     - An inline best match makes no result read.
+     - ``top small lookup_inline_image`` (bad unused result words)
+   * - DR-23
+     - A pool of a power-of-two size built from its full size hands out the
+       last unit, or leaves it as a buddy whose contents nothing writes.
+     - medium
+     - The pool is built from ``N - 1`` units, and a buddy holding unit
+       ``N - 1`` is never free, decided from the address.
+     - ``node_alloc small odd_pool``, ``node_alloc small stale_last_row``
+   * - DR-24
+     - After a list is abandoned, merges at that order only use the list
+       head until reset, so a pool fragments after one bad record.
+     - medium
+     - Not fixed. Listed in the README's known issues.
+     - ``node_alloc small bad_leftover_merge`` shows the behaviour
+   * - DR-25
+     - The formal build has no inline form and two-unit node records, so the
+       proofs never see the shipped inline logic.
+     - medium
+     - Not fixed. Listed in the README's known issues.
+     - none
+   * - DR-26
+     - A command or a lookup accepted right after reset could reach the
+       allocator before its lists are built, or an old root row.
+     - medium
+     - Already held off: the key and command ports stay not ready until
+       initialization and the list build have finished.
+     - ``top small route_reset_inline``, ``top small cmd_reset_packet``
+   * - DR-27
+     - Two commits within one lookup's walk could give a match shorter than
+       in any state.
+     - low
+     - Already prevented: every commit waits for the previous commit's drain
+       mark.
+     - ``top small route_dependent_*`` and the scoreboard's old-or-new check
+   * - DR-28
+     - The small build's sizing table did not follow its own rule.
+     - low
+     - The banks are re-sized from a measured load by one rule.
+     - ``make measure`` (``top small measure_capacity``)

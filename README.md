@@ -193,17 +193,13 @@ share wait of 95 clocks, a next-hop write's completion and a moved bucket.
   the node pools cannot allocate there; only the result pool works. Stride 2
   leaves a 3-bit internal bitmap, so the record format has to change, not the
   configuration.
-- The route unit builds the route engine with inline writing off, because
-  the lookup pipeline of this tree does not match inline prefix parts yet. So
-  the top-level tests and `make measure` run with array parts only, and the
-  inline forms are tested only by the route engine's unit bench.
 - A delete leaves its node in place, with an empty prefix part once its last
   prefix goes, and a node that loses its children to a prune stays a full
   node. No add drops empty slots when it copies an array, so the memory that
   emptied nodes hold comes back only through a prune of their range.
 - A route delete that leaves more than three prefixes in a node rebuilds the
   node's result array, so on a full result memory a delete can complete with
-  no space (with inline writing off, every delete that leaves a prefix does).
+  no space.
 - The formal build keeps array leaves only, so no proof covers the inline
   forms or their commits.
 - A host route is placed with one move when one will do, and otherwise by a
