@@ -206,6 +206,10 @@ the new owner only
 scan steps at most one per interval      top group_scan_pacing; group_engine scan_pace
 scan stopped and restarted               top group_weight_few_idle, group_scan_restart;
                                          group_engine scan_restart
+a swap leaves the scanned group no       group_engine scan_swap_end (the pass ends
+larger than the scan's offset            balanced with no further visit, the next
+                                         pass reads the new region only); checker
+                                         c_end_step
 a member command over a bucket with bad  top group_remove_parity (rebuilt bucket,
 parity                                   status parity with the log, count and
                                          interrupts, the old owner's count kept, a

@@ -2362,6 +2362,124 @@ module tb_group_engine;
     check_marks(Und, 22);
   endtask
 
+  // A swap that leaves the scanned group no larger than the scan's offset.
+  // The group has 64 buckets and ends a first pass unbalanced, and once the
+  // scan of its second pass has read bucket 20 it is swapped to 16 buckets.
+  // That pass must then end at the level's next step without a visit, and
+  // balanced, since a swap rebuilds every count. The next pass visits the
+  // new region only, in ascending order.
+  localparam int unsigned SwapEndOld = 0;
+  localparam int unsigned SwapEndNew = 64;
+  localparam int unsigned SwapEndLog2 = 4;
+  localparam int unsigned SwapEndSeen = 20;
+
+  // Overlay activity reads, which only the scan makes
+  bit          ovl_reads_on;
+  int unsigned ovl_reads    [$];
+
+  always @(posedge clk) begin
+    if (ovl_reads_on && eng_req[GrpOvlActivity].valid && !eng_req[GrpOvlActivity].we &&
+        eng_gnt[GrpOvlActivity]) begin
+      ovl_reads.push_back(int'(eng_req[GrpOvlActivity].addr));
+    end
+  end
+
+  function automatic bit model_above(int unsigned level, int unsigned g);
+    gbl_group_t  grp;
+    gbl_member_t row;
+    grp = mg(level, g);
+    for (int s = 0; s < grp.member_limit; s++) begin
+      row = mm(level, grp.member_base + s);
+      if (row.valid && row.count > row.quota) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic check_unbalanced(string when);
+    if (unbalanced != model_unbalanced()) begin
+      fail($sformatf("AGING_UNBALANCED %0d %s, expected %0d", unbalanced, when, model_unbalanced()
+           ));
+    end
+  endtask
+
+  task automatic test_scan_swap_end();
+    int unsigned passes;
+    bit          seen;
+    for (int n = 0; n < 8; n++) set_nexthop(n, n);
+    do_create(Ovl, 0, SwapEndOld, 0, 4, 6, 1'b1);
+    do_add(Ovl, 0, 0, 0, 1);
+    do_add(Ovl, 0, 1, 1, 1);
+    for (int b = 0; b < 64; b++) set_activity(Ovl, SwapEndOld + b, 1'b0);
+    for (int b = 0; b < 16; b++) set_activity(Ovl, SwapEndNew + b, b % 3 == 0);
+
+    // No bucket is idle, so slot 0 stays above its new quota
+    do_weight(Ovl, 0, 1, 3);
+    run_scan(Ovl, 0, 1, 2);
+    model_scan_pass(Ovl, 0);
+    if (!m_unbal[Ovl][0]) fail("scenario needs the first pass to end unbalanced");
+    check_group(Ovl, 0);
+    check_unbalanced("after the first pass");
+
+    // Second pass up to bucket 20, then the swap
+    ovl_reads.delete();
+    ovl_reads_on   = 1'b1;
+    passes         = pass_count(Ovl, 0);
+    aging_interval = 4;
+    waiting_for    = $sformatf("the scan's read of bucket %0d", SwapEndSeen);
+    seen           = 1'b0;
+    while (!seen) begin
+      @(posedge clk);
+      foreach (ovl_reads[i]) if (ovl_reads[i] == SwapEndOld + SwapEndSeen) seen = 1'b1;
+    end
+    waiting_for = "";
+    if (pass_count(Ovl, 0) != passes) fail("the second pass ended before the swap");
+    do_swap(Ovl, 0, SwapEndNew, SwapEndLog2);
+    ovl_reads.delete();
+    if (last_status != StOk) fail("scenario needs the swap to complete");
+    check_group(Ovl, 0);
+    if (m_unbal[Ovl][0] == model_above(Ovl, 0)) begin
+      fail("scenario needs the swap to balance the group");
+    end
+
+    // The pass ends without another visit
+    run_scan(Ovl, 0, 1, 4);
+    if (ovl_reads.size() != 0) begin
+      fail($sformatf(
+           "the scan read activity row %0d after a swap left its offset beyond the group",
+           ovl_reads[0]
+           ));
+    end
+    m_unbal[Ovl][0] = model_above(Ovl, 0);
+    check_unbalanced("after the swapped group's pass");
+    check_group(Ovl, 0);
+
+    // A full pass over the new region
+    ovl_reads.delete();
+    run_scan(Ovl, 0, 1, 2);
+    ovl_reads_on = 1'b0;
+    if (ovl_reads.size() != (1 << SwapEndLog2)) begin
+      fail($sformatf(
+           "the pass over the new region read %0d activity rows, expected %0d",
+           ovl_reads.size(),
+           1 << SwapEndLog2
+           ));
+    end
+    foreach (ovl_reads[i]) begin
+      if (ovl_reads[i] != SwapEndNew + i) begin
+        fail($sformatf(
+             "visit %0d of the new region read row %0d, expected %0d",
+             i,
+             ovl_reads[i],
+             SwapEndNew + i
+             ));
+      end
+    end
+    model_scan_pass(Ovl, 0);
+    check_group(Ovl, 0);
+    check_marks(Ovl, 0);
+    check_unbalanced("after the pass over the new region");
+  endtask
+
   // Reset in the middle of a command, then a clean start
   task automatic test_reset_mid();
     for (int n = 0; n < 8; n++) set_nexthop(n, n);
@@ -2429,6 +2547,7 @@ module tb_group_engine;
   `GBL_TB_TEST(scan_hit_timed)
   `GBL_TB_TEST(scan_member_stream)
   `GBL_TB_TEST(scan_entry_stream)
+  `GBL_TB_TEST(scan_swap_end)
 `ifdef GBL_TB_ONLY
   `include "tb_only.svh"
 `endif
@@ -2455,6 +2574,7 @@ module tb_group_engine;
         "scan_member_stream": return 371_000;
         "scan_pace": return 184_000;
         "scan_restart": return 306_000;
+        "scan_swap_end": return 156_000;
         default: return 912_000;
       endcase
     end
@@ -2483,6 +2603,7 @@ module tb_group_engine;
       "scan_hit_timed": return 106_000;
       "scan_member_stream": return 63_000;
       "scan_entry_stream": return 64_000;
+      "scan_swap_end": return 24_000;
       default: return 784_000;
     endcase
   endfunction
@@ -2517,6 +2638,7 @@ module tb_group_engine;
     report_mark      = 1'b0;
     report_time      = TimeBefore;
     report_row       = 0;
+    ovl_reads_on     = 1'b0;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TRACE=%d", trace_on)) trace_on = 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "create_delete";
