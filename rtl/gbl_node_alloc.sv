@@ -8,16 +8,27 @@
 // of blocks that were never published skips limbo. The pools' usage counters
 // on pool_stat_o show each step a clock after it is taken.
 //
+// Blocks. A request asks for a number of units and gets the first units of
+// the smallest free block that holds them, split as far as the order that
+// holds them; the rest of that block goes back onto the lists as its aligned
+// power-of-two pieces. A free of n units frees the aligned pieces of n. Each
+// pool is built as the binary decomposition of its size below its reserved
+// last unit, and keeps a reserve: a request without the reserve bit may not
+// take the last free block of the order of the pool's largest array.
+//
 // Free records. A free block's first unit holds a tag, its order and the prev
-// and next links of its order's list; a null link is all ones. A node record
-// is a leaf-form half row whose result base field is all ones (the tag), with
-// the order, prev and next links in the internal bitmap field and its own
-// parity on top. A result record has entry 0 reserved bit set (the tag), prev
-// in entry 0, next in entry 1, entry 1 reserved bit set for order 0, and for
-// order 1 and up a second word with entry 0 reserved bit set and the order in
-// its low bits. The last unit of every pool, result pool included, is never
-// handed out, so an all-ones link is never a block and no live node row can
-// carry the tag. Handing out a block clears its first unit.
+// and next links of its order's list; a null link is all ones and a link is as
+// wide as the pool's unit address. A node record is a leaf-form half row whose
+// result base field is all ones (the tag), with the order, prev and next links
+// in the internal bitmap field and its own parity on top. Where that field is
+// too narrow, the record takes the block's whole first row, with the links
+// counted in rows, and the pool hands out only whole rows. A result record has
+// entry 0 reserved bit set (the tag), prev in entry 0, next in entry 1, entry 1
+// reserved bit set for order 0, and for order 1 and up a second word with entry
+// 0 reserved bit set and the order in its low bits. The last unit of every
+// pool, result pool included, is never handed out, so an all-ones link is never
+// a block and no live node row can carry the tag. Handing out a block clears
+// its first unit.
 //
 // Bad records. Every record or link read is parity checked, and a record read
 // through a list must also carry the tag, the list's order and links that
@@ -34,20 +45,24 @@
 // list head, because nothing tells a block left behind from a member of the
 // refilled list. The blocks left behind stay leaked until reset.
 //
-// Access bounds, with M the pool's log2 unit count, k the order asked or
-// freed and j the order found. An allocation takes one read and at most
-// 2 * (j - k) + 1 writes, plus one read for each list it abandons (at most M).
-// A free takes, for each order it merges through, at most two buddy reads and
-// two reads and two writes to unlink the buddy. At its final order it takes
-// at most two buddy reads, two reads of the buddy's neighbours, one read and
-// one write of the old head and two writes of its own record: at most
-// 6 * (M - 1 - k) + 8 accesses in the result pool. Node records are one word,
-// so a node free takes at most 5 * (M - 1 - k) + 6.
+// Access bounds, with M the pool's log2 unit count, k the order asked and j
+// the order found. An allocation takes one read and at most 2 * (j - k) + 1
+// writes, plus one read for each list it abandons (at most M), and then for
+// each tail piece at most two reads and three writes (a read of its own row for
+// an order-0 node piece, a read and a write of the old list head, and its
+// record, two words in the result pool). A free piece of order k takes, for
+// each order it merges through, at most two buddy reads, two reads and two
+// writes to unlink the buddy and one write to clear it. At its final order it
+// takes at most two buddy reads, two reads of the buddy's neighbours, one read
+// and one write of the old head and two writes of its own record: at most
+// 7 * (M - 1 - k) + 8 accesses in the result pool. Node records are one word,
+// so a node free piece takes at most 6 * (M - 1 - k) + 6.
 module gbl_node_alloc
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
 #(
-    parameter int unsigned LimboDepth = 32
+    parameter int unsigned                       LimboDepth = 32,
+    parameter logic        [PoolCount-1:0][31:0] PoolUnits  = gbl_pool_units_all()
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -78,7 +93,7 @@ module gbl_node_alloc
   typedef struct packed {
     logic [PoolIdWidth-1:0]     pool;
     logic [PoolAddrWidth-1:0]   base;
-    logic [OrderWidth-1:0]      order;
+    logic [UnitsWidth-1:0]      unit_count;
     logic [DrainCountWidth-1:0] mark;
   } limbo_entry_t;
 
@@ -111,7 +126,7 @@ module gbl_node_alloc
   logic           [PoolCount-1:0]                    pool_free_valid;
   logic           [PoolCount-1:0]                    pool_free_ready;
   logic           [PoolCount-1:0][PoolAddrWidth-1:0] pool_free_base;
-  logic           [PoolCount-1:0][   OrderWidth-1:0] pool_free_order;
+  logic           [PoolCount-1:0][   UnitsWidth-1:0] pool_free_units;
   logic           [PoolCount-1:0]                    pool_limbo_pending;
   logic           [PoolCount-1:0]                    pool_perr_valid;
   logic           [PoolCount-1:0][ MntAddrWidth-1:0] pool_perr_addr;
@@ -119,7 +134,8 @@ module gbl_node_alloc
 
   for (genvar pool = 0; pool < PoolCount; pool++) begin : g_pool
     gbl_node_alloc_pool #(
-        .Pool(pool)
+        .Pool (pool),
+        .Units(PoolUnits[pool])
     ) u_pool (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
@@ -127,14 +143,15 @@ module gbl_node_alloc
         .built_o        (pool_built[pool]),
         .alloc_valid_i  (pool_alloc_valid[pool]),
         .alloc_ready_o  (pool_alloc_ready[pool]),
-        .alloc_order_i  (alloc_req_i.order),
+        .alloc_units_i  (alloc_req_i.unit_count),
+        .alloc_reserve_i(alloc_req_i.reserve),
         .rsp_valid_o    (pool_rsp_valid[pool]),
         .rsp_o          (pool_rsp[pool]),
         .rsp_ack_i      (pool_rsp_ack[pool]),
         .free_valid_i   (pool_free_valid[pool]),
         .free_ready_o   (pool_free_ready[pool]),
         .free_base_i    (pool_free_base[pool]),
-        .free_order_i   (pool_free_order[pool]),
+        .free_units_i   (pool_free_units[pool]),
         .limbo_pending_i(pool_limbo_pending[pool]),
         .mnt_req_o      (mnt_req_o[pool]),
         .mnt_lock_o     (mnt_lock_o[pool]),
@@ -284,16 +301,16 @@ module gbl_node_alloc
   always_comb begin
     pool_free_valid = '0;
     pool_free_base  = '0;
-    pool_free_order = '0;
+    pool_free_units = '0;
     if (limbo_pop) begin
       pool_free_valid[limbo_head.pool] = 1'b1;
       pool_free_base[limbo_head.pool]  = limbo_head.base;
-      pool_free_order[limbo_head.pool] = limbo_head.order;
+      pool_free_units[limbo_head.pool] = limbo_head.unit_count;
     end
     if (free_direct) begin
       pool_free_valid[free_i.pool] = 1'b1;
       pool_free_base[free_i.pool]  = free_i.base;
-      pool_free_order[free_i.pool] = free_i.order;
+      pool_free_units[free_i.pool] = free_i.unit_count;
     end
   end
 
@@ -324,7 +341,7 @@ module gbl_node_alloc
       limbo_q[limbo_wr_q] <= '{
           pool: free_i.pool,
           base: free_i.base,
-          order: free_i.order,
+          unit_count: free_i.unit_count,
           mark: free_i.mark
       };
     end

@@ -16,7 +16,8 @@ package gbl_node_alloc_pkg;
     SeqUnlinkWrite,
     SeqInsertRead,
     SeqInsertCheck,
-    SeqInsertWrite
+    SeqInsertWrite,
+    SeqTailStep
   } gbl_alloc_seq_e;
 
   typedef enum logic [1:0] {
@@ -32,9 +33,9 @@ package gbl_node_alloc_pkg;
     logic [OrderWidth-1:0]    order;
     logic [PoolAddrWidth-1:0] blocks;
     logic                     granted;
-    logic [OrderWidth-1:0]    grant_order;
+    logic [UnitsWidth:0]      grant_units;
     logic                     returned;
-    logic [OrderWidth-1:0]    return_order;
+    logic [UnitsWidth:0]      return_units;
   } gbl_alloc_stat_step_t;
 
   // Record checks of the words read, registered for the decision a clock later
@@ -52,5 +53,33 @@ package gbl_node_alloc_pkg;
     logic next_perr;
     logic head_record_ok;
   } gbl_alloc_check_t;
+
+  // Pool geometry. A link is as wide as the pool's unit address. A node record
+  // that does not fit a leaf's internal bitmap spans the block's first two
+  // units, and such a pool hands out only blocks of an even number of units.
+  function automatic int unsigned gbl_alloc_link_width(input int unsigned unit_count);
+    return $clog2(unit_count);
+  endfunction
+
+  function automatic bit gbl_alloc_pair(input int unsigned pool, input int unsigned unit_count);
+    if (pool == PoolResult) return 1'b0;
+    return InternalBits < OrderWidth + 2 * gbl_alloc_link_width(unit_count);
+  endfunction
+
+  // Units a block takes, rounded up to whole rows where the record spans two
+  function automatic logic [UnitsWidth:0] gbl_alloc_round(input bit pair,
+                                                          input logic [UnitsWidth:0] unit_count);
+    return pair ? unit_count + (UnitsWidth + 1)'(unit_count[0]) : unit_count;
+  endfunction
+
+  // Smallest order whose block holds the units
+  function automatic logic [OrderWidth-1:0] gbl_alloc_order(input logic [UnitsWidth:0] unit_count);
+    logic [OrderWidth-1:0] order;
+    order = '0;
+    for (int unsigned k = 1; k <= UnitsWidth; k++) begin
+      if (32'(unit_count) > (32'(1) << (k - 1))) order = OrderWidth'(k);
+    end
+    return order;
+  endfunction
 
 endpackage

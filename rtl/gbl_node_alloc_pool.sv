@@ -3,18 +3,20 @@
 // We keep one doubly linked free list per order, threaded through the first
 // unit of every free block in the pool's own table, with the heads and block
 // counts in flops. One operation runs at a time on the table (the initial list
-// build, an allocation, or a free with its buddy merges), and its accesses are
-// issued back to back wherever they do not depend on a read.
-// A list head may carry a stale prev link, because the head is known from the
-// flops; every other member's prev link is exact. The table requests and the
-// record checks are formed in gbl_node_alloc_port, and the usage counters and
-// the bad record report are kept in gbl_node_alloc_report.
+// build, an allocation with its tail give-back, or one piece of a free with its
+// buddy merges), and its accesses are issued back to back wherever they do not
+// depend on a read. A list head may carry a stale prev link, because the head
+// is known from the flops; every other member's prev link is exact. The table
+// requests and the record checks are formed in gbl_node_alloc_port, the request
+// slots and block pieces are kept in gbl_node_alloc_slot, and the usage
+// counters and the bad record report in gbl_node_alloc_report.
 module gbl_node_alloc_pool
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
   import gbl_node_alloc_pkg::*;
 #(
-    parameter int unsigned Pool = 0
+    parameter int unsigned Pool  = 0,
+    parameter int unsigned Units = gbl_pool_units(Pool)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -22,16 +24,15 @@ module gbl_node_alloc_pool
     output logic built_o,
     input logic alloc_valid_i,
     output logic alloc_ready_o,
-    input logic [OrderWidth-1:0] alloc_order_i,
+    input logic [UnitsWidth-1:0] alloc_units_i,
+    input logic alloc_reserve_i,
     output logic rsp_valid_o,
     output gbl_alloc_rsp_t rsp_o,
     input logic rsp_ack_i,
     input logic free_valid_i,
     output logic free_ready_o,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [PoolAddrWidth-1:0] free_base_i,  // bits above the pool's size are zero
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic [OrderWidth-1:0] free_order_i,
+    input logic [PoolAddrWidth-1:0] free_base_i,
+    input logic [UnitsWidth-1:0] free_units_i,
     input logic limbo_pending_i,
     output gbl_mnt_req_t mnt_req_o,
     output logic mnt_lock_o,
@@ -44,9 +45,14 @@ module gbl_node_alloc_pool
 );
 
   localparam bit IsResult = (Pool == PoolResult);
-  localparam int unsigned Units = gbl_pool_units(Pool);
   localparam int unsigned UnitBits = $clog2(Units);
-  localparam int unsigned LinkWidth = IsResult ? FwdWidth : PoolAddrWidth;
+  localparam int unsigned LinkWidth = gbl_alloc_link_width(Units);
+  localparam bit Pair = gbl_alloc_pair(Pool, Units);
+  localparam int unsigned MinOrder = Pair ? 1 : 0;
+  localparam int unsigned Usable = Units - (1 << MinOrder);
+  localparam int unsigned TopOrder = $clog2(Usable + 1) - 1;
+  localparam int unsigned LargestWanted = IsResult ? Stride : Stride + 1;
+  localparam int unsigned LargestOrder = (LargestWanted < TopOrder) ? LargestWanted : TopOrder;
   localparam int unsigned StepWidth = 2;
   localparam int unsigned OrderIdxWidth = (UnitBits > 1) ? $clog2(UnitBits) : 1;
 
@@ -56,12 +62,22 @@ module gbl_node_alloc_pool
   typedef logic [LinkWidth-1:0] link_t;
   typedef gbl_alloc_stat_step_t stat_step_t;
 
-  localparam unit_t ReservedUnit = '1;
   localparam link_t NullLink = '1;
 
-  // Buddy addresses flip one bit, so a pool must hold a power of two of units
-  if ((Units & (Units - 1)) != 0 || Units < 2) begin : g_units_check
-    $error("pool %0d holds %0d units, which is not a power of two", Pool, Units);
+  // Free records must fit the pool's units, and the links name every unit
+  if (Units < 4 || Units > 2 ** PoolAddrWidth) begin : g_units_check
+    $error("pool %0d holds %0d units, outside 4 to %0d", Pool, Units, 2 ** PoolAddrWidth);
+  end
+  if (IsResult && LinkWidth > FwdWidth) begin : g_result_record_check
+    $error(
+        "result pool of %0d words: its free record holds links of at most %0d bits", Units, FwdWidth
+    );
+  end
+  if (Pair && ((InternalBits + LeafWidth < OrderWidth + 2 * (LinkWidth - 1)) || (Units % 2 != 0)))
+      begin : g_node_record_check
+    $error(
+        "node pool %0d of %0d units: its free record fits neither one nor two units", Pool, Units
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -90,10 +106,10 @@ module gbl_node_alloc_pool
   gbl_alloc_seq_e                    state_d;
   logic                              built_q;
   logic                              built_d;
-  unit_t                             head_q          [UnitBits];
-  unit_t                             head_d          [UnitBits];
-  unit_t                             count_q         [UnitBits];
-  unit_t                             count_d         [UnitBits];
+  unit_t                             head_q            [UnitBits];
+  unit_t                             head_d            [UnitBits];
+  unit_t                             count_q           [UnitBits];
+  unit_t                             count_d           [UnitBits];
   logic           [    UnitBits-1:0] list_valid_q;
   logic           [    UnitBits-1:0] list_valid_d;
   logic           [    UnitBits-1:0] stray_q;
@@ -111,9 +127,8 @@ module gbl_node_alloc_pool
   logic           [   StepWidth-1:0] step_d;
   logic           [             1:0] rd_issued_q;
   logic           [             1:0] rd_issued_d;
-  word_t                             keep_row_q;
-  word_t                             keep_row_d;
   logic                              keep_row_load;
+  logic                              keep_row_read;
   unit_t                             prev_q;
   unit_t                             prev_d;
   logic                              next_valid_q;
@@ -125,19 +140,24 @@ module gbl_node_alloc_pool
   logic                              prefer_free_q;
   logic                              prefer_free_d;
 
-  logic                              alloc_busy_q;
-  order_t                            alloc_order_q;
-  logic                              rsp_valid_q;
-  logic                              rsp_valid_d;
-  logic                              rsp_ok_q;
-  logic                              rsp_ok_d;
-  unit_t                             rsp_base_q;
-  unit_t                             rsp_base_d;
+  logic           [    UnitsWidth:0] alloc_units;
+  logic                              alloc_bad;
+  logic                              rsp_grant;
+  logic                              rsp_refuse;
 
-  logic                              free_valid_q;
+  logic                              free_valid;
   logic                              free_take;
-  unit_t                             free_base_q;
-  order_t                            free_order_q;
+  unit_t                             free_base;
+  order_t                            free_order;
+  logic           [    UnitsWidth:0] free_return_units;
+
+  logic                              tail_q;
+  logic                              tail_d;
+  logic                              tail_load;
+  logic                              tail_take;
+  logic                              tail_left;
+  unit_t                             tail_base;
+  order_t                            tail_order;
 
   logic                              perr_valid;
   logic                              perr_raise;
@@ -151,8 +171,10 @@ module gbl_node_alloc_pool
 
   unit_t                             order_bit;
   unit_t                             buddy;
-  logic                              buddy_reserved;
+  logic                              buddy_off_end;
   unit_t                             build_base;
+  logic                              build_more;
+  order_t                            build_next;
   unit_t                             split_unit;
   order_t                            split_lowest;
   unit_t                             head_of_order;
@@ -160,45 +182,36 @@ module gbl_node_alloc_pool
   unit_t                             count_of_order;
   logic                              rd_done;
   logic                              check_go;
-  logic                              check_settled_q;
-  logic           [    UnitBits-1:0] search_hits;
+  logic                              check_settled;
   logic                              search_found;
+  order_t                            alloc_order;
   order_t                            search_order;
   logic                              alloc_live;
+  logic                              reserve_short;
+  logic           [    UnitBits-1:0] list_single;
 
-  assign order_bit      = order_mask(op_order_q) + unit_t'(1);
-  assign buddy          = op_base_q ^ order_bit;
-  assign buddy_reserved = (buddy | order_mask(op_order_q)) == ReservedUnit;
-  assign build_base     = unit_t'({UnitBits{1'b1}} << (split_order_q + order_t'(1)));
-  assign split_unit     = op_base_q | (order_mask(split_order_q) + unit_t'(1));
-  assign split_lowest   = (!IsResult && (op_target_q == '0)) ? order_t'(1) : op_target_q;
-  assign head_of_order  = head_q[order_idx(op_order_q)];
-  assign list_of_order  = list_valid_q[order_idx(op_order_q)];
+  assign order_bit = order_mask(op_order_q) + unit_t'(1);
+  assign buddy = op_base_q ^ order_bit;
+  assign buddy_off_end = (UnitBits + 1)'(buddy | order_mask(op_order_q)) >= (UnitBits + 1)'(Usable);
+  assign split_unit = op_base_q | (order_mask(split_order_q) + unit_t'(1));
+  assign split_lowest = (!IsResult && !Pair && (op_target_q == '0)) ? order_t'(1) : op_target_q;
+  assign head_of_order = head_q[order_idx(op_order_q)];
+  assign list_of_order = list_valid_q[order_idx(op_order_q)];
   assign count_of_order = count_q[order_idx(op_order_q)];
-  assign check_go       = rd_done && check_settled_q && !perr_valid;
-  assign alloc_live     = alloc_busy_q && !rsp_valid_q;
+  assign check_go = rd_done && check_settled && !perr_valid;
 
-  // Smallest listed order at or above the request
   always_comb begin
-    search_hits  = '0;
-    search_order = '0;
     for (int order = 0; order < UnitBits; order++) begin
-      search_hits[order] = list_valid_q[order] && (order_t'(order) >= alloc_order_q);
-    end
-    for (int order = UnitBits - 1; order >= 0; order--) begin
-      if (search_hits[order]) search_order = order_t'(order);
+      list_single[order] = list_valid_q[order] && (count_q[order] == unit_t'(1));
     end
   end
 
-  assign search_found = search_hits != '0;
 
   // ---------------------------------------------------------------------------
   // Table requests and record checks
   // ---------------------------------------------------------------------------
 
   gbl_mnt_req_t     req;
-  logic             req_valid_q;
-  word_t            rd_first;
   logic             req_lock;
   logic             req_last;
   logic             req_grant;
@@ -208,19 +221,23 @@ module gbl_node_alloc_pool
   gbl_alloc_check_t check;
 
   gbl_node_alloc_port #(
-      .Pool(Pool)
+      .Pool (Pool),
+      .Units(Units)
   ) u_port (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .init_done_i     (init_done_i),
       .state_i         (state_q),
-      .req_valid_i     (req_valid_q),
+      .state_next_i    (state_d),
       .step_i          (step_q),
       .op_base_i       (op_base_q),
       .op_order_i      (op_order_q),
       .op_target_i     (op_target_q),
       .op_mask_i       (order_mask(op_order_q)),
       .buddy_i         (buddy),
-      .build_base_i    (build_base),
+      .build_base_o    (build_base),
+      .build_more_o    (build_more),
+      .build_next_o    (build_next),
       .split_unit_i    (split_unit),
       .split_order_i   (split_order_q),
       .split_clear_i   (split_clear_q),
@@ -231,12 +248,13 @@ module gbl_node_alloc_pool
       .list_i          (list_of_order),
       .stray_i         (stray_q[order_idx(op_order_q)]),
       .count_i         (count_of_order),
-      .keep_row_i      (keep_row_q),
+      .keep_row_load_i (keep_row_load),
+      .keep_row_read_i (keep_row_read),
       .mnt_rsp_i       (mnt_rsp_i),
       .rd_issued_i     (rd_issued_q),
       .rd_issued_next_i(rd_issued_d),
       .rd_done_o       (rd_done),
-      .rd_first_o      (rd_first),
+      .check_settled_o (check_settled),
       .mnt_req_o       (req),
       .req_lock_o      (req_lock),
       .req_last_o      (req_last),
@@ -244,21 +262,6 @@ module gbl_node_alloc_pool
       .first_next_o    (first_next),
       .check_o         (check)
   );
-
-  // The request valid leaves from a flop, because the share's grant to the
-  // engine waits on it. The initial build asks once the tables are clear.
-  function automatic logic state_requests(input gbl_alloc_seq_e state);
-    return state inside {SeqPopRead, SeqSplit, SeqBuddyRead, SeqUnlinkRead, SeqUnlinkWrite,
-        SeqInsertRead, SeqInsertWrite};
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-    end else begin
-      req_valid_q <= state_requests(state_d) || ((state_d == SeqBuild) && init_done_i);
-    end
-  end
 
   assign req_we    = req.we;
   assign req_grant = req.valid && mnt_gnt_i;
@@ -272,8 +275,8 @@ module gbl_node_alloc_pool
   // ---------------------------------------------------------------------------
 
   // Entry into a free step at the current block and order
-  function automatic gbl_alloc_seq_e free_step_state(input logic reserved, input logic listed);
-    if (!reserved) return SeqBuddyRead;
+  function automatic gbl_alloc_seq_e free_step_state(input logic off_end, input logic listed);
+    if (!off_end) return SeqBuddyRead;
     return listed ? SeqInsertRead : SeqInsertWrite;
   endfunction
 
@@ -283,9 +286,9 @@ module gbl_node_alloc_pool
           order: op_order_q,
           blocks: PoolAddrWidth'(1),
           granted: 1'b0,
-          grant_order: op_target_q,
+          grant_units: alloc_units,
           returned: free_valid_i && free_ready_o,
-          return_order: free_order_i
+          return_units: free_return_units
       };
 
   always_comb begin
@@ -301,18 +304,20 @@ module gbl_node_alloc_pool
     split_clear_d = split_clear_q;
     step_d        = step_q;
     rd_issued_d   = rd_issued_q;
-    keep_row_d    = '0;
     keep_row_load = 1'b0;
+    keep_row_read = 1'b0;
     prev_d        = prev_q;
     next_valid_d  = next_valid_q;
     next_d        = next_q;
     lock_d        = lock_q;
     prefer_free_d = prefer_free_q;
-    rsp_valid_d   = rsp_valid_q;
-    rsp_ok_d      = rsp_ok_q;
-    rsp_base_d    = rsp_base_q;
+    rsp_grant     = 1'b0;
+    rsp_refuse    = 1'b0;
     stat_step_d   = stat_step_idle;
     free_take     = 1'b0;
+    tail_d        = tail_q;
+    tail_load     = 1'b0;
+    tail_take     = 1'b0;
     perr_raise    = 1'b0;
     perr_row      = '0;
 
@@ -331,11 +336,11 @@ module gbl_node_alloc_pool
           stat_step_d.kind                       = StatFreeUp;
           stat_step_d.order                      = split_order_q;
           step_d                                 = '0;
-          if (split_order_q == '0) begin
+          if (!build_more) begin
             built_d = 1'b1;
             state_d = SeqIdle;
           end else begin
-            split_order_d = split_order_q - order_t'(1);
+            split_order_d = build_next;
           end
         end
       end
@@ -343,27 +348,24 @@ module gbl_node_alloc_pool
       SeqIdle: begin
         step_d      = '0;
         rd_issued_d = '0;
-        if (alloc_live && (32'(alloc_order_q) >= UnitBits)) begin
-          rsp_valid_d = 1'b1;
-          rsp_ok_d    = 1'b0;
-          rsp_base_d  = '0;
-        end else if (alloc_live && search_found && !(free_valid_q && prefer_free_q)) begin
+        if (alloc_live && alloc_bad) begin
+          rsp_refuse = 1'b1;
+        end else if (alloc_live && search_found && !reserve_short
+            && !(free_valid && prefer_free_q)) begin
           op_base_d     = head_q[order_idx(search_order)];
           op_order_d    = search_order;
-          op_target_d   = alloc_order_q;
+          op_target_d   = alloc_order;
           prefer_free_d = 1'b1;
           state_d       = SeqPopRead;
-        end else if (free_valid_q) begin
+        end else if (free_valid) begin
           free_take     = 1'b1;
-          op_base_d     = free_base_q;
-          op_order_d    = free_order_q;
+          op_base_d     = free_base;
+          op_order_d    = free_order;
           keep_row_load = 1'b1;
           prefer_free_d = 1'b0;
           state_d       = SeqFreeStep;
-        end else if (alloc_live && !search_found && !limbo_pending_i) begin
-          rsp_valid_d = 1'b1;
-          rsp_ok_d    = 1'b0;
-          rsp_base_d  = '0;
+        end else if (alloc_live && (!search_found || reserve_short) && !limbo_pending_i) begin
+          rsp_refuse = 1'b1;
         end
       end
 
@@ -408,19 +410,19 @@ module gbl_node_alloc_pool
             if (split_order_q == split_lowest) split_clear_d = 1'b1;
             else split_order_d = split_order_q - order_t'(1);
           end else begin
-            if (!IsResult && (op_target_q == '0) && (op_order_q != '0)) begin
+            if (!IsResult && !Pair && (op_target_q == '0) && (op_order_q != '0)) begin
               head_d[0]         = op_base_q | unit_t'(1);
               count_d[0]        = unit_t'(1);
               list_valid_d[0]   = 1'b1;
               stat_step_d.kind  = StatFreeUp;
               stat_step_d.order = '0;
             end
-            rsp_valid_d         = 1'b1;
-            rsp_ok_d            = 1'b1;
-            rsp_base_d          = op_base_q;
+            rsp_grant           = 1'b1;
             stat_step_d.granted = 1'b1;
             lock_d              = 1'b0;
-            state_d             = SeqIdle;
+            tail_load           = 1'b1;
+            tail_d              = 32'(alloc_units) != (32'(1) << op_target_q);
+            state_d             = tail_d ? SeqTailStep : SeqIdle;
           end
         end
       end
@@ -428,8 +430,8 @@ module gbl_node_alloc_pool
       SeqFreeStep: begin
         step_d      = '0;
         rd_issued_d = '0;
-        state_d     = free_step_state(buddy_reserved, list_of_order);
-        if (buddy_reserved && !list_of_order) begin
+        state_d     = free_step_state(buddy_off_end, list_of_order);
+        if (buddy_off_end && !list_of_order) begin
           next_valid_d = 1'b0;
           step_d       = 2'd1;
         end
@@ -443,9 +445,17 @@ module gbl_node_alloc_pool
         if (check_go) begin
           step_d        = '0;
           rd_issued_d   = '0;
-          keep_row_d    = rd_first;
+          keep_row_read = 1'b1;
           keep_row_load = 1'b1;
-          if (!check.buddy_member) begin
+          if (tail_q) begin
+            // A tail piece's buddy lies in the block just handed out. The read
+            // only keeps that live half for the record's write.
+            state_d = list_of_order ? SeqInsertRead : SeqInsertWrite;
+            if (!list_of_order) begin
+              next_valid_d = 1'b0;
+              step_d       = 2'd1;
+            end
+          end else if (!check.buddy_member) begin
             // Live or unreadable buddy: the block goes on its own list
             if (check.buddy_perr_first || check.buddy_perr_second) begin
               perr_raise = 1'b1;
@@ -457,15 +467,10 @@ module gbl_node_alloc_pool
               step_d       = 2'd1;
             end
           end else if (check.buddy_links_ok && list_of_order && check.head_is_buddy) begin
-            head_d[order_idx(op_order_q)] = unit_t'(first_next);
+            head_d[order_idx(op_order_q)]       = unit_t'(first_next);
             list_valid_d[order_idx(op_order_q)] = first_next != NullLink;
-            count_d[order_idx(op_order_q)] = (count_of_order == '0) ? '0 :
-                count_of_order - unit_t'(1);
-            stat_step_d.kind = StatFreeDown;
-            op_base_d = op_base_q & ~order_bit;
-            op_order_d = op_order_q + order_t'(1);
-            lock_d = 1'b0;
-            state_d = SeqFreeStep;
+            step_d                              = 2'd2;
+            state_d                             = SeqUnlinkWrite;
           end else if (check.buddy_links_ok && check.buddy_shape_ok) begin
             prev_d       = first_prev;
             next_valid_d = first_next != NullLink;
@@ -513,7 +518,11 @@ module gbl_node_alloc_pool
         end
       end
 
+      // Neighbours skip the buddy, then the buddy's record is cleared. A record
+      // left behind could sit inside a live block of an exact size, where a
+      // later free would read it as a buddy.
       SeqUnlinkWrite: begin
+        if (req_grant && (step_q == '0) && !next_valid_q) step_d = 2'd2;
         if (req_grant && req_last) begin
           count_d[order_idx(op_order_q)] = (count_of_order == '0) ? '0 :
               count_of_order - unit_t'(1);
@@ -558,7 +567,28 @@ module gbl_node_alloc_pool
           count_d[order_idx(op_order_q)] = list_of_order ? count_of_order + unit_t'(1) : unit_t'(1);
           stat_step_d.kind = StatFreeUp;
           lock_d = 1'b0;
-          state_d = SeqIdle;
+          tail_d = tail_q && tail_left;
+          state_d = tail_d ? SeqTailStep : SeqIdle;
+        end
+      end
+
+      // Next tail piece. Its buddy is handed out, so it goes straight onto its
+      // list, except that an order-0 node piece first reads its row under the
+      // lock to keep the other half.
+      SeqTailStep: begin
+        step_d      = '0;
+        rd_issued_d = '0;
+        tail_take   = 1'b1;
+        op_base_d   = tail_base;
+        op_order_d  = tail_order;
+        if (!IsResult && !Pair && (tail_order == '0)) begin
+          state_d = SeqBuddyRead;
+        end else if (list_valid_q[order_idx(tail_order)]) begin
+          state_d = SeqInsertRead;
+        end else begin
+          next_valid_d = 1'b0;
+          step_d       = 2'd1;
+          state_d      = SeqInsertWrite;
         end
       end
 
@@ -578,7 +608,7 @@ module gbl_node_alloc_pool
       op_base_q     <= '0;
       op_order_q    <= '0;
       op_target_q   <= '0;
-      split_order_q <= order_t'(UnitBits - 1);
+      split_order_q <= order_t'(TopOrder);
       split_clear_q <= 1'b0;
       step_q        <= '0;
       rd_issued_q   <= '0;
@@ -587,9 +617,7 @@ module gbl_node_alloc_pool
       next_q        <= '0;
       lock_q        <= 1'b0;
       prefer_free_q <= 1'b0;
-      rsp_valid_q   <= 1'b0;
-      rsp_ok_q      <= 1'b0;
-      rsp_base_q    <= '0;
+      tail_q        <= 1'b0;
     end else begin
       state_q       <= state_d;
       built_q       <= built_d;
@@ -606,19 +634,7 @@ module gbl_node_alloc_pool
       next_q        <= next_d;
       lock_q        <= lock_d;
       prefer_free_q <= prefer_free_d;
-      rsp_valid_q   <= rsp_ack_i ? 1'b0 : rsp_valid_d;
-      rsp_ok_q      <= rsp_ok_d;
-      rsp_base_q    <= rsp_base_d;
-    end
-  end
-
-  // Set once the words of a check have been in for a clock in the same state,
-  // so that the registered checks describe them
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_settled_q <= 1'b0;
-    end else begin
-      check_settled_q <= rd_done && (state_d == state_q);
+      tail_q        <= tail_d;
     end
   end
 
@@ -646,50 +662,52 @@ module gbl_node_alloc_pool
     end
   end
 
-  // Row kept for an order-0 record write
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      keep_row_q <= '0;
-    end else if (keep_row_load) begin
-      keep_row_q <= keep_row_d;
-    end
-  end
 
-  // Allocation slot: busy from acceptance until the response is taken
-  assign alloc_ready_o = built_q && !alloc_busy_q;
+  gbl_node_alloc_slot #(
+      .UnitBits    (UnitBits),
+      .Pair        (Pair),
+      .LargestOrder(LargestOrder),
+      .Reserve     (IsResult)
+  ) u_slot (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .built_i            (built_q),
+      .list_valid_i       (list_valid_q),
+      .list_single_i      (list_single),
+      .search_found_o     (search_found),
+      .search_order_o     (search_order),
+      .reserve_short_o    (reserve_short),
+      .alloc_valid_i      (alloc_valid_i),
+      .alloc_ready_o      (alloc_ready_o),
+      .alloc_units_i      (alloc_units_i),
+      .alloc_reserve_i    (alloc_reserve_i),
+      .rsp_ack_i          (rsp_ack_i),
+      .alloc_live_o       (alloc_live),
+      .rsp_grant_i        (rsp_grant),
+      .rsp_refuse_i       (rsp_refuse),
+      .rsp_base_i         (op_base_q),
+      .rsp_valid_o        (rsp_valid_o),
+      .rsp_o              (rsp_o),
+      .alloc_units_o      (alloc_units),
+      .alloc_order_o      (alloc_order),
+      .alloc_bad_o        (alloc_bad),
+      .free_valid_i       (free_valid_i),
+      .free_ready_o       (free_ready_o),
+      .free_base_i        (free_base_i),
+      .free_units_i       (free_units_i),
+      .free_return_units_o(free_return_units),
+      .free_piece_valid_o (free_valid),
+      .free_piece_base_o  (free_base),
+      .free_piece_order_o (free_order),
+      .free_take_i        (free_take),
+      .tail_load_i        (tail_load),
+      .tail_base_i        (op_base_q),
+      .tail_left_o        (tail_left),
+      .tail_piece_base_o  (tail_base),
+      .tail_piece_order_o (tail_order),
+      .tail_take_i        (tail_take)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alloc_busy_q  <= 1'b0;
-      alloc_order_q <= '0;
-    end else if (alloc_valid_i && alloc_ready_o) begin
-      alloc_busy_q  <= 1'b1;
-      alloc_order_q <= alloc_order_i;
-    end else if (rsp_ack_i) begin
-      alloc_busy_q <= 1'b0;
-    end
-  end
-
-  assign rsp_valid_o = rsp_valid_q;
-  assign rsp_o.ok    = rsp_ok_q;
-  assign rsp_o.base  = PoolAddrWidth'(rsp_base_q);
-
-  // Free slot, loaded from limbo or by a free of unpublished blocks
-  assign free_ready_o = built_q && !free_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_valid_q <= 1'b0;
-      free_base_q  <= '0;
-      free_order_q <= '0;
-    end else if (free_valid_i && free_ready_o) begin
-      free_valid_q <= 1'b1;
-      free_base_q  <= unit_t'(free_base_i);
-      free_order_q <= free_order_i;
-    end else if (free_take) begin
-      free_valid_q <= 1'b0;
-    end
-  end
 
   assign built_o = built_q;
 

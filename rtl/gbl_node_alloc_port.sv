@@ -3,60 +3,74 @@
 // The pool's sequencer gives its state and operation registers, and we form
 // the table request for that state, keep the words read back in issue order
 // and check the records they hold.
-// Node records sit in one half row in leaf form, result records fill a word
-// (and a second word for order 1 and up), as described in gbl_node_alloc.
+// Node records sit in one half row in leaf form, or in a whole row where a
+// half row is too narrow; result records fill a word (and a second word for
+// order 1 and up), as described in gbl_node_alloc.
 module gbl_node_alloc_port
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
   import gbl_node_alloc_pkg::*;
 #(
     parameter  int unsigned Pool      = 0,
-    localparam int unsigned UnitBits  = $clog2(gbl_pool_units(Pool)),
-    localparam int unsigned LinkWidth = (Pool == PoolResult) ? FwdWidth : PoolAddrWidth,
+    parameter  int unsigned Units     = gbl_pool_units(Pool),
+    localparam int unsigned UnitBits  = $clog2(Units),
+    localparam int unsigned LinkWidth = gbl_alloc_link_width(Units),
     localparam int unsigned StepWidth = 2
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  gbl_alloc_seq_e                      state_i,
-    input  logic                                req_valid_i,
-    input  logic             [   StepWidth-1:0] step_i,
-    input  logic             [    UnitBits-1:0] op_base_i,
-    input  logic             [  OrderWidth-1:0] op_order_i,
-    input  logic             [  OrderWidth-1:0] op_target_i,
-    input  logic             [    UnitBits-1:0] op_mask_i,
-    input  logic             [    UnitBits-1:0] buddy_i,
-    input  logic             [    UnitBits-1:0] build_base_i,
-    input  logic             [    UnitBits-1:0] split_unit_i,
-    input  logic             [  OrderWidth-1:0] split_order_i,
-    input  logic                                split_clear_i,
-    input  logic             [    UnitBits-1:0] prev_i,
-    input  logic                                next_valid_i,
-    input  logic             [    UnitBits-1:0] next_i,
-    input  logic             [    UnitBits-1:0] head_i,
-    input  logic                                list_i,
-    input  logic                                stray_i,
-    input  logic             [    UnitBits-1:0] count_i,
-    input  logic             [MntDataWidth-1:0] keep_row_i,
-    input  gbl_mnt_rsp_t                        mnt_rsp_i,
-    input  logic             [             1:0] rd_issued_i,
-    input  logic             [             1:0] rd_issued_next_i,
-    output logic                                rd_done_o,
-    output logic             [MntDataWidth-1:0] rd_first_o,
-    output gbl_mnt_req_t                        mnt_req_o,
-    output logic                                req_lock_o,
-    output logic                                req_last_o,
-    output logic             [    UnitBits-1:0] first_prev_o,
-    output logic             [   LinkWidth-1:0] first_next_o,
-    output gbl_alloc_check_t                    check_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              init_done_i,
+    input  gbl_alloc_seq_e                    state_i,
+    input  gbl_alloc_seq_e                    state_next_i,
+    input  logic             [ StepWidth-1:0] step_i,
+    input  logic             [  UnitBits-1:0] op_base_i,
+    input  logic             [OrderWidth-1:0] op_order_i,
+    input  logic             [OrderWidth-1:0] op_target_i,
+    input  logic             [  UnitBits-1:0] op_mask_i,
+    input  logic             [  UnitBits-1:0] buddy_i,
+    output logic             [  UnitBits-1:0] build_base_o,
+    output logic                              build_more_o,
+    output logic             [OrderWidth-1:0] build_next_o,
+    input  logic             [  UnitBits-1:0] split_unit_i,
+    input  logic             [OrderWidth-1:0] split_order_i,
+    input  logic                              split_clear_i,
+    input  logic             [  UnitBits-1:0] prev_i,
+    input  logic                              next_valid_i,
+    input  logic             [  UnitBits-1:0] next_i,
+    input  logic             [  UnitBits-1:0] head_i,
+    input  logic                              list_i,
+    input  logic                              stray_i,
+    input  logic             [  UnitBits-1:0] count_i,
+    input  logic                              keep_row_load_i,
+    input  logic                              keep_row_read_i,
+    input  gbl_mnt_rsp_t                      mnt_rsp_i,
+    input  logic             [           1:0] rd_issued_i,
+    input  logic             [           1:0] rd_issued_next_i,
+    output logic                              rd_done_o,
+    output logic                              check_settled_o,
+    output gbl_mnt_req_t                      mnt_req_o,
+    output logic                              req_lock_o,
+    output logic                              req_last_o,
+    output logic             [  UnitBits-1:0] first_prev_o,
+    output logic             [ LinkWidth-1:0] first_next_o,
+    output gbl_alloc_check_t                  check_o
 );
 
   localparam bit IsResult = (Pool == PoolResult);
-  localparam int unsigned Units = gbl_pool_units(Pool);
+  localparam bit Pair = gbl_alloc_pair(Pool, Units);
+  localparam int unsigned MinOrder = Pair ? 1 : 0;
+  localparam int unsigned Usable = Units - (1 << MinOrder);
 
-  // Node free record, in leaf form in the block's first half row
-  localparam int unsigned NodeOrderLsb = ResultPtrWidth;
-  localparam int unsigned NodePrevLsb = NodeOrderLsb + OrderWidth;
-  localparam int unsigned NodeNextLsb = NodePrevLsb + PoolAddrWidth;
+  // Node free record: the tag in the result base bits of the first half, and
+  // the order and links in its internal bitmap, or across the internal bitmap
+  // and the second half where the record takes the row. A two-unit record
+  // keeps its links without their low bit, which is 0 for every block there.
+  localparam int unsigned StoredLinkWidth = LinkWidth - MinOrder;
+  localparam int unsigned NodePrevLsb = OrderWidth;
+  localparam int unsigned NodeNextLsb = NodePrevLsb + StoredLinkWidth;
+  localparam int unsigned FieldsWidth = NodeNextLsb + StoredLinkWidth;
+  localparam int unsigned PayloadWidth = (FieldsWidth > InternalBits + LeafWidth) ? FieldsWidth :
+      InternalBits + LeafWidth;
 
   // Result free record: entry 0 holds the tag and prev, entry 1 the order-0 flag and next
   localparam int unsigned ResultTagBit = ResultEntryWidth - 1;
@@ -68,7 +82,9 @@ module gbl_node_alloc_port
   typedef logic [OrderWidth-1:0] order_t;
   typedef logic [LinkWidth-1:0] link_t;
 
-  localparam unit_t ReservedUnit = '1;
+  typedef logic [PayloadWidth-1:0] payload_t;
+  typedef logic [StoredLinkWidth-1:0] stored_link_t;
+
   localparam link_t NullLink = '1;
 
   // ---------------------------------------------------------------------------
@@ -84,12 +100,12 @@ module gbl_node_alloc_port
   endfunction
 
   // A block of the operation's order at the link is in the pool, aligned and
-  // clear of the reserved unit
+  // clear of the reserved units at its end
   function automatic logic block_ok(input link_t link, input unit_t mask);
     unit_t unit;
     unit = unit_t'(link);
     return ((LinkWidth + 1)'(link) < (LinkWidth + 1)'(Units)) && ((unit & mask) == '0)
-        && ((unit | mask) != ReservedUnit);
+        && ((UnitBits + 1)'(unit | mask) < (UnitBits + 1)'(Usable));
   endfunction
 
   function automatic logic link_ok(input link_t link, input unit_t mask);
@@ -102,6 +118,7 @@ module gbl_node_alloc_port
 
   function automatic word_t record_of(input word_t data, input unit_t unit);
     if (IsResult) return data;
+    if (Pair) return word_t'(data[RowWidth-1:0]);
     return unit[0] ? word_t'(data[HalfWidth+:HalfWidth]) : word_t'(data[0+:HalfWidth]);
   endfunction
 
@@ -110,7 +127,34 @@ module gbl_node_alloc_port
   endfunction
 
   function automatic logic record_parity_ok(input word_t record);
-    return IsResult ? !(^record[ResultWordWidth-1:0]) : !(^record[HalfWidth-1:0]);
+    if (IsResult) return !(^record[ResultWordWidth-1:0]);
+    if (Pair) return !(^record[HalfWidth-1:0]) && !(^record[HalfWidth+:HalfWidth]);
+    return !(^record[HalfWidth-1:0]);
+  endfunction
+
+  function automatic payload_t payload_of(input word_t record);
+    payload_t payload;
+    payload = '0;
+    payload[0+:InternalBits] = record[ResultPtrWidth+:InternalBits];
+    if (Pair) payload[InternalBits+:LeafWidth] = record[HalfWidth+:LeafWidth];
+    return payload;
+  endfunction
+
+  function automatic word_t with_payload(input word_t record, input payload_t payload);
+    word_t changed;
+    changed = record;
+    changed[ResultPtrWidth+:InternalBits] = payload[0+:InternalBits];
+    if (Pair) changed[HalfWidth+:LeafWidth] = payload[InternalBits+:LeafWidth];
+    return changed;
+  endfunction
+
+  function automatic link_t link_decode(input stored_link_t stored);
+    if (Pair && (&stored)) return NullLink;
+    return link_t'(link_t'(stored) << MinOrder);
+  endfunction
+
+  function automatic stored_link_t link_encode(input link_t link);
+    return stored_link_t'(link >> MinOrder);
   endfunction
 
   function automatic logic record_tag(input word_t record);
@@ -119,18 +163,24 @@ module gbl_node_alloc_port
 
   // Result records of order 1 and up keep their order in the second word
   function automatic logic record_order_ok(input word_t record, input order_t order);
+    payload_t payload;
+    payload = payload_of(record);
     if (IsResult) return record[ResultOrderZeroBit] == (order == '0);
-    return record[NodeOrderLsb+:OrderWidth] == order;
+    return payload[0+:OrderWidth] == order;
   endfunction
 
   function automatic link_t record_prev(input word_t record);
+    payload_t payload;
+    payload = payload_of(record);
     if (IsResult) return link_t'(record[0+:FwdWidth]);
-    return link_t'(record[NodePrevLsb+:PoolAddrWidth]);
+    return link_decode(payload[NodePrevLsb+:StoredLinkWidth]);
   endfunction
 
   function automatic link_t record_next(input word_t record);
+    payload_t payload;
+    payload = payload_of(record);
     if (IsResult) return link_t'(record[ResultNextLsb+:FwdWidth]);
-    return link_t'(record[NodeNextLsb+:PoolAddrWidth]);
+    return link_decode(payload[NodeNextLsb+:StoredLinkWidth]);
   endfunction
 
   // Bits above the record cleared, parity on top
@@ -143,40 +193,53 @@ module gbl_node_alloc_port
     end else begin
       sealed[HalfWidth-2:0] = record[HalfWidth-2:0];
       sealed[HalfWidth-1]   = ^record[HalfWidth-2:0];
+      if (Pair) begin
+        sealed[HalfWidth+:HalfWidth-1] = record[HalfWidth+:HalfWidth-1];
+        sealed[RowWidth-1]             = ^record[HalfWidth+:HalfWidth-1];
+      end
     end
     return sealed;
   endfunction
 
   function automatic word_t record_with_prev(input word_t record, input link_t link);
-    word_t changed;
+    word_t    changed;
+    payload_t payload;
     changed = record;
+    payload = payload_of(record);
+    payload[NodePrevLsb+:StoredLinkWidth] = link_encode(link);
     if (IsResult) changed[0+:FwdWidth] = FwdWidth'(link);
-    else changed[NodePrevLsb+:PoolAddrWidth] = PoolAddrWidth'(link);
+    else changed = with_payload(record, payload);
     return record_seal(changed);
   endfunction
 
   function automatic word_t record_with_next(input word_t record, input link_t link);
-    word_t changed;
+    word_t    changed;
+    payload_t payload;
     changed = record;
+    payload = payload_of(record);
+    payload[NodeNextLsb+:StoredLinkWidth] = link_encode(link);
     if (IsResult) changed[ResultNextLsb+:FwdWidth] = FwdWidth'(link);
-    else changed[NodeNextLsb+:PoolAddrWidth] = PoolAddrWidth'(link);
+    else changed = with_payload(record, payload);
     return record_seal(changed);
   endfunction
 
   // A new list head: prev is null
   function automatic word_t record_new(input order_t order, input link_t next);
-    word_t record;
-    record = '0;
+    word_t    record;
+    payload_t payload;
+    record  = '0;
+    payload = '0;
     if (IsResult) begin
       record[0+:FwdWidth]             = '1;
       record[ResultTagBit]            = 1'b1;
       record[ResultNextLsb+:FwdWidth] = FwdWidth'(next);
       record[ResultOrderZeroBit]      = (order == '0);
     end else begin
-      record[ResultPtrWidth-1:0]         = '1;
-      record[NodeOrderLsb+:OrderWidth]   = order;
-      record[NodePrevLsb+:PoolAddrWidth] = '1;
-      record[NodeNextLsb+:PoolAddrWidth] = PoolAddrWidth'(next);
+      payload[0+:OrderWidth]                = order;
+      payload[NodePrevLsb+:StoredLinkWidth] = link_encode(NullLink);
+      payload[NodeNextLsb+:StoredLinkWidth] = link_encode(next);
+      record                                = with_payload(record, payload);
+      record[ResultPtrWidth-1:0]            = '1;
     end
     return record_seal(record);
   endfunction
@@ -202,6 +265,7 @@ module gbl_node_alloc_port
                                      input word_t record);
     word_t row;
     if (IsResult) return record;
+    if (Pair) return word_t'(record[RowWidth-1:0]);
     row = (order == '0) ? old_row : '0;
     if (unit[0]) row[HalfWidth+:HalfWidth] = record[HalfWidth-1:0];
     else row[0+:HalfWidth] = record[HalfWidth-1:0];
@@ -229,8 +293,54 @@ module gbl_node_alloc_port
     end
   end
 
-  assign rd_done_o  = rd_count_q == rd_issued_i;
-  assign rd_first_o = rd_data_q[0];
+  assign rd_done_o = rd_count_q == rd_issued_i;
+
+  // Set once the words of a check have been in for a clock in the same state,
+  // so that the registered checks describe them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_settled_o <= 1'b0;
+    end else begin
+      check_settled_o <= rd_done_o && (state_next_i == state_i);
+    end
+  end
+
+  // Row kept for an order-0 record write, as read with the buddy
+  word_t keep_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_row_q <= '0;
+    end else if (keep_row_load_i) begin
+      keep_row_q <= keep_row_read_i ? rd_data_q[0] : '0;
+    end
+  end
+
+  // Initial lists: the binary decomposition of the usable units, largest first
+  always_comb begin
+    build_base_o = unit_t'(Usable) & unit_t'({UnitBits{1'b1}} << (split_order_i + order_t'(1)));
+    build_more_o = (Usable & ((32'(1) << split_order_i) - 1)) != 0;
+    build_next_o = '0;
+    for (int unsigned bit_index = 0; bit_index < UnitBits; bit_index++) begin
+      if ((((Usable >> bit_index) & 1) == 1) && (bit_index < 32'(split_order_i))) begin
+        build_next_o = order_t'(bit_index);
+      end
+    end
+  end
+
+  // The request valid leaves from a flop, because the share's grant to the
+  // engine waits on it. The initial build asks once the tables are clear.
+  logic req_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else begin
+      req_valid_q <= (state_next_i inside {SeqPopRead, SeqSplit, SeqBuddyRead, SeqUnlinkRead,
+          SeqUnlinkWrite, SeqInsertRead, SeqInsertWrite})
+          || ((state_next_i == SeqBuild) && init_done_i);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Record checks of the words read
@@ -261,7 +371,7 @@ module gbl_node_alloc_port
   logic  links_in_pool;
   unit_t check_unit;
 
-  assign order_zero_node = !IsResult && (op_order_i == '0);
+  assign order_zero_node = !IsResult && !Pair && (op_order_i == '0);
 
   // The unit whose record the first word holds, by state
   always_comb begin
@@ -405,7 +515,7 @@ module gbl_node_alloc_port
     unique case (state_i)
       // Initial lists: one block of every order, the largest first
       SeqBuild: begin
-        mnt_req_o  = new_block_write(build_base_i, split_order_i, step_i[0]);
+        mnt_req_o  = new_block_write(build_base_o, split_order_i, step_i[0]);
         req_last_o = new_block_last(split_order_i, step_i[0]);
       end
 
@@ -444,25 +554,36 @@ module gbl_node_alloc_port
         req_last_o     = step_i[0] || !next_valid_i;
       end
 
-      // Prev skips the buddy forward, next skips it back
+      // Prev skips the buddy forward, next skips it back, then the buddy's
+      // first row is cleared (an order-0 node buddy shares it with the block)
       SeqUnlinkWrite: begin
         mnt_req_o.we = 1'b1;
-        if (step_i[0]) begin
-          mnt_req_o.addr = row_of(next_i);
-          mnt_req_o.wdata = row_with(rd_data_q[1], next_i, op_order_i,
-                                     record_with_prev(second_record, link_of(1'b1, prev_i)));
-          req_last_o = 1'b1;
-        end else begin
-          mnt_req_o.addr = row_of(prev_i);
-          mnt_req_o.wdata = row_with(
-            rd_data_q[0],
-            prev_i,
-            op_order_i,
-            record_with_next(
-              record_of(rd_data_q[0], prev_i), link_of(next_valid_i, next_i))
-          );
-          req_last_o = !next_valid_i;
-        end
+        unique case (step_i)
+          2'd0: begin
+            mnt_req_o.addr = row_of(prev_i);
+            mnt_req_o.wdata = row_with(
+              rd_data_q[0],
+              prev_i,
+              op_order_i,
+              record_with_next(
+                record_of(rd_data_q[0], prev_i), link_of(next_valid_i, next_i))
+            );
+          end
+          2'd1: begin
+            mnt_req_o.addr = row_of(next_i);
+            mnt_req_o.wdata = row_with(
+              rd_data_q[1],
+              next_i,
+              op_order_i,
+              record_with_prev(
+                second_record, link_of(1'b1, prev_i))
+            );
+          end
+          default: begin
+            mnt_req_o.addr = row_of(buddy_i);
+            req_last_o     = 1'b1;
+          end
+        endcase
       end
 
       SeqInsertRead: begin
@@ -488,7 +609,7 @@ module gbl_node_alloc_port
           2'd1: begin
             mnt_req_o.addr = row_of(op_base_i);
             mnt_req_o.wdata = row_with(
-              keep_row_i,
+              keep_row_q,
               op_base_i,
               op_order_i,
               record_new(
@@ -508,7 +629,7 @@ module gbl_node_alloc_port
     endcase
 
     // Registered in the pool
-    mnt_req_o.valid = req_valid_i;
+    mnt_req_o.valid = req_valid_q;
   end
 
 endmodule

@@ -24,10 +24,6 @@ module gbl_node_alloc_report
   logic                 [PoolStatWidth-1:0] stat_free_q;
   logic                 [PoolStatWidth-1:0] stat_leaked_q;
 
-  function automatic logic [PoolStatWidth-1:0] units_of(input logic [OrderWidth-1:0] order);
-    return PoolStatWidth'(1) << order;
-  endfunction
-
   // The counters follow the sequencer a clock late, because the list decision
   // that picks a step leaves no time for the add in the same clock. All three
   // lag alike, so their sum keeps its meaning. Blocks in limbo count as
@@ -64,8 +60,8 @@ module gbl_node_alloc_report
       stat_allocated_q <= '0;
     end else if (stat_step_q.granted || stat_step_q.returned) begin
       stat_allocated_q <=
-          stat_allocated_q + (stat_step_q.granted ? units_of(stat_step_q.grant_order) : '0) -
-          (stat_step_q.returned ? units_of(stat_step_q.return_order) : '0);
+          stat_allocated_q + (stat_step_q.granted ? PoolStatWidth'(stat_step_q.grant_units) : '0) -
+          (stat_step_q.returned ? PoolStatWidth'(stat_step_q.return_units) : '0);
     end
   end
 

@@ -563,9 +563,21 @@ package gbl_pkg;
     return 2 * NodeRows[pool+1];
   endfunction
 
+  // Pools of a build as their tables hold them; a pool may be given fewer
+  function automatic logic [PoolCount-1:0][31:0] gbl_pool_units_all();
+    logic [PoolCount-1:0][31:0] unit_count;
+    for (int unsigned pool = 0; pool < PoolCount; pool++) unit_count[pool] = gbl_pool_units(pool);
+    return unit_count;
+  endfunction
+
+  // A request or free counts units: up to 2 x ChildBits half rows, or result words
+  localparam int unsigned UnitsWidth = $clog2(2 * ChildBits + 1);
+
+  // A request with reserve set may take the pool's last block of the reserve order
   typedef struct packed {
     logic [PoolIdWidth-1:0] pool;
-    logic [OrderWidth-1:0]  order;
+    logic [UnitsWidth-1:0]  unit_count;
+    logic                   reserve;
   } gbl_alloc_req_t;
 
   typedef struct packed {
@@ -577,7 +589,7 @@ package gbl_pkg;
   typedef struct packed {
     logic [PoolIdWidth-1:0]     pool;
     logic [PoolAddrWidth-1:0]   base;
-    logic [OrderWidth-1:0]      order;
+    logic [UnitsWidth-1:0]      unit_count;
     logic                       now;
     logic [DrainCountWidth-1:0] mark;
   } gbl_free_t;

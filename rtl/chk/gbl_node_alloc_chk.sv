@@ -2,8 +2,10 @@
 module gbl_node_alloc_chk
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
+  import gbl_node_alloc_pkg::*;
 #(
     parameter int unsigned LimboDepth = 32,
+    parameter logic [PoolCount-1:0][31:0] PoolUnits = gbl_pool_units_all(),
     localparam int unsigned LimboCountWidth = $clog2(LimboDepth + 1),
     localparam int unsigned LimboPtrWidth = (LimboDepth > 1) ? $clog2(LimboDepth) : 1,
     localparam int unsigned OrderDepth = 2 ** $clog2(PoolCount + 1),
@@ -30,18 +32,17 @@ module gbl_node_alloc_chk
     input logic           [LimboCountWidth-1:0] limbo_count_q,
     input logic           [    PoolIdWidth-1:0] limbo_head_pool,
     input logic           [  PoolAddrWidth-1:0] limbo_head_base,
-    input logic           [     OrderWidth-1:0] limbo_head_order,
+    input logic           [     UnitsWidth-1:0] limbo_head_units,
     input logic           [DrainCountWidth-1:0] limbo_head_mark
 );
 
   localparam int unsigned LiveSlots = 8;
   localparam int unsigned LiveIdxWidth = $clog2(LiveSlots);
-  localparam bit NodeRecordFits = InternalBits >= OrderWidth + 2 * PoolAddrWidth;
 
   typedef struct packed {
     logic [PoolIdWidth-1:0]     pool;
     logic [PoolAddrWidth-1:0]   base;
-    logic [OrderWidth-1:0]      order;
+    logic [UnitsWidth-1:0]      unit_count;
     logic [DrainCountWidth-1:0] mark;
   } limbo_shadow_t;
 
@@ -49,23 +50,38 @@ module gbl_node_alloc_chk
     logic                     valid;
     logic [PoolIdWidth-1:0]   pool;
     logic [PoolAddrWidth-1:0] base;
-    logic [OrderWidth-1:0]    order;
+    logic [UnitsWidth:0]      unit_count;
   } live_slot_t;
-
-  logic record_fits;
-
-  assign record_fits = NodeRecordFits;
 
   function automatic int unsigned pool_units(input logic [PoolIdWidth-1:0] pool);
     if (32'(pool) >= PoolCount) return 0;
-    return gbl_pool_units(32'(pool));
+    return PoolUnits[pool];
+  endfunction
+
+  // Units a block of the request holds, and the units at the pool's end never handed out
+  function automatic logic [UnitsWidth:0] held_units(input logic [PoolIdWidth-1:0] pool,
+                                                     input logic [UnitsWidth-1:0] unit_count);
+    if (32'(pool) >= PoolCount) return '0;
+    return gbl_alloc_round(
+        gbl_alloc_pair(32'(pool), PoolUnits[pool]), (UnitsWidth + 1)'(unit_count)
+    );
+  endfunction
+
+  function automatic int unsigned end_units(input logic [PoolIdWidth-1:0] pool);
+    if (32'(pool) >= PoolCount) return 0;
+    return gbl_alloc_pair(32'(pool), PoolUnits[pool]) ? 2 : 1;
+  endfunction
+
+  function automatic logic [PoolAddrWidth-1:0] align_mask(input logic [PoolIdWidth-1:0] pool,
+                                                          input logic [UnitsWidth-1:0] unit_count);
+    return (PoolAddrWidth'(1) << gbl_alloc_order(held_units(pool, unit_count))) - 1'b1;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Requests accepted and not yet answered
   // ---------------------------------------------------------------------------
 
-  gbl_alloc_req_t                     order_shadow_q[OrderDepth];
+  gbl_alloc_req_t                     order_shadow_q [OrderDepth];
   logic           [OrderPtrWidth-1:0] shadow_wr_q;
   logic           [OrderPtrWidth-1:0] shadow_rd_q;
   logic           [  OrderPtrWidth:0] outstanding_q;
@@ -73,11 +89,13 @@ module gbl_node_alloc_chk
   logic                               alloc_accept;
   logic                               free_accept;
   logic           [             63:0] answered_end;
+  logic           [     UnitsWidth:0] answered_units;
 
-  assign alloc_accept = alloc_valid_i && alloc_ready_o;
-  assign free_accept  = free_valid_i && free_ready_o;
-  assign answered     = order_shadow_q[shadow_rd_q];
-  assign answered_end = 64'(alloc_rsp_o.base) + (64'(1) << answered.order);
+  assign alloc_accept   = alloc_valid_i && alloc_ready_o;
+  assign free_accept    = free_valid_i && free_ready_o;
+  assign answered       = order_shadow_q[shadow_rd_q];
+  assign answered_units = held_units(answered.pool, answered.unit_count);
+  assign answered_end   = 64'(alloc_rsp_o.base) + 64'(answered_units);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,7 +129,7 @@ module gbl_node_alloc_chk
   assign handout = alloc_done_o && alloc_rsp_o.ok;
 
   for (genvar slot = 0; slot < LiveSlots; slot++) begin : g_live_end
-    assign live_end[slot] = 64'(live_q[slot].base) + (64'(1) << live_q[slot].order);
+    assign live_end[slot] = 64'(live_q[slot].base) + 64'(live_q[slot].unit_count);
   end
 
   always_comb begin
@@ -143,7 +161,7 @@ module gbl_node_alloc_chk
             valid: 1'b1,
             pool: answered.pool,
             base: alloc_rsp_o.base,
-            order: answered.order
+            unit_count: answered_units
         };
         live_next_q <= live_next_q + LiveIdxWidth'(1);
       end
@@ -185,7 +203,7 @@ module gbl_node_alloc_chk
   assign limbo_released = '{
           pool: limbo_head_pool,
           base: limbo_head_base,
-          order: limbo_head_order,
+          unit_count: limbo_head_units,
           mark: limbo_head_mark
       };
 
@@ -210,7 +228,7 @@ module gbl_node_alloc_chk
       limbo_shadow_q[limbo_shadow_wr_q] <= '{
           pool: free_i.pool,
           base: free_i.base,
-          order: free_i.order,
+          unit_count: free_i.unit_count,
           mark: free_i.mark
       };
       limbo_total_q[limbo_shadow_wr_q] <= retire_total + {
@@ -253,11 +271,14 @@ module gbl_node_alloc_chk
   a_grant_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_done_o && alloc_rsp_o.ok |->
-      ((alloc_rsp_o.base & ((PoolAddrWidth'(1) << answered.order) - 1'b1)) == '0)
-      && (answered_end < 64'(pool_units(
+      ((alloc_rsp_o.base & align_mask(
+      answered.pool, answered.unit_count
+  )) == '0) && (answered_units != '0) && (answered_end + 64'(end_units(
+      answered.pool
+  )) <= 64'(pool_units(
       answered.pool
   ))))
-  else $error("block misaligned, or reaching the pool's reserved last unit");
+  else $error("block misaligned, empty, or reaching the pool's reserved last unit");
 
   a_no_double_handout :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -267,11 +288,16 @@ module gbl_node_alloc_chk
   a_free_in_pool :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       free_valid_i |-> (32'(free_i.pool) < PoolCount)
-      && ((free_i.base & ((PoolAddrWidth'(1) << free_i.order) - 1'b1)) == '0)
-      && (64'(free_i.base) + (64'(1) << free_i.order) < 64'(pool_units(
+      && ((free_i.base & align_mask(
+      free_i.pool, free_i.unit_count
+  )) == '0) && (free_i.unit_count != '0) && (64'(free_i.base) + 64'(held_units(
+      free_i.pool, free_i.unit_count
+  )) + 64'(end_units(
+      free_i.pool
+  )) <= 64'(pool_units(
       free_i.pool
   ))))
-  else $error("free of a block outside its pool or misaligned");
+  else $error("free of a block outside its pool, misaligned or empty");
 
   a_limbo_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -286,11 +312,6 @@ module gbl_node_alloc_chk
   a_limbo_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(limbo_count_q) <= LimboDepth)
   else $error("limbo above its depth");
-
-  a_record_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_valid_i && (32'(alloc_req_i.pool) < PoolResult) |-> record_fits)
-  else $error("node pools used in a build whose leaf is too narrow for the free record");
 
   // Engine ports, one per pool
   for (genvar pool = 0; pool < PoolCount; pool++) begin : g_port
@@ -309,22 +330,20 @@ module gbl_node_alloc_chk
 
     a_stat_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (32'(pool_stat_o[pool].free) < gbl_pool_units(
-        pool
-    )) && (32'(pool_stat_o[pool].leaked) < gbl_pool_units(
-        pool
-    )))
+        (32'(pool_stat_o[pool].free) < PoolUnits[pool])
+        && (32'(pool_stat_o[pool].leaked) < PoolUnits[pool]))
     else $error("pool %0d free or leaked count beyond the pool", pool);
   end
 
 endmodule
 
 bind gbl_node_alloc gbl_node_alloc_chk #(
-    .LimboDepth(LimboDepth)
+    .LimboDepth(LimboDepth),
+    .PoolUnits (PoolUnits)
 ) u_chk (
     .limbo_head_pool (limbo_head.pool),
     .limbo_head_base (limbo_head.base),
-    .limbo_head_order(limbo_head.order),
+    .limbo_head_units(limbo_head.unit_count),
     .limbo_head_mark (limbo_head.mark),
     .*
 );

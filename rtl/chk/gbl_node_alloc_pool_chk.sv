@@ -5,7 +5,8 @@ module gbl_node_alloc_pool_chk
   import gbl_node_alloc_pkg::*;
 #(
     parameter  int unsigned Pool     = 0,
-    localparam int unsigned UnitBits = $clog2(gbl_pool_units(Pool))
+    parameter  int unsigned Units    = gbl_pool_units(Pool),
+    localparam int unsigned UnitBits = $clog2(Units)
 ) (
     input logic                                  clk_i,
     input logic                                  rst_ni,
@@ -20,7 +21,7 @@ module gbl_node_alloc_pool_chk
     input logic                 [  UnitBits-1:0] stray_q,
     input gbl_alloc_stat_step_t                  stat_step_d,
     input logic                                  init_done_i,
-    input logic                                  req_valid_q
+    input gbl_mnt_req_t                          req
 );
 
   logic abandon;
@@ -53,13 +54,13 @@ module gbl_node_alloc_pool_chk
   // The registered request valid matches the state it stands for
   a_request_valid_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q != SeqBuild |-> req_valid_q == (state_q inside {SeqPopRead, SeqSplit, SeqBuddyRead,
+      state_q != SeqBuild |-> req.valid == (state_q inside {SeqPopRead, SeqSplit, SeqBuddyRead,
       SeqUnlinkRead, SeqUnlinkWrite, SeqInsertRead, SeqInsertWrite}))
   else $error("pool %0d request valid disagrees with its state", Pool);
 
   a_build_after_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q == SeqBuild) && req_valid_q |-> init_done_i)
+      (state_q == SeqBuild) && req.valid |-> init_done_i)
   else $error("pool %0d builds its lists before the tables are clear", Pool);
 
   // After an abandon, blocks off the head may be left behind and are never unlinked
@@ -70,4 +71,7 @@ module gbl_node_alloc_pool_chk
 
 endmodule
 
-bind gbl_node_alloc_pool gbl_node_alloc_pool_chk #(.Pool(Pool)) u_chk (.*);
+bind gbl_node_alloc_pool gbl_node_alloc_pool_chk #(
+    .Pool (Pool),
+    .Units(Units)
+) u_chk (.*);

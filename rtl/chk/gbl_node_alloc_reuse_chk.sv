@@ -7,8 +7,10 @@
 module gbl_node_alloc_reuse_chk
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
+  import gbl_node_alloc_pkg::*;
 #(
-    parameter int unsigned LimboDepth = 32
+    parameter int unsigned LimboDepth = 32,
+    parameter logic [PoolCount-1:0][31:0] PoolUnits = gbl_pool_units_all()
 ) (
     input logic                                 clk_i,
     input logic                                 rst_ni,
@@ -30,12 +32,21 @@ module gbl_node_alloc_reuse_chk
   function automatic int unsigned max_units();
     int unsigned largest = 0;
     for (int unsigned pool = 0; pool < PoolCount; pool++) begin
-      if (gbl_pool_units(pool) > largest) largest = gbl_pool_units(pool);
+      if (PoolUnits[pool] > largest) largest = PoolUnits[pool];
     end
     return largest;
   endfunction
 
   localparam int unsigned MaxUnits = max_units();
+
+  // Units a block holds, rounded to whole rows where the pool's record takes two
+  function automatic int unsigned held(input logic [PoolIdWidth-1:0] pool,
+                                       input logic [UnitsWidth-1:0] unit_count);
+    if (32'(pool) >= PoolCount) return 0;
+    return 32'(gbl_alloc_round(
+        gbl_alloc_pair(32'(pool), PoolUnits[pool]), (UnitsWidth + 1)'(unit_count)
+    ));
+  endfunction
 
   logic alloc_accept;
   logic free_accept;
@@ -43,7 +54,7 @@ module gbl_node_alloc_reuse_chk
   assign alloc_accept = alloc_valid_i && alloc_ready_o;
   assign free_accept  = free_valid_i && free_ready_o;
 
-  // Requests in order, to know the pool and order of each response
+  // Requests in order, to know the pool and units of each response
   gbl_alloc_req_t                       request_q    [RequestDepth];
   logic           [RequestPtrWidth-1:0] request_wr_q;
   logic           [RequestPtrWidth-1:0] request_rd_q;
@@ -77,7 +88,7 @@ module gbl_node_alloc_reuse_chk
   always_comb begin
     reuse_hit = 1'b0;
     if (handout) begin
-      for (int unsigned unit = 0; unit < (32'(1) << done_req.order); unit++) begin
+      for (int unsigned unit = 0; unit < held(done_req.pool, done_req.unit_count); unit++) begin
         if ((32'(alloc_rsp_o.base) + unit < MaxUnits) &&
             marked_q[done_req.pool][32'(alloc_rsp_o.base)+unit]) begin
           reuse_hit = 1'b1;
@@ -101,7 +112,11 @@ module gbl_node_alloc_reuse_chk
       for (int slot = 0; slot < WaitDepth; slot++) begin
         if (wait_valid_q[slot] && gbl_mark_passed(retire_count_i, wait_free_q[slot].mark)) begin
           wait_valid_q[slot] <= 1'b0;
-          for (int unsigned unit = 0; unit < (32'(1) << wait_free_q[slot].order); unit++) begin
+          for (
+              int unsigned unit = 0;
+              unit < held(wait_free_q[slot].pool, wait_free_q[slot].unit_count);
+              unit++
+          ) begin
             if (32'(wait_free_q[slot].base) + unit < MaxUnits) begin
               marked_q[wait_free_q[slot].pool][32'(wait_free_q[slot].base)+unit] <= 1'b0;
             end
@@ -111,7 +126,7 @@ module gbl_node_alloc_reuse_chk
       // A free of unpublished blocks releases at once, any other waits
       if (free_accept && (32'(free_i.pool) < PoolCount)) begin
         if (free_i.now || gbl_mark_passed(retire_count_i, free_i.mark)) begin
-          for (int unsigned unit = 0; unit < (32'(1) << free_i.order); unit++) begin
+          for (int unsigned unit = 0; unit < held(free_i.pool, free_i.unit_count); unit++) begin
             if (32'(free_i.base) + unit < MaxUnits) begin
               marked_q[free_i.pool][32'(free_i.base)+unit] <= 1'b0;
             end
@@ -127,7 +142,7 @@ module gbl_node_alloc_reuse_chk
         end
       end
       if (handout) begin
-        for (int unsigned unit = 0; unit < (32'(1) << done_req.order); unit++) begin
+        for (int unsigned unit = 0; unit < held(done_req.pool, done_req.unit_count); unit++) begin
           if (32'(alloc_rsp_o.base) + unit < MaxUnits) begin
             marked_q[done_req.pool][32'(alloc_rsp_o.base)+unit] <= 1'b1;
           end
@@ -143,4 +158,7 @@ module gbl_node_alloc_reuse_chk
 
 endmodule
 
-bind gbl_node_alloc gbl_node_alloc_reuse_chk #(.LimboDepth(LimboDepth)) u_reuse_chk (.*);
+bind gbl_node_alloc gbl_node_alloc_reuse_chk #(
+    .LimboDepth(LimboDepth),
+    .PoolUnits (PoolUnits)
+) u_reuse_chk (.*);

@@ -6,7 +6,21 @@ module tb_node_alloc;
 
   localparam int unsigned LimboDepth = 32;
   localparam int unsigned RetireDelay = 54;
-  localparam int unsigned MaxRequestOrder = 7;
+
+  // Pool 1 takes seven eighths of its bank and the result pool one unit less,
+  // so the bench runs pools of even and odd unit counts that are not powers of
+  // two
+  function automatic logic [PoolCount-1:0][31:0] bench_units();
+    logic [PoolCount-1:0][31:0] unit_count;
+    for (int unsigned pool = 0; pool < PoolCount; pool++) begin
+      unit_count[pool] = gbl_pool_units(pool);
+      if (pool == 1) unit_count[pool] = unit_count[pool] - unit_count[pool] / 8;
+      if (pool == PoolResult) unit_count[pool] = unit_count[pool] - unit_count[pool] / 8 - 1;
+    end
+    return unit_count;
+  endfunction
+
+  localparam logic [PoolCount-1:0][31:0] BenchUnits = bench_units();
 
   typedef logic [MntDataWidth-1:0] word_t;
 
@@ -43,7 +57,8 @@ module tb_node_alloc;
   gbl_pool_stat_t [      PoolCount-1:0] pool_stat;
 
   gbl_node_alloc #(
-      .LimboDepth(LimboDepth)
+      .LimboDepth(LimboDepth),
+      .PoolUnits (BenchUnits)
   ) u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
@@ -112,11 +127,74 @@ module tb_node_alloc;
 `endif
 
   function automatic int unsigned pool_units(int unsigned pool);
-    return gbl_pool_units(pool);
+    return BenchUnits[pool];
   endfunction
 
   function automatic int unsigned pool_bits(int unsigned pool);
-    return $clog2(gbl_pool_units(pool));
+    return $clog2(BenchUnits[pool]);
+  endfunction
+
+  // A node record holds the order and two links as wide as the pool's unit
+  // address in a leaf's internal bitmap, or else takes the block's whole first
+  // row, and then every block is a whole number of rows
+  function automatic int unsigned granule(int unsigned pool);
+    if (pool == PoolResult) return 1;
+    return (InternalBits >= OrderWidth + 2 * pool_bits(pool)) ? 1 : 2;
+  endfunction
+
+  // The last unit, or the last row for a two-unit record, is never handed out
+  function automatic int unsigned usable_units(int unsigned pool);
+    return pool_units(pool) - granule(pool);
+  endfunction
+
+  function automatic int unsigned order_of(int unsigned unit_count);
+    int unsigned order = 0;
+    while ((1 << order) < unit_count) order++;
+    return order;
+  endfunction
+
+  function automatic int unsigned top_bit(int unsigned value);
+    int unsigned position = 0;
+    for (int unsigned bit_index = 0; bit_index < 32; bit_index++) begin
+      if ((value >> bit_index) & 1) position = bit_index;
+    end
+    return position;
+  endfunction
+
+  // The largest array is 2 x ChildBits half rows or ChildBits result words,
+  // less in a pool too small for it. The result pool keeps a reserve of one
+  // block of that order; node pools keep none.
+  function automatic int unsigned largest_order(int unsigned pool);
+    int unsigned wanted = (pool == PoolResult) ? Stride : Stride + 1;
+    return (wanted < top_bit(usable_units(pool))) ? wanted : top_bit(usable_units(pool));
+  endfunction
+
+  function automatic bit has_reserve(int unsigned pool);
+    return pool == PoolResult;
+  endfunction
+
+  function automatic int unsigned max_request(int unsigned pool);
+    return 1 << largest_order(pool);
+  endfunction
+
+  function automatic int unsigned held_units(int unsigned pool, int unsigned unit_count);
+    return (unit_count + granule(pool) - 1) / granule(pool) * granule(pool);
+  endfunction
+
+  // Base of the smallest block of the initial lists
+  function automatic int unsigned smallest_initial(int unsigned pool);
+    int unsigned usable = usable_units(pool);
+    for (int unsigned order = 0; order < 32; order++) begin
+      if ((usable >> order) & 1) return usable & ~((2 << order) - 1);
+    end
+    return 0;
+  endfunction
+
+  // Base of the block of an order in the initial lists, or -1 when there is none
+  function automatic int initial_block(int unsigned pool, int unsigned order);
+    int unsigned usable = usable_units(pool);
+    if (((usable >> order) & 1) == 0) return -1;
+    return usable & ~((2 << order) - 1);
   endfunction
 
   function automatic logic [TableIdWidth-1:0] pool_table(int unsigned pool);
@@ -128,10 +206,8 @@ module tb_node_alloc;
     return pool == PoolResult;
   endfunction
 
-  // The node free record needs the order and two links in a leaf's internal bitmap
   function automatic bit pool_usable(int unsigned pool);
-    if (pool_is_result(pool)) return 1'b1;
-    return InternalBits >= OrderWidth + 2 * PoolAddrWidth;
+    return 1'b1;
   endfunction
 
   function automatic void fail(string text);
@@ -366,8 +442,9 @@ module tb_node_alloc;
 
   typedef struct {
     int unsigned base;
-    int unsigned order;
+    int unsigned unit_count;
     word_t       pattern;
+    word_t       last_pattern;
     bit          filled;
     bit          freeing;
   } live_block_t;
@@ -377,7 +454,7 @@ module tb_node_alloc;
   typedef struct {
     int unsigned     pool;
     int unsigned     base;
-    int unsigned     order;
+    int unsigned     unit_count;
     longint unsigned mark;
   } limbo_block_t;
 
@@ -385,7 +462,8 @@ module tb_node_alloc;
 
   typedef struct {
     int unsigned     pool;
-    int unsigned     order;
+    int unsigned     unit_count;
+    bit              reserve;
     longint unsigned accepted;
     bit              strict;
   } pending_alloc_t;
@@ -420,12 +498,13 @@ module tb_node_alloc;
     return free_prefix[base+(1<<order)] - free_prefix[base] == (1 << order);
   endfunction
 
-  // A buddy system's free blocks are the maximal free aligned blocks
+  // A buddy system's free blocks are the maximal free aligned blocks. A block
+  // whose parent reaches past the pool's end is maximal.
   function automatic bit block_maximal(int unsigned pool, int unsigned base, int unsigned order);
     int unsigned parent;
-    if (!range_free(base, order)) return 1'b0;
-    if (order + 1 >= pool_bits(pool)) return 1'b1;
+    if (base + (1 << order) > pool_units(pool) || !range_free(base, order)) return 1'b0;
     parent = base & ~((2 << order) - 1);
+    if (parent + (2 << order) > pool_units(pool)) return 1'b1;
     return !range_free(parent, order + 1);
   endfunction
 
@@ -440,12 +519,25 @@ module tb_node_alloc;
     return -1;
   endfunction
 
-  function automatic bit any_free_block(int unsigned pool, int unsigned order);
+  function automatic int unsigned blocks_from(int unsigned pool, int unsigned order);
+    int unsigned total = 0;
     build_prefix(pool);
-    for (int unsigned base = 0; base < pool_units(pool); base += (1 << order)) begin
-      if (range_free(base, order)) return 1'b1;
+    for (int unsigned k = order; k < pool_bits(pool); k++) begin
+      for (int unsigned base = 0; base < pool_units(pool); base += (1 << k)) begin
+        if (block_maximal(pool, base, k)) total++;
+      end
     end
-    return 1'b0;
+    return total;
+  endfunction
+
+  // A request is granted when a block holds it, unless the pool keeps a
+  // reserve, the request has no reserve bit and the block it would take or
+  // split is the last free one of the reserve order or above
+  function automatic bit grantable(int unsigned pool, int unsigned order, bit reserve);
+    int found = expected_order(pool, order);
+    if (found < 0) return 1'b0;
+    if (reserve || !has_reserve(pool) || found < int'(largest_order(pool))) return 1'b1;
+    return blocks_from(pool, largest_order(pool)) > 1;
   endfunction
 
   function automatic int unsigned limbo_units(int unsigned pool);
@@ -453,7 +545,7 @@ module tb_node_alloc;
   endfunction
 
   // Pattern for a live block's first unit, never a free record
-  function automatic word_t live_pattern(int unsigned pool, int unsigned base, int unsigned order);
+  function automatic word_t live_pattern(int unsigned pool);
     word_t word;
     word = '0;
     if (pool_is_result(pool)) begin
@@ -488,10 +580,11 @@ module tb_node_alloc;
         request = pending.pop_front();
         if (debug)
           $display(
-              "%0t: alloc pool %0d order %0d -> ok %0d base %0d",
+              "%0t: alloc pool %0d units %0d reserve %0d -> ok %0d base %0d",
               $time,
               request.pool,
-              request.order,
+              request.unit_count,
+              request.reserve,
               alloc_rsp.ok,
               alloc_rsp.base
           );
@@ -509,45 +602,55 @@ module tb_node_alloc;
 
   function automatic void check_response(pending_alloc_t request, gbl_alloc_rsp_t rsp);
     int unsigned pool = request.pool;
-    int unsigned order = request.order;
+    int unsigned unit_count;
+    int unsigned order;
     int unsigned base = rsp.base;
+    bit settled;
     if (pool >= PoolCount) begin
       if (rsp.ok) fail("allocation from a missing pool succeeded");
       return;
     end
+    unit_count = held_units(pool, request.unit_count);
+    order = order_of(unit_count);
+    settled = last_free_cycle[pool] < request.accepted;
+    if (request.unit_count == 0 || order > largest_order(pool)) begin
+      if (rsp.ok) fail($sformatf("pool %0d granted %0d units", pool, request.unit_count));
+      else fail_count++;
+      return;
+    end
     if (!rsp.ok) begin
       fail_count++;
-      if (order < pool_bits(pool) && last_free_cycle[pool] < request.accepted) begin
+      if (settled) begin
         if (limbo_units(pool) != 0)
-          fail($sformatf("pool %0d failed order %0d with blocks in limbo", pool, order));
-        if (any_free_block(pool, order))
-          fail($sformatf("pool %0d failed order %0d with space", pool, order));
+          fail($sformatf("pool %0d failed %0d units with blocks in limbo", pool, unit_count));
+        if (grantable(pool, order, request.reserve))
+          fail($sformatf("pool %0d failed %0d units with space", pool, unit_count));
       end
       return;
     end
-    if (order >= pool_bits(pool)) begin
-      fail($sformatf("pool %0d granted order %0d beyond its size", pool, order));
+    if ((base & ((1 << order) - 1)) != 0 || base + unit_count > usable_units(pool)) begin
+      fail($sformatf(
+           "pool %0d units %0d base %0d misaligned or out of range", pool, unit_count, base));
       return;
     end
-    if ((base & ((1 << order) - 1)) != 0 || base + (1 << order) > pool_units(pool)) begin
-      fail($sformatf("pool %0d order %0d base %0d misaligned or out of range", pool, order, base));
-      return;
+    if (settled && !grantable(pool, order, request.reserve)) begin
+      fail($sformatf("pool %0d granted %0d units past its reserve", pool, unit_count));
     end
-    if ((request.strict || strict_all) && last_free_cycle[pool] < request.accepted) begin
+    if ((request.strict || strict_all) && settled) begin
       int expect_order = expected_order(pool, order);
       if (expect_order < 0 || (base & ((1 << expect_order) - 1)) != 0 || !block_maximal(
               pool, base, expect_order
           )) begin
         fail($sformatf(
-             "pool %0d order %0d: block %0d is not the base of a free block of order %0d",
+             "pool %0d units %0d: block %0d is not the base of a free block of order %0d",
              pool,
-             order,
+             unit_count,
              base,
              expect_order
              ));
       end
     end
-    for (int unsigned unit = base; unit < base + (1 << order); unit++) begin
+    for (int unsigned unit = base; unit < base + unit_count; unit++) begin
       unique case (unit_state[pool][unit])
         UnitFree: ;
         UnitLimbo: begin
@@ -562,8 +665,8 @@ module tb_node_alloc;
       endcase
       unit_state[pool][unit] = UnitLive;
     end
-    live[pool].push_back('{base: base, order: order, pattern: '0, filled: 1'b0, freeing: 1'b0
-                         });
+    live[pool].push_back('{base: base, unit_count: request.unit_count, pattern: '0,
+                         last_pattern: '0, filled: 1'b0, freeing: 1'b0});
   endfunction
 
   // Engine model: fill a live block's first unit, check it before the free
@@ -588,7 +691,11 @@ module tb_node_alloc;
   function automatic void model_release();
     while (model_limbo.size() != 0 && retire_total >= model_limbo[0].mark) begin
       limbo_block_t block = model_limbo.pop_front();
-      for (int unsigned unit = block.base; unit < block.base + (1 << block.order); unit++) begin
+      for (
+          int unsigned unit = block.base;
+          unit < block.base + held_units(block.pool, block.unit_count);
+          unit++
+      ) begin
         if (unit_state[block.pool][unit] == UnitLimbo) unit_state[block.pool][unit] = UnitFree;
       end
     end
@@ -596,13 +703,12 @@ module tb_node_alloc;
 
   always @(negedge clk) if (started && rst_n) model_release();
 
-  function automatic int unsigned random_order(int unsigned pool);
-    int unsigned limit = pool_bits(pool) - 1;
-    int unsigned order;
-    if (limit > MaxRequestOrder) limit = MaxRequestOrder;
-    order = $urandom_range(limit, 0);
-    if ($urandom_range(3, 0) != 0) order = order / 2;
-    return order;
+  // Mostly small arrays, as the route engine asks for them
+  function automatic int unsigned random_units(int unsigned pool);
+    int unsigned limit = max_request(pool);
+    int unsigned unit_count = $urandom_range(limit, 1);
+    if ($urandom_range(3, 0) != 0) unit_count = (unit_count + 7) / 8;
+    return unit_count;
   endfunction
 
   function automatic int unsigned random_pool(bit result_only);
@@ -622,10 +728,10 @@ module tb_node_alloc;
     for (int pool = 0; pool < PoolCount; pool++) begin
       if (!pool_usable(pool)) continue;
       for (int round = 0; round < 6; round++) begin
-        alloc_send(pool, random_order(pool));
+        alloc_send(pool, random_units(pool));
         wait_done();
       end
-      alloc_send(pool, 0);
+      alloc_send(pool, 1);
       wait_done();
     end
     for (int pool = 0; pool < PoolCount; pool++) begin
@@ -649,7 +755,7 @@ module tb_node_alloc;
     int unsigned pool = random_pool(!pool_usable(0));
     int unsigned bases[$];
     for (int idx = 0; idx < 8; idx++) begin
-      alloc_send(pool, 0);
+      alloc_send(pool, 1);
       wait_done();
       bases.push_back(last_base);
     end
@@ -660,7 +766,7 @@ module tb_node_alloc;
     if (u_dut.limbo_count_q != 8) fail("limbo does not hold the eight frees");
     // Allocations meanwhile must not get the blocks in limbo
     for (int idx = 0; idx < 4; idx++) begin
-      alloc_send(pool, 0);
+      alloc_send(pool, 1);
       wait_done();
     end
     retire_hold = 1'b0;
@@ -676,36 +782,36 @@ module tb_node_alloc;
   // and recovers when blocks come back.
   task automatic test_exhaust();
     int unsigned pool = random_pool(!pool_usable(0));
-    int unsigned order = pool_bits(pool) > 4 ? pool_bits(pool) - 4 : 0;
+    int unsigned order = largest_order(pool);
     int unsigned got = 0;
     int unsigned victim;
     do begin
-      alloc_send(pool, order);
+      alloc_send(pool, 1 << order);
       wait_done();
       if (last_ok) got++;
     end while (last_ok);
-    if (got != (1 << (pool_bits(pool) - order)) - 1) begin
+    if (got != usable_units(pool) >> order) begin
       fail($sformatf("pool %0d gave %0d blocks of order %0d", pool, got, order));
     end
     // Small blocks still fill the tail
     do begin
-      alloc_send(pool, 0);
+      alloc_send(pool, 1);
       wait_done();
     end while (last_ok);
     check_stats("exhausted");
     retire_hold = 1'b1;
     victim = live[pool][$].base;
-    foreach (live[pool][idx]) if (live[pool][idx].order == 0) victim = live[pool][idx].base;
-    if (live[pool][find_live(pool, victim)].order != 0) fail("no order-0 block to free");
+    foreach (live[pool][idx]) if (live[pool][idx].unit_count == 1) victim = live[pool][idx].base;
+    if (live[pool][find_live(pool, victim)].unit_count != 1) fail("no one-unit block to free");
     engine_free(pool, victim, 1'b0);
     wait_clocks(20);
-    alloc_send(pool, 0);
+    alloc_send(pool, 1);
     wait_clocks(400);
     if (pending.size() != 1) fail("allocation did not wait for the block in limbo");
     retire_hold = 1'b0;
     wait_done();
     if (!last_ok || last_base != victim) fail("waiting allocation did not get the released block");
-    alloc_send(pool, 0);
+    alloc_send(pool, 1);
     wait_done();
     if (last_ok) fail("exhausted pool gave a block");
     free_all(1'b1);
@@ -720,7 +826,7 @@ module tb_node_alloc;
     int unsigned stalled = 0;
     int unsigned last_base;
     for (int idx = 0; idx < LimboDepth + 3; idx++) begin
-      alloc_send(pool, 0);
+      alloc_send(pool, 1);
       wait_done();
     end
     for (int idx = 0; idx < live[pool].size(); idx++) engine_fill(pool, live[pool][idx].base);
@@ -755,7 +861,7 @@ module tb_node_alloc;
   task automatic test_bad_link();
     int unsigned pool = random_pool(!pool_usable(0));
     int unsigned order = (pool_bits(pool) > 3) ? 2 : 0;
-    int unsigned victim = pool_units(pool) - (2 << order);
+    int unsigned victim = initial_block(pool, order);
     int unsigned row = unit_row(pool, victim);
     int unsigned bit_index;
     word_t rdata;
@@ -764,7 +870,7 @@ module tb_node_alloc;
     else bit_index = (victim % 2) * HalfWidth + $urandom_range(HalfWidth - 2, 0);
     rdata[bit_index] = !rdata[bit_index];
     raw_access(pool, 1'b1, row, rdata, rdata);
-    alloc_send(pool, order);
+    alloc_send(pool, 1 << order);
     wait_done();
     wait_clocks(10);
     if (perr_count != 1) fail($sformatf("%0d parity reports, expected one", perr_count));
@@ -786,7 +892,7 @@ module tb_node_alloc;
     if (!last_ok) fail("allocation after the bad record failed although a larger block is free");
     // Work on and check that the leaked block never comes back
     repeat (40) begin
-      alloc_send(pool, random_order(pool));
+      alloc_send(pool, random_units(pool));
       wait_done();
     end
     free_all(1'b1);
@@ -835,7 +941,7 @@ module tb_node_alloc;
     int unsigned pool = random_pool(!pool_usable(0));
     int unsigned order = (pool_bits(pool) > 4) ? 1 : 0;
     int unsigned bases[$];
-    alloc_bases(pool, order, 3, bases);
+    alloc_bases(pool, 1 << order, 3, bases);
     check_buddies(order, bases[1], bases[2]);
     engine_free(pool, bases[2], 1'b1);
     wait_quiet();
@@ -848,9 +954,9 @@ module tb_node_alloc;
     mark_leaked(pool, bases[2], order);
     check_reports(1, pool, unit_row(pool, bases[2]));
     check_stats("after bad head link");
-    expect_alloc(pool, order, bases[1]);
+    expect_alloc(pool, 1 << order, bases[1]);
     repeat (3) begin
-      alloc_send(pool, order, 1'b1);
+      alloc_send(pool, 1 << order, 1'b1);
       wait_done();
     end
     free_all(1'b1);
@@ -867,7 +973,7 @@ module tb_node_alloc;
     int unsigned bases[$];
     int unsigned victim;
     // The initial block of the order, then three buddy pairs
-    alloc_bases(pool, order, 7, bases);
+    alloc_bases(pool, 1 << order, 7, bases);
     check_buddies(order, bases[1], bases[2]);
     check_buddies(order, bases[3], bases[4]);
     check_buddies(order, bases[5], bases[6]);
@@ -880,8 +986,8 @@ module tb_node_alloc;
     wait_quiet();
     check_reports(1, pool, unit_row(pool, victim));
     check_stats("after bad neighbour");
-    expect_alloc(pool, order, bases[3]);
-    expect_alloc(pool, order, bases[0]);
+    expect_alloc(pool, 1 << order, bases[3]);
+    expect_alloc(pool, 1 << order, bases[0]);
     check_stats("list in service");
     check_reports(1, pool, unit_row(pool, victim));
   endtask
@@ -891,13 +997,13 @@ module tb_node_alloc;
   // larger block, leaving one block listed
   task automatic drop_list_with_leftovers(input int unsigned pool, input int unsigned order,
                                           ref int unsigned bases[$]);
-    alloc_bases(pool, order, 9, bases);
+    alloc_bases(pool, 1 << order, 9, bases);
     for (int pair = 0; pair < 4; pair++) check_buddies(order, bases[2*pair+1], bases[2*pair+2]);
     foreach (UpperFirst[idx]) engine_free(pool, bases[UpperFirst[idx]], 1'b1);
     wait_quiet();
     record_change(pool, bases[0], 1'b1, 0);
     foreach (UpperFirst[idx]) mark_leaked(pool, bases[UpperFirst[idx]], order);
-    alloc_send(pool, order);
+    alloc_send(pool, 1 << order);
     wait_done();
     check_reports(1, pool, unit_row(pool, bases[0]));
   endtask
@@ -917,8 +1023,8 @@ module tb_node_alloc;
     wait_quiet();
     check_reports(1, pool, unit_row(pool, bases[0]));
     check_stats("after the free next to a left-behind block");
-    expect_alloc(pool, order, bases[1]);
-    expect_alloc(pool, order, bases[8]);
+    expect_alloc(pool, 1 << order, bases[1]);
+    expect_alloc(pool, 1 << order, bases[8]);
     check_stats("list in service");
   endtask
 
@@ -936,12 +1042,12 @@ module tb_node_alloc;
     wait_quiet();
     check_reports(1, pool, unit_row(pool, bases[0]));
     check_stats("after the free next to a left-behind block with good neighbours");
-    expect_alloc(pool, order, bases[3]);
-    expect_alloc(pool, order, bases[8]);
+    expect_alloc(pool, 1 << order, bases[3]);
+    expect_alloc(pool, 1 << order, bases[8]);
     check_stats("list in service");
     // Larger blocks never take in the leaked units
     repeat (6) begin
-      alloc_send(pool, order + 1);
+      alloc_send(pool, 2 << order);
       wait_done();
     end
     free_all(1'b1);
@@ -956,7 +1062,7 @@ module tb_node_alloc;
     int unsigned pool = random_pool(!pool_usable(0));
     int unsigned bases[$];
     word_t rdata;
-    alloc_bases(pool, 0, 3, bases);
+    alloc_bases(pool, 1, 3, bases);
     foreach (bases[idx]) engine_fill(pool, bases[idx]);
     // The engine's lock keeps the pool off its table, so its free slot stays full
     while (eng_busy[pool]) @(negedge clk);
@@ -964,7 +1070,7 @@ module tb_node_alloc;
     eng_access(pool, 1'b0, 0, '0, 1'b1, 1'b1, rdata);
     foreach (bases[idx]) begin
       live[pool].delete(find_live(pool, bases[idx]));
-      free_send(pool, bases[idx], 0, idx == 0);
+      free_send(pool, bases[idx], 1, idx == 0);
     end
     wait_clocks(200);
     if (u_dut.limbo_count_q != 1) fail("limbo does not hold the last free");
@@ -993,12 +1099,16 @@ module tb_node_alloc;
     end
     @(negedge clk);
     alloc_valid = 1'b1;
-    alloc_req = '{pool: PoolIdWidth'(pool), order: OrderWidth'(random_order(pool))};
+    alloc_req = '{
+        pool: PoolIdWidth'(pool),
+        unit_count: UnitsWidth'(random_units(pool)),
+        reserve: 1'b1
+    };
     free_valid = 1'b1;
     free_data = '{
         pool: PoolIdWidth'(pool),
         base: PoolAddrWidth'(live[pool][0].base),
-        order: OrderWidth'(live[pool][0].order),
+        unit_count: UnitsWidth'(live[pool][0].unit_count),
         now: 1'b1,
         mark: admit_count
     };
@@ -1011,7 +1121,8 @@ module tb_node_alloc;
       alloc_taken = alloc_valid && alloc_ready;
       free_taken  = free_valid && free_ready;
       if (alloc_taken) begin
-        pending.push_back('{pool: pool, order: alloc_req.order, accepted: cycle, strict: 1'b0});
+        pending.push_back('{pool: pool, unit_count: alloc_req.unit_count, reserve: 1'b1,
+                          accepted: cycle, strict: 1'b0});
       end
       @(negedge clk);
       if (alloc_taken) alloc_valid = 1'b0;
@@ -1023,7 +1134,7 @@ module tb_node_alloc;
     rst_n       = 1'b0;
     init_done   = 1'b0;
     retire_hold = 1'b0;
-    alloc_req   = '{pool: PoolIdWidth'(pool), order: '0};
+    alloc_req   = '{pool: PoolIdWidth'(pool), unit_count: UnitsWidth'(1), reserve: 1'b1};
     wait_clocks(3);
     rst_n = 1'b1;
     model_reset();
@@ -1042,11 +1153,12 @@ module tb_node_alloc;
       @(negedge clk);
       #1;
     end
-    pending.push_back('{pool: pool, order: 0, accepted: cycle, strict: 1'b1});
+    pending.push_back('{pool: pool, unit_count: 1, reserve: 1'b1, accepted: cycle, strict: 1'b1
+                      });
     @(negedge clk);
     alloc_valid = 1'b0;
     wait_done();
-    if (!last_ok || last_base != pool_units(pool) - 2) fail("first allocation after reset");
+    if (!last_ok || last_base != smallest_initial(pool)) fail("first allocation after reset");
     random_mix(300, !pool_usable(0));
     free_all(1'b1);
     wait_quiet();
@@ -1054,6 +1166,193 @@ module tb_node_alloc;
     for (int pool = 0; pool < PoolCount; pool++) begin
       if (pool_usable(pool)) check_initial_lists(pool);
     end
+  endtask
+
+  // Blocks come out at their exact size, and the tail of the block that held
+  // them goes back as aligned pieces, each at the head of its own list, so an
+  // allocation of a piece's size right after gets that piece. Then everything
+  // is freed and must merge back into the initial lists.
+  task automatic test_exact_size();
+    int unsigned sizes[$] = '{5, 3, 1, 7, 6, 9, 40, 33, 127, 65, 64, 128, 2, 11, 100, 24};
+    strict_all = 1'b1;
+    for (int pool = 0; pool < PoolCount; pool++) begin
+      foreach (sizes[idx]) begin
+        int unsigned unit_count = held_units(pool, sizes[idx]);
+        int unsigned order = order_of(unit_count);
+        int unsigned piece;
+        if (sizes[idx] > max_request(pool)) continue;
+        alloc_send(pool, sizes[idx], 1'b1);
+        wait_done();
+        if (!last_ok) begin
+          fail($sformatf("pool %0d refused %0d units", pool, sizes[idx]));
+          continue;
+        end
+        piece = last_base + unit_count;
+        for (int unsigned tail = 0; tail < order; tail++) begin
+          if ((((1 << order) - unit_count) >> tail) & 1) begin
+            expect_alloc(pool, 1 << tail, piece);
+            piece += 1 << tail;
+          end
+        end
+      end
+    end
+    for (int pool = 0; pool < PoolCount; pool++) begin
+      foreach (live[pool][idx]) engine_fill(pool, live[pool][idx].base);
+    end
+    wait_quiet();
+    check_stats("after exact allocations");
+    for (int pool = 0; pool < PoolCount; pool++) live[pool].shuffle();
+    free_all(1'b1);
+    wait_quiet();
+    check_stats("after frees");
+    for (int pool = 0; pool < PoolCount; pool++) check_initial_lists(pool);
+  endtask
+
+  // Blocks of odd sizes with their tails taken too, freed through limbo in
+  // random order: the pieces of each free merge with each other and with the
+  // pieces of the tails into the initial lists
+  task automatic test_piece_coalesce();
+    int unsigned pool = random_pool(1'b0);
+    for (int round = 0; round < 24; round++) begin
+      int unsigned unit_count = held_units(pool, $urandom_range(max_request(pool) - 1, 1) | 1);
+      alloc_send(pool, unit_count);
+      wait_done();
+      repeat ($urandom_range(
+          3, 0
+      )) begin
+        alloc_send(pool, $urandom_range(4, 1));
+        wait_done();
+      end
+    end
+    foreach (live[pool][idx]) engine_fill(pool, live[pool][idx].base);
+    live[pool].shuffle();
+    retire_hold = 1'b1;
+    for (int idx = 0; idx < LimboDepth && live[pool].size() > 0; idx++) begin
+      engine_free(pool, live[pool][0].base, 1'b0);
+    end
+    free_all(1'b1);
+    retire_hold = 1'b0;
+    wait_quiet();
+    check_stats("after frees");
+    check_initial_lists(pool);
+  endtask
+
+  // A pool whose unit count is not a power of two hands out every unit but
+  // its last, never merges a block past its end, and is whole again after
+  // everything is freed
+  task automatic test_odd_pool();
+    int unsigned pools[$] = '{1, PoolResult};
+    foreach (pools[idx]) begin
+      int unsigned pool = pools[idx];
+      if ((pool_units(pool) & (pool_units(pool) - 1)) == 0) fail("bench pool is a power of two");
+      do begin
+        alloc_send(pool, max_request(pool));
+        wait_done();
+      end while (last_ok);
+      do begin
+        alloc_send(pool, random_units(pool));
+        wait_done();
+      end while (last_ok);
+      do begin
+        alloc_send(pool, 1);
+        wait_done();
+      end while (last_ok);
+      check_stats("filled");
+      if (pool_stat[pool].free != 0 || count_units(pool, UnitFree) != 0) begin
+        fail($sformatf("pool %0d full with %0d units free", pool, pool_stat[pool].free));
+      end
+      free_all($urandom_range(1, 0));
+      wait_quiet();
+      check_stats("after frees");
+      check_initial_lists(pool);
+    end
+  endtask
+
+  // Without the reserve bit a request may not take the pool's last free block
+  // of the reserve order or above, with it it may, and frees that rebuild such
+  // a block let requests without the bit through again
+  task automatic reserve_try(int unsigned pool, int unsigned unit_count, bit reserve, bit expected);
+    alloc_send(pool, unit_count, 1'b1, reserve);
+    wait_done();
+    if (last_ok != expected) begin
+      fail($sformatf(
+           "pool %0d, %0d units, reserve %0d: ok %0d, expected %0d",
+           pool,
+           unit_count,
+           reserve,
+           last_ok,
+           expected
+           ));
+    end
+  endtask
+
+  task automatic test_reserve();
+    int unsigned pool = PoolResult;
+    int unsigned top = largest_order(pool);
+    int unsigned reserve_base;
+    int unsigned add_base;
+    strict_all = 1'b1;
+    do begin
+      alloc_send(pool, 1 << top, 1'b1, 1'b0);
+      wait_done();
+    end while (last_ok);
+    add_base = live[pool][$].base;
+    if (blocks_from(pool, top) != 1) begin
+      fail($sformatf(
+           "adds stopped with %0d blocks of the reserve order left", blocks_from(pool, top)));
+    end
+    // Small adds may take what does not split the reserve. Deletes take the
+    // reserve, and the blocks of its order that its split leaves.
+    reserve_try(pool, 1, 1'b0, grantable(pool, 0, 1'b0));
+    reserve_try(pool, 1 << top, 1'b1, 1'b1);
+    reserve_base = last_base;
+    while (blocks_from(pool, top) != 0) reserve_try(pool, 1 << top, 1'b1, 1'b1);
+    // With no block of the reserve order left, adds use smaller blocks
+    reserve_try(pool, 1 << top, 1'b0, 1'b0);
+    reserve_try(pool, 1, 1'b0, grantable(pool, 0, 1'b0));
+    reserve_try(pool, 3, 1'b0, grantable(pool, 2, 1'b0));
+    reserve_try(pool, 1, 1'b1, grantable(pool, 0, 1'b1));
+    // Frees until an add may take a block of the reserve order again
+    engine_free(pool, reserve_base, 1'b1);
+    engine_free(pool, add_base, 1'b0);
+    wait_quiet();
+    while (!grantable(
+        pool, top, 1'b0
+    )) begin
+      int victim = -1;
+      foreach (live[pool][idx]) if (live[pool][idx].unit_count == (1 << top)) victim = idx;
+      if (victim < 0) break;
+      engine_free(pool, live[pool][victim].base, 1'b1);
+      wait_quiet();
+    end
+    reserve_try(pool, 1 << top, 1'b0, 1'b1);
+    reserve_try(pool, 1 << top, 1'b0, grantable(pool, top, 1'b0));
+    free_all(1'b1);
+    wait_quiet();
+    check_stats("after frees");
+    check_initial_lists(pool);
+  endtask
+
+  // A request for five units when the smallest block that holds them is of
+  // order four: the split puts the upper eight units on their list, the five
+  // units come from the lower eight, and the tail given back is three units,
+  // not eleven. Two requests for eight units then get disjoint blocks.
+  task automatic test_tail_after_split();
+    int unsigned pool = 0;
+    int unsigned lower;
+    strict_all = 1'b1;
+    lower = initial_block(pool, 4);
+    expect_alloc(pool, 8, initial_block(pool, 3));
+    expect_alloc(pool, 5, lower);
+    expect_alloc(pool, 8, lower + 8);
+    expect_alloc(pool, 8, initial_block(pool, 5));
+    expect_alloc(pool, 1, lower + 5);
+    expect_alloc(pool, 2, lower + 6);
+    check_stats("after the split");
+    free_all(1'b1);
+    wait_quiet();
+    check_stats("after frees");
+    check_initial_lists(pool);
   endtask
 
   // Engine model fills live blocks in the background while the mix runs
@@ -1105,6 +1404,11 @@ module tb_node_alloc;
   `GBL_TB_TEST(bad_leftover_merge)
   `GBL_TB_TEST(limbo_wrap)
   `GBL_TB_TEST(random)
+  `GBL_TB_TEST(exact_size)
+  `GBL_TB_TEST(piece_coalesce)
+  `GBL_TB_TEST(odd_pool)
+  `GBL_TB_TEST(reserve)
+  `GBL_TB_TEST(tail_after_split)
 `ifdef GBL_TB_ONLY
   `include "tb_only.svh"
 `endif
@@ -1177,7 +1481,7 @@ module tb_node_alloc;
         seen_unlink++;
       end
       if (rst_n && u_dut.g_pool[pool].u_pool.state_q == SeqBuddyCheck
-          && u_dut.g_pool[pool].u_pool.state_d == SeqFreeStep) begin
+          && u_dut.g_pool[pool].u_pool.state_d == SeqUnlinkWrite) begin
         seen_head_merge++;
       end
       if (rst_n && dut_lock[pool] && dut_gnt[pool] && dut_req[pool].we) seen_locked_write++;
@@ -1327,7 +1631,9 @@ module tb_node_alloc;
         unit_state[pool] = new[pool_units(pool)];
         unit_mark[pool]  = new[pool_units(pool)];
         foreach (unit_state[pool][unit]) unit_state[pool][unit] = UnitFree;
-        unit_state[pool][pool_units(pool)-1] = UnitReserved;
+        for (int unit = usable_units(pool); unit < pool_units(pool); unit++) begin
+          unit_state[pool][unit] = UnitReserved;
+        end
         live[pool].delete();
         last_free_cycle[pool] = 0;
       end
@@ -1337,21 +1643,27 @@ module tb_node_alloc;
       perr_count = 0;
     endtask
 
-    static task automatic alloc_send(int unsigned pool, int unsigned order, bit strict = 1'b0);
+    static task automatic alloc_send(int unsigned pool, int unsigned unit_count, bit strict = 1'b0,
+                                     bit reserve = 1'b1);
       @(negedge clk);
       alloc_valid = 1'b1;
-      alloc_req   = '{pool: PoolIdWidth'(pool), order: OrderWidth'(order)};
+      alloc_req = '{
+          pool: PoolIdWidth'(pool),
+          unit_count: UnitsWidth'(unit_count),
+          reserve: reserve
+      };
       #1;
       while (!alloc_ready) begin
         @(negedge clk);
         #1;
       end
-      pending.push_back('{pool: pool, order: order, accepted: cycle, strict: strict});
+      pending.push_back('{pool: pool, unit_count: unit_count, reserve: reserve, accepted: cycle,
+                        strict: strict});
       @(negedge clk);
       alloc_valid = 1'b0;
     endtask
 
-    static task automatic free_send(int unsigned pool, int unsigned base, int unsigned order,
+    static task automatic free_send(int unsigned pool, int unsigned base, int unsigned unit_count,
                                     bit now);
       longint unsigned mark;
       while (free_port_busy) @(negedge clk);
@@ -1362,7 +1674,7 @@ module tb_node_alloc;
       free_data = '{
           pool: PoolIdWidth'(pool),
           base: PoolAddrWidth'(base),
-          order: OrderWidth'(order),
+          unit_count: UnitsWidth'(unit_count),
           now: now,
           mark: admit_count
       };
@@ -1373,46 +1685,76 @@ module tb_node_alloc;
       end
       // Accepted at the next edge
       if (debug)
-        $display("%0t: free pool %0d base %0d order %0d now %0d", $time, pool, base, order, now);
-      for (int unsigned unit = base; unit < base + (1 << order); unit++) begin
+        $display(
+            "%0t: free pool %0d base %0d units %0d now %0d", $time, pool, base, unit_count, now
+        );
+      for (int unsigned unit = base; unit < base + held_units(pool, unit_count); unit++) begin
         if (unit_state[pool][unit] != UnitLive) fail($sformatf("tb frees a unit that is not live"));
         unit_state[pool][unit] = now ? UnitFree : UnitLimbo;
         unit_mark[pool][unit]  = mark;
       end
-      if (!now) model_limbo.push_back('{pool: pool, base: base, order: order, mark: mark});
+      if (!now)
+        model_limbo.push_back('{pool: pool, base: base, unit_count: unit_count, mark: mark});
       last_free_cycle[pool] = cycle + 1;
       @(negedge clk);
       free_valid     = 1'b0;
       free_port_busy = 1'b0;
     endtask
 
+    // A node unit that shares its row with another owner is written by a
+    // read-modify-write under the lock: a lone leaf, and the last leaf of an
+    // odd array, whose row's upper half may hold a free record.
+    static task automatic write_half(int unsigned pool, int unsigned unit, word_t pattern);
+      word_t rdata;
+      eng_access(pool, 1'b0, unit_row(pool, unit), '0, 1'b1, 1'b1, rdata);
+      rdata[(unit%2)*HalfWidth+:HalfWidth] = pattern[(unit%2)*HalfWidth+:HalfWidth];
+      eng_access(pool, 1'b1, unit_row(pool, unit), rdata, 1'b0, 1'b0, rdata);
+    endtask
+
+    static function automatic bit shares_last_row(int unsigned pool, int unsigned unit_count);
+      return !pool_is_result(pool) && granule(pool) == 1 && unit_count % 2 == 1;
+    endfunction
+
     static task automatic fill_block(int unsigned pool, int unsigned idx);
       word_t rdata;
       word_t pattern;
+      word_t last_pattern;
       int unsigned base = live[pool][idx].base;
-      int unsigned order = live[pool][idx].order;
-      pattern = live_pattern(pool, base, order);
-      if (!pool_is_result(pool) && order == 0) begin
-        eng_access(pool, 1'b0, unit_row(pool, base), '0, 1'b1, 1'b1, rdata);
-        rdata[(base%2)*HalfWidth+:HalfWidth] = pattern[(base%2)*HalfWidth+:HalfWidth];
-        eng_access(pool, 1'b1, unit_row(pool, base), rdata, 1'b0, 1'b0, rdata);
+      int unsigned unit_count = live[pool][idx].unit_count;
+      pattern = live_pattern(pool);
+      last_pattern = live_pattern(pool);
+      if (shares_last_row(pool, unit_count) && unit_count == 1) begin
+        write_half(pool, base, pattern);
       end else begin
         eng_access(pool, 1'b1, unit_row(pool, base), pattern, 1'b0, 1'b0, rdata);
+        if (shares_last_row(pool, unit_count))
+          write_half(pool, base + unit_count - 1, last_pattern);
       end
+      idx = find_live(pool, base);
       live[pool][idx].pattern = pattern;
-      live[pool][idx].filled  = 1'b1;
+      live[pool][idx].last_pattern = last_pattern;
+      live[pool][idx].filled = 1'b1;
     endtask
 
-    static task automatic check_block(int unsigned pool, int unsigned base, int unsigned order,
-                                      word_t pattern);
+    static task automatic check_block(int unsigned pool, live_block_t block);
       word_t rdata;
-      eng_access(pool, 1'b0, unit_row(pool, base), '0, 1'b0, 1'b0, rdata);
-      if (!pool_is_result(pool) && order == 0) begin
-        if (rdata[(base%2)*HalfWidth+:HalfWidth] != pattern[(base%2)*HalfWidth+:HalfWidth]) begin
-          fail($sformatf("pool %0d live half row %0d overwritten", pool, base));
+      int unsigned last = block.base + block.unit_count - 1;
+      eng_access(pool, 1'b0, unit_row(pool, block.base), '0, 1'b0, 1'b0, rdata);
+      if (shares_last_row(pool, block.unit_count) && block.unit_count == 1) begin
+        if (rdata[(block.base%2)*HalfWidth+:HalfWidth] !=
+            block.pattern[(block.base%2)*HalfWidth+:HalfWidth]) begin
+          fail($sformatf("pool %0d live half row %0d overwritten", pool, block.base));
         end
-      end else if (rdata != pattern) begin
-        fail($sformatf("pool %0d live block %0d first row overwritten", pool, base));
+        return;
+      end
+      if (rdata != block.pattern) begin
+        fail($sformatf("pool %0d live block %0d first row overwritten", pool, block.base));
+      end
+      if (shares_last_row(pool, block.unit_count)) begin
+        eng_access(pool, 1'b0, unit_row(pool, last), '0, 1'b0, 1'b0, rdata);
+        if (rdata[HalfWidth-1:0] != block.last_pattern[HalfWidth-1:0]) begin
+          fail($sformatf("pool %0d live block %0d last half row overwritten", pool, block.base));
+        end
       end
     endtask
 
@@ -1430,10 +1772,10 @@ module tb_node_alloc;
       if (!live[pool][idx].filled) fill_block(pool, idx);
       idx   = find_live(pool, base);
       block = live[pool][idx];
-      check_block(pool, block.base, block.order, block.pattern);
+      check_block(pool, block);
       live[pool].delete(find_live(pool, base));
       eng_busy[pool] = 1'b0;
-      free_send(pool, block.base, block.order, now);
+      free_send(pool, block.base, block.unit_count, now);
     endtask
 
     static task automatic engine_fill(int unsigned pool, int unsigned base);
@@ -1492,9 +1834,9 @@ module tb_node_alloc;
         quiet = (u_dut.limbo_count_q == '0) && (pending.size() == 0);
         for (int pool = 0; pool < PoolCount; pool++) begin
           if (32'(pool_stat[pool].allocated + pool_stat[pool].free + pool_stat[pool].leaked)
-              != pool_units(
+              != usable_units(
                   pool
-              ) - 1)
+              ))
             quiet = 1'b0;
         end
         quiet_clocks = quiet ? quiet_clocks + 1 : 0;
@@ -1545,27 +1887,23 @@ module tb_node_alloc;
       end
     endtask
 
-    // After everything is freed the lists are the initial ones again: blocks of
-    // orders M-1 down to 0, so these allocations get exactly those bases.
+    // After everything is freed the lists are the initial ones again, the
+    // binary decomposition of the usable units. Blocks of the reserve order
+    // come out of the blocks at or above it, and then each smaller initial
+    // block comes out at its own base.
     static task automatic check_initial_lists(int unsigned pool);
-      int unsigned bits = pool_bits(pool);
-      for (int order = int'(bits) - 1; order >= 0; order--) begin
-        alloc_send(pool, order);
+      int unsigned top = largest_order(pool);
+      int unsigned usable = usable_units(pool);
+      repeat (usable >> top) begin
+        alloc_send(pool, 1 << top, 1'b1);
         wait_done();
-        if (!last_ok || last_base != pool_units(pool) - (2 << order)) begin
-          fail($sformatf(
-               "pool %0d order %0d after full free: ok %0d base %0d, expected %0d",
-               pool,
-               order,
-               last_ok,
-               last_base,
-               pool_units(
-                   pool
-               ) - (2 << order)
-               ));
-        end
+        if (!last_ok) fail($sformatf("pool %0d after full free: order %0d refused", pool, top));
       end
-      alloc_send(pool, 0);
+      for (int order = int'(top) - 1; order >= 0; order--) begin
+        if (initial_block(pool, order) < 0) continue;
+        expect_alloc(pool, 1 << order, initial_block(pool, order));
+      end
+      alloc_send(pool, 1);
       wait_done();
       if (last_ok) fail($sformatf("pool %0d gave a block beyond its initial lists", pool));
     endtask
@@ -1589,7 +1927,10 @@ module tb_node_alloc;
         if (flip) begin
           half[$urandom_range(HalfWidth-2, 0)] ^= 1'b1;
         end else begin
-          half[NodeNextLsb+:PoolAddrWidth] = PoolAddrWidth'(link);
+          // One-unit record: order, prev and next above the result base bits
+          for (int unsigned bit_index = 0; bit_index < pool_bits(pool); bit_index++) begin
+            half[ResultPtrWidth+OrderWidth+pool_bits(pool)+bit_index] = (link >> bit_index) & 1;
+          end
           half[HalfWidth-1] = ^half[HalfWidth-2:0];
         end
         rdata[(unit%2)*HalfWidth+:HalfWidth] = half;
@@ -1597,23 +1938,29 @@ module tb_node_alloc;
       raw_access(pool, 1'b1, row, rdata, rdata);
     endtask
 
-    static task automatic alloc_bases(int unsigned pool, int unsigned order, int unsigned count,
-                                      ref int unsigned bases[$]);
+    static task automatic alloc_bases(int unsigned pool, int unsigned unit_count,
+                                      int unsigned count, ref int unsigned bases[$]);
       bases.delete();
       repeat (count) begin
-        alloc_send(pool, order);
+        alloc_send(pool, unit_count);
         wait_done();
         if (!last_ok) fail("setup allocation failed");
         bases.push_back(last_base);
       end
     endtask
 
-    static task automatic expect_alloc(int unsigned pool, int unsigned order, int unsigned base);
-      alloc_send(pool, order);
+    static task automatic expect_alloc(int unsigned pool, int unsigned unit_count,
+                                       int unsigned base, bit reserve = 1'b1);
+      alloc_send(pool, unit_count, 1'b0, reserve);
       wait_done();
       if (!last_ok || last_base != base) begin
         fail($sformatf(
-             "order %0d allocation: ok %0d base %0d, expected %0d", order, last_ok, last_base, base
+             "pool %0d allocation of %0d units: ok %0d base %0d, expected %0d",
+             pool,
+             unit_count,
+             last_ok,
+             last_base,
+             base
              ));
       end
     endtask
@@ -1626,7 +1973,7 @@ module tb_node_alloc;
         int unsigned pool = random_pool(result_only);
         int unsigned choice = $urandom_range(99, 0);
         if (choice < 55 || live[pool].size() == 0) begin
-          alloc_send(pool, random_order(pool));
+          alloc_send(pool, random_units(pool), 1'b0, $urandom_range(3, 0) != 0);
           if ($urandom_range(3, 0) == 0) wait_done();
         end else begin
           int unsigned idx = $urandom_range(live[pool].size() - 1, 0);
@@ -1668,21 +2015,21 @@ module tb_node_alloc;
     helpers::model_reset();
   endtask
 
-  task automatic alloc_send(int unsigned pool, int unsigned order, bit strict = 1'b0);
-    helpers::alloc_send(pool, order, strict);
+  task automatic alloc_send(int unsigned pool, int unsigned unit_count, bit strict = 1'b0,
+                            bit reserve = 1'b1);
+    helpers::alloc_send(pool, unit_count, strict, reserve);
   endtask
 
-  task automatic free_send(int unsigned pool, int unsigned base, int unsigned order, bit now);
-    helpers::free_send(pool, base, order, now);
+  task automatic free_send(int unsigned pool, int unsigned base, int unsigned unit_count, bit now);
+    helpers::free_send(pool, base, unit_count, now);
   endtask
 
   task automatic fill_block(int unsigned pool, int unsigned idx);
     helpers::fill_block(pool, idx);
   endtask
 
-  task automatic check_block(int unsigned pool, int unsigned base, int unsigned order,
-                             word_t pattern);
-    helpers::check_block(pool, base, order, pattern);
+  task automatic check_block(int unsigned pool, live_block_t block);
+    helpers::check_block(pool, block);
   endtask
 
   task automatic engine_free(int unsigned pool, int unsigned base, bit now);
@@ -1725,13 +2072,14 @@ module tb_node_alloc;
     helpers::record_change(pool, unit, flip, link);
   endtask
 
-  task automatic alloc_bases(int unsigned pool, int unsigned order, int unsigned count,
+  task automatic alloc_bases(int unsigned pool, int unsigned unit_count, int unsigned count,
                              ref int unsigned bases[$]);
-    helpers::alloc_bases(pool, order, count, bases);
+    helpers::alloc_bases(pool, unit_count, count, bases);
   endtask
 
-  task automatic expect_alloc(int unsigned pool, int unsigned order, int unsigned base);
-    helpers::expect_alloc(pool, order, base);
+  task automatic expect_alloc(int unsigned pool, int unsigned unit_count, int unsigned base,
+                              bit reserve = 1'b1);
+    helpers::expect_alloc(pool, unit_count, base, reserve);
   endtask
 
   task automatic random_mix(int unsigned ops, bit result_only);

@@ -1,0 +1,231 @@
+// Request slots of one node allocator pool and the pieces of exact-size blocks
+//
+// The allocation slot holds one request from acceptance until its response is
+// taken, with its units rounded to the pool's granule and the order that holds
+// them, and finds the list to take it from. In a pool with a reserve, a
+// request without the reserve bit may not take or split the last free block of
+// the reserve order or above. The free slot holds one free of n units and
+// hands it to the sequencer as the aligned pieces of n from its base up,
+// largest first. After a grant the tail of the block beyond the units asked is
+// given back as its aligned pieces, smallest first.
+module gbl_node_alloc_slot
+  import gbl_pkg::*;
+  import gbl_node_alloc_pkg::*;
+#(
+    parameter int unsigned UnitBits     = 8,
+    parameter bit          Pair         = 1'b0,
+    parameter int unsigned LargestOrder = 7,
+    parameter bit          Reserve      = 1'b0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic built_i,
+    input logic [UnitBits-1:0] list_valid_i,
+    input logic [UnitBits-1:0] list_single_i,
+    output logic search_found_o,
+    output logic [OrderWidth-1:0] search_order_o,
+    output logic reserve_short_o,
+    input logic alloc_valid_i,
+    output logic alloc_ready_o,
+    input logic [UnitsWidth-1:0] alloc_units_i,
+    input logic alloc_reserve_i,
+    input logic rsp_ack_i,
+    output logic alloc_live_o,
+    input logic rsp_grant_i,
+    input logic rsp_refuse_i,
+    input logic [UnitBits-1:0] rsp_base_i,
+    output logic rsp_valid_o,
+    output gbl_alloc_rsp_t rsp_o,
+    output logic [UnitsWidth:0] alloc_units_o,
+    output logic [OrderWidth-1:0] alloc_order_o,
+    output logic alloc_bad_o,
+    input logic free_valid_i,
+    output logic free_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [PoolAddrWidth-1:0] free_base_i,  // bits above the pool's size are zero
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [UnitsWidth-1:0] free_units_i,
+    output logic [UnitsWidth:0] free_return_units_o,
+    output logic free_piece_valid_o,
+    output logic [UnitBits-1:0] free_piece_base_o,
+    output logic [OrderWidth-1:0] free_piece_order_o,
+    input logic free_take_i,
+    input logic tail_load_i,
+    input logic [UnitBits-1:0] tail_base_i,
+    output logic tail_left_o,
+    output logic [UnitBits-1:0] tail_piece_base_o,
+    output logic [OrderWidth-1:0] tail_piece_order_o,
+    input logic tail_take_i
+);
+
+  localparam int unsigned OrderIdxWidth = (UnitBits > 1) ? $clog2(UnitBits) : 1;
+
+  typedef logic [UnitBits-1:0] unit_t;
+  typedef logic [UnitsWidth:0] count_t;
+  typedef logic [OrderWidth-1:0] order_t;
+
+  function automatic order_t lowest_set(input count_t count);
+    order_t order;
+    order = '0;
+    for (int bit_index = UnitsWidth; bit_index >= 0; bit_index--) begin
+      if (count[bit_index]) order = order_t'(bit_index);
+    end
+    return order;
+  endfunction
+
+  function automatic order_t highest_set(input count_t count);
+    order_t order;
+    order = '0;
+    for (int bit_index = 0; bit_index <= UnitsWidth; bit_index++) begin
+      if (count[bit_index]) order = order_t'(bit_index);
+    end
+    return order;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Allocation slot: busy from acceptance until the response is taken
+  // ---------------------------------------------------------------------------
+
+  logic   alloc_busy_q;
+  count_t alloc_units_q;
+  order_t alloc_order_q;
+  logic   alloc_reserve_q;
+  count_t alloc_rounded;
+  order_t alloc_order;
+
+  assign alloc_ready_o = built_i && !alloc_busy_q;
+  assign alloc_rounded = gbl_alloc_round(Pair, count_t'(alloc_units_i));
+  assign alloc_order   = gbl_alloc_order(alloc_rounded);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_busy_q    <= 1'b0;
+      alloc_units_q   <= '0;
+      alloc_order_q   <= '0;
+      alloc_reserve_q <= 1'b0;
+    end else if (alloc_valid_i && alloc_ready_o) begin
+      alloc_busy_q    <= 1'b1;
+      alloc_units_q   <= alloc_rounded;
+      alloc_order_q   <= alloc_order;
+      alloc_reserve_q <= alloc_reserve_i;
+    end else if (rsp_ack_i) begin
+      alloc_busy_q <= 1'b0;
+    end
+  end
+
+  assign alloc_units_o = alloc_units_q;
+  assign alloc_order_o = alloc_order_q;
+
+  // No unit, or more than the largest array of the pool, is refused
+  assign alloc_bad_o   = (alloc_units_q == '0) || (32'(alloc_order_q) > LargestOrder);
+
+  // Response, held until the top takes it
+  logic  rsp_valid_q;
+  logic  rsp_ok_q;
+  unit_t rsp_base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_ok_q    <= 1'b0;
+      rsp_base_q  <= '0;
+    end else if (rsp_grant_i || rsp_refuse_i) begin
+      rsp_valid_q <= 1'b1;
+      rsp_ok_q    <= rsp_grant_i;
+      rsp_base_q  <= rsp_grant_i ? rsp_base_i : '0;
+    end else if (rsp_ack_i) begin
+      rsp_valid_q <= 1'b0;
+    end
+  end
+
+  assign alloc_live_o = alloc_busy_q && !rsp_valid_q;
+  assign rsp_valid_o  = rsp_valid_q;
+  assign rsp_o.ok     = rsp_ok_q;
+  assign rsp_o.base   = PoolAddrWidth'(rsp_base_q);
+
+  // Smallest listed order at or above the request
+  logic [UnitBits-1:0] search_hits;
+  logic [UnitBits-1:0] last_block;
+
+  always_comb begin
+    search_order_o = '0;
+    for (int order = 0; order < UnitBits; order++) begin
+      search_hits[order] = list_valid_i[order] && (order_t'(order) >= alloc_order_q);
+    end
+    for (int order = UnitBits - 1; order >= 0; order--) begin
+      if (search_hits[order]) search_order_o = order_t'(order);
+    end
+  end
+
+  assign search_found_o = search_hits != '0;
+
+  // The lists below the order found are empty down to the request's order, so
+  // a block found at the reserve order or above is the last one there when its
+  // list holds it alone and nothing is listed above it. The reserve is the
+  // largest array's order.
+  always_comb begin
+    for (int order = 0; order < UnitBits; order++) begin
+      last_block[order] = list_single_i[order] && ((list_valid_i >> (order + 1)) == '0);
+    end
+  end
+
+  assign reserve_short_o = Reserve && !alloc_reserve_q
+      && (32'(search_order_o) >= LargestOrder) && last_block[OrderIdxWidth'(search_order_o)];
+
+  // ---------------------------------------------------------------------------
+  // Free slot, loaded from limbo or by a free of unpublished blocks
+  // ---------------------------------------------------------------------------
+
+  logic   free_valid_q;
+  unit_t  free_base_q;
+  count_t free_left_q;
+  count_t free_left_next;
+
+  assign free_ready_o        = built_i && !free_valid_q;
+  assign free_return_units_o = gbl_alloc_round(Pair, count_t'(free_units_i));
+  assign free_piece_order_o  = highest_set(free_left_q);
+  assign free_piece_base_o   = free_base_q;
+  assign free_piece_valid_o  = free_valid_q;
+  assign free_left_next      = free_left_q & ~(count_t'(1) << free_piece_order_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_valid_q <= 1'b0;
+      free_base_q  <= '0;
+      free_left_q  <= '0;
+    end else if (free_valid_i && free_ready_o) begin
+      free_valid_q <= free_return_units_o != '0;
+      free_base_q  <= unit_t'(free_base_i);
+      free_left_q  <= free_return_units_o;
+    end else if (free_take_i) begin
+      free_valid_q <= free_left_next != '0;
+      free_base_q  <= free_base_q + (unit_t'(1) << free_piece_order_o);
+      free_left_q  <= free_left_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tail of a granted block
+  // ---------------------------------------------------------------------------
+
+  unit_t  tail_base_q;
+  count_t tail_left_q;
+
+  assign tail_piece_order_o = lowest_set(tail_left_q);
+  assign tail_piece_base_o  = tail_base_q;
+  assign tail_left_o        = tail_left_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_base_q <= '0;
+      tail_left_q <= '0;
+    end else if (tail_load_i) begin
+      tail_base_q <= tail_base_i + unit_t'(alloc_units_q);
+      tail_left_q <= (count_t'(1) << alloc_order_q) - alloc_units_q;
+    end else if (tail_take_i) begin
+      tail_base_q <= tail_base_q + (unit_t'(1) << tail_piece_order_o);
+      tail_left_q <= tail_left_q & (tail_left_q - count_t'(1));
+    end
+  end
+
+endmodule
