@@ -5,8 +5,9 @@
 // and new bits together, drops or copies each old child and puts the new word
 // in its place, and the words go out through a small write queue. Reads are
 // pipelined, so a job runs at one port access per free cycle. A leaf that goes
-// alone into a row is merged into the row by a read-modify-write under the
-// table lock, because the other half belongs to someone else. Full nodes
+// alone into a row, a lone leaf or the last of an odd leaf array, is merged
+// into the row by a read-modify-write under the table lock, because the other
+// half belongs to someone else. Full nodes
 // copied into a leaf array become leaves, and the job reports one that has
 // children or bad parity, since its array must then stay full.
 module gbl_route_node_copy
@@ -279,9 +280,12 @@ module gbl_route_node_copy
         queue_push_entry.data = {emit_half, lo_half_q};
       end
     end else if (flush_lo) begin
-      queue_push            = 1'b1;
-      queue_push_entry.row  = new_row_base + MntAddrWidth'(out_index_q >> 1);
-      queue_push_entry.data = RowWidth'(lo_half_q);
+      // The row's upper half lies past the block, on a free list or in another block
+      queue_push                 = 1'b1;
+      queue_push_entry.row       = new_row_base + MntAddrWidth'(out_index_q >> 1);
+      queue_push_entry.sel       = 1'b0;
+      queue_push_entry.half_only = 1'b1;
+      queue_push_entry.data      = RowWidth'(lo_half_q);
     end
   end
 

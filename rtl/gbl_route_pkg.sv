@@ -68,6 +68,7 @@ package gbl_route_pkg;
     gbl_status_e                             status;
     logic                                    modify;
     logic                                    prune;
+    logic                                    reserve;
     gbl_fwd_t                                fwd;
     logic [LevelWidth-1:0]                   target;
     logic [LevelWidth-1:0]                   last;
@@ -81,7 +82,7 @@ package gbl_route_pkg;
     logic [WordPtrWidth-1:0]                 rj_old_base;
     logic [EntryCountWidth-1:0]              rj_old_count;
     logic [EntryCountWidth-1:0]              rj_new_count;
-    logic [OrderWidth-1:0]                   rj_order;
+    logic [UnitsWidth-1:0]                   rj_units;
     logic                                    cj_valid;
     logic [LevelWidth-1:0]                   cj_level;
     logic [ChildBits-1:0]                    cj_old_bits;
@@ -92,7 +93,7 @@ package gbl_route_pkg;
     logic                                    cj_new_valid;
     logic [Stride-1:0]                       cj_new_pos;
     logic [ChildCountWidth-1:0]              cj_new_count;
-    logic [OrderWidth-1:0]                   cj_order;
+    logic [UnitsWidth-1:0]                   cj_units;
     logic [ChildBits-1:0]                    e_child;
     logic [InternalBits-1:0]                 e_internal;
     logic                                    e_rb_new;
@@ -111,18 +112,8 @@ package gbl_route_pkg;
     logic [ResultPtrWidth-1:0]               mod_entry;
     logic [FreeCount-1:0]                    free_mask;
     logic [FreeCount-1:0][PoolAddrWidth-1:0] free_base;
-    logic [FreeCount-1:0][OrderWidth-1:0]    free_order;
+    logic [FreeCount-1:0][UnitsWidth-1:0]    free_units;
   } gbl_route_plan_t;
-
-  // Request order of a block of units
-  function automatic logic [OrderWidth-1:0] gbl_route_order(input logic [7:0] unit_count);
-    logic [OrderWidth-1:0] order;
-    order = '0;
-    for (int unsigned k = 1; k <= 7; k++) begin
-      if (32'(unit_count) > (1 << (k - 1))) order = OrderWidth'(k);
-    end
-    return order;
-  endfunction
 
   // A new node is a leaf when it holds the target prefix and nothing below it
   function automatic logic gbl_route_nat_leaf(

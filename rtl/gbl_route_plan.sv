@@ -41,6 +41,7 @@ module gbl_route_plan
   gbl_status_e                                       status_q;
   logic                                              modify_q;
   logic                                              prune_q;
+  logic                                              reserve_q;
   gbl_fwd_t                                          fwd_q;
   logic            [     LevelWidth-1:0]             target_q;
   logic            [     LevelWidth-1:0]             last_q;
@@ -90,10 +91,10 @@ module gbl_route_plan
   // Counted plan
   logic            [EntryCountWidth-1:0]             rj_new_count_q;
   logic            [ChildCountWidth-1:0]             cj_new_count_q;
-  logic            [     OrderWidth-1:0]             rj_order_q;
-  logic            [     OrderWidth-1:0]             cj_order_q;
+  logic            [     UnitsWidth-1:0]             rj_units_q;
+  logic            [     UnitsWidth-1:0]             cj_units_q;
   logic            [  PoolAddrWidth-1:0]             free_base_q      [FreeCount];
-  logic            [     OrderWidth-1:0]             free_order_q     [FreeCount];
+  logic            [     UnitsWidth-1:0]             free_units_q     [FreeCount];
   logic            [ ResultPtrWidth-1:0]             mod_entry_q;
   logic                                              unused_path;
 
@@ -135,13 +136,13 @@ module gbl_route_plan
     return {last ? child_bitmap : ChildBits'(0), internal};
   endfunction
 
-  function automatic logic [OrderWidth-1:0] words_order(input logic [EntryCountWidth-1:0] count);
-    return gbl_route_order((8'(count) + 8'd1) >> 1);
+  function automatic logic [UnitsWidth-1:0] words_units(input logic [EntryCountWidth-1:0] count);
+    return UnitsWidth'((32'(count) + 1) >> 1);
   endfunction
 
-  function automatic logic [OrderWidth-1:0] nodes_order(input logic [ChildCountWidth-1:0] count,
+  function automatic logic [UnitsWidth-1:0] nodes_units(input logic [ChildCountWidth-1:0] count,
                                                         input logic leaf);
-    return gbl_route_order(leaf ? 8'(count) : 8'(count) << 1);
+    return UnitsWidth'(leaf ? 32'(count) : 32'(count) << 1);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -261,6 +262,7 @@ module gbl_route_plan
       status_q       <= walk_status_i;
       modify_q       <= op_modify;
       prune_q        <= op_prune;
+      reserve_q      <= op_delete || op_prune;
       fwd_q          <= walk_fwd_i;
       target_q       <= walk_target_i;
       last_q         <= walk_last_i;
@@ -495,19 +497,19 @@ module gbl_route_plan
       mod_entry_q    <= mod_base_q + ResultPtrWidth'(gbl_route_count127(mod_below_q));
       for (int unsigned level = 0; level < Levels; level++) begin
         free_base_q[level] <= PoolAddrWidth'(path_table[level].word.child_base);
-        free_order_q[level] <= nodes_order(
+        free_units_q[level] <= nodes_units(
             path_table[level].child_count, path_table[level].word.child_leaf
         );
       end
       free_base_q[FreeResult]  <= PoolAddrWidth'(path_table[rj_level_q].word.result_base >> 1);
-      free_order_q[FreeResult] <= words_order(path_table[rj_level_q].entry_count);
+      free_units_q[FreeResult] <= words_units(path_table[rj_level_q].entry_count);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (order_i) begin
-      rj_order_q <= words_order(rj_new_count_q);
-      cj_order_q <= nodes_order(cj_new_count_q, cj_new_leaf_q);
+      rj_units_q <= words_units(rj_new_count_q);
+      cj_units_q <= nodes_units(cj_new_count_q, cj_new_leaf_q);
     end
   end
 
@@ -518,6 +520,7 @@ module gbl_route_plan
   assign plan_o.status = status_q;
   assign plan_o.modify = modify_q;
   assign plan_o.prune = prune_q;
+  assign plan_o.reserve = reserve_q;
   assign plan_o.fwd = fwd_q;
   assign plan_o.target = target_q;
   assign plan_o.last = last_q;
@@ -531,7 +534,7 @@ module gbl_route_plan
   assign plan_o.rj_old_base = rj_old_base_q;
   assign plan_o.rj_old_count = rj_old_count_q;
   assign plan_o.rj_new_count = rj_new_count_q;
-  assign plan_o.rj_order = rj_order_q;
+  assign plan_o.rj_units = rj_units_q;
   assign plan_o.cj_valid = cj_valid_q;
   assign plan_o.cj_level = cj_level_q;
   assign plan_o.cj_old_bits = cj_old_bits_q;
@@ -542,7 +545,7 @@ module gbl_route_plan
   assign plan_o.cj_new_valid = cj_new_valid_q;
   assign plan_o.cj_new_pos = cj_new_pos_q;
   assign plan_o.cj_new_count = cj_new_count_q;
-  assign plan_o.cj_order = cj_order_q;
+  assign plan_o.cj_units = cj_units_q;
   assign plan_o.e_child = e_child_q;
   assign plan_o.e_internal = e_internal_q;
   assign plan_o.e_rb_new = e_rb_new_q;
@@ -562,7 +565,7 @@ module gbl_route_plan
   assign plan_o.free_mask = {free_result_q, free_child_q};
   for (genvar slot = 0; slot < FreeCount; slot++) begin : g_free
     assign plan_o.free_base[slot]  = free_base_q[slot];
-    assign plan_o.free_order[slot] = free_order_q[slot];
+    assign plan_o.free_units[slot] = free_units_q[slot];
   end
 
 endmodule

@@ -87,7 +87,7 @@ module gbl_route_update
 
   typedef logic [Stride-1:0] chunk_t;
   typedef logic [PoolAddrWidth-1:0] pool_addr_t;
-  typedef logic [OrderWidth-1:0] order_t;
+  typedef logic [UnitsWidth-1:0] units_t;
 
   upd_e                                 state_q;
   logic                                 settle_q;
@@ -138,7 +138,7 @@ module gbl_route_update
   chunk_t         [     LevelTable-1:0] chunk_table;
   logic           [      BankTable-1:0] write_gnt_table;
   pool_addr_t     [      FreeTable-1:0] free_base_table;
-  order_t         [      FreeTable-1:0] free_order_table;
+  units_t         [      FreeTable-1:0] free_units_table;
 
   // ---------------------------------------------------------------------------
   // Plan strobes and status
@@ -212,23 +212,25 @@ module gbl_route_update
     return slot;
   endfunction
 
-  // Pool and order of an allocation slot
+  // Pool and units of an allocation slot. Deletes and prunes may take the
+  // pools' reserve.
   function automatic gbl_alloc_req_t slot_req(
-      input logic [SlotWidth-1:0] slot, input logic [OrderWidth-1:0] rj_order,
-      input logic [PoolIdWidth-1:0] cj_pool, input logic [OrderWidth-1:0] cj_order,
-      input logic [LevelWidth-1:0] target, input logic full);
+      input logic [SlotWidth-1:0] slot, input units_t rj_units,
+      input logic [PoolIdWidth-1:0] cj_pool, input units_t cj_units,
+      input logic [LevelWidth-1:0] target, input logic full, input logic reserve);
     gbl_alloc_req_t req;
     logic [LevelWidth-1:0] level;
     level = LevelWidth'(slot - SlotWidth'(SlotChain));
+    req.reserve = reserve;
     if (slot == SlotWidth'(SlotRj)) begin
-      req.pool  = PoolIdWidth'(PoolResult);
-      req.order = rj_order;
+      req.pool = PoolIdWidth'(PoolResult);
+      req.unit_count = rj_units;
     end else if (slot == SlotWidth'(SlotCj)) begin
-      req.pool  = cj_pool;
-      req.order = cj_order;
+      req.pool = cj_pool;
+      req.unit_count = cj_units;
     end else begin
-      req.pool  = PoolIdWidth'(level - 1'b1);
-      req.order = gbl_route_nat_leaf(level, target, full) ? OrderWidth'(0) : OrderWidth'(1);
+      req.pool = PoolIdWidth'(level - 1'b1);
+      req.unit_count = gbl_route_nat_leaf(level, target, full) ? units_t'(1) : units_t'(2);
     end
     return req;
   endfunction
@@ -237,11 +239,12 @@ module gbl_route_update
   assign alloc_valid_o = state_q == UpdAlloc && alloc_need_q != '0;
   assign alloc_req_o = slot_req(
       alloc_slot,
-      plan_i.rj_order,
+      plan_i.rj_units,
       PoolIdWidth'(plan_i.cj_level),
-      plan_i.cj_order,
+      plan_i.cj_units,
       plan_i.target,
-      plan_i.full
+      plan_i.full,
+      plan_i.reserve
   );
   assign done_slot = order_fifo_q[order_rd_q];
 
@@ -299,7 +302,7 @@ module gbl_route_update
   assign chunk_table = $bits(chunk_table)'(plan_i.chunk);
   assign write_gnt_table = $bits(write_gnt_table)'(node_write_gnt_i);
   assign free_base_table = $bits(free_base_table)'(plan_i.free_base);
-  assign free_order_table = $bits(free_order_table)'(plan_i.free_order);
+  assign free_units_table = $bits(free_units_table)'(plan_i.free_units);
 
   assign rj_ptr = (plan_i.rj_new_count != '0) ? ResultPtrWidth'(slot_base_q[SlotRj]) << 1 : '0;
   assign cj_base = (plan_i.cj_new_count != '0) ? NodePtrWidth'(slot_base_q[SlotCj]) : '0;
@@ -466,11 +469,12 @@ module gbl_route_update
 
   assign free_now_req = slot_req(
       free_now_slot,
-      plan_i.rj_order,
+      plan_i.rj_units,
       PoolIdWidth'(plan_i.cj_level),
-      plan_i.cj_order,
+      plan_i.cj_units,
       plan_i.target,
-      plan_i.full
+      plan_i.full,
+      plan_i.reserve
   );
 
   always_comb begin
@@ -478,15 +482,15 @@ module gbl_route_update
     free_o = '0;
     if (state_q == UpdFreeNow) begin
       free_valid_o = alloc_ok_q != '0;
-      free_o.pool  = free_now_req.pool;
-      free_o.order = free_now_req.order;
-      free_o.base  = slot_base_q[free_now_slot];
-      free_o.now   = 1'b1;
+      free_o.pool = free_now_req.pool;
+      free_o.unit_count = free_now_req.unit_count;
+      free_o.base = slot_base_q[free_now_slot];
+      free_o.now = 1'b1;
     end else if (state_q == UpdFree) begin
       free_valid_o = free_mask_q != '0;
       free_o.pool  = (free_slot == FreeWidth'(FreeResult)) ? PoolIdWidth'(PoolResult)
                                                            : PoolIdWidth'(free_slot);
-      free_o.order = free_order_table[free_slot];
+      free_o.unit_count = free_units_table[free_slot];
       free_o.base = free_base_table[free_slot];
       free_o.now = free_late;
       free_o.mark = mark_q;

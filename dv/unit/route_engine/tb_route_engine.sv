@@ -253,7 +253,7 @@ module tb_route_engine;
   typedef struct {
     int unsigned pool;
     int unsigned base;
-    int unsigned order;
+    int unsigned unit_count;
     bit [DrainCountWidth-1:0] mark;
   } limbo_t;
 
@@ -261,8 +261,8 @@ module tb_route_engine;
   int unsigned free_units[PoolCount];
   longint unsigned parked[PoolCount][$];  // order << 32 | base, set aside by a test
   limbo_t limbo[$];
-  int unsigned allocated[PoolCount][int unsigned];  // base -> order
-  int unsigned alloc_pending[$];  // order << 8 | pool, per accepted request
+  int unsigned allocated[PoolCount][int unsigned];  // base -> units
+  int unsigned alloc_pending[$];  // units << 8 | pool, per accepted request
   int unsigned alloc_percent = 90;
   int unsigned free_percent = 90;
   int unsigned alloc_count = 0;
@@ -327,22 +327,43 @@ module tb_route_engine;
   endfunction
 
   // Returns 1 with a base, 0 when no free block is large enough. The lowest
-  // block of the smallest order that fits is split down to the order asked.
-  function automatic bit alloc_take(int unsigned pool, int unsigned order,
+  // block of the smallest order that fits is split down to the order that
+  // holds the units, and the tail beyond them goes back as aligned pieces.
+  function automatic bit alloc_take(int unsigned pool, int unsigned unit_count,
                                     output int unsigned base);
+    int unsigned order = order_of(unit_count);
     for (int unsigned from = order; from < Orders; from ++) begin
       if (free_set[pool][from].num() != 0) begin
+        int unsigned piece;
         void'(free_set[pool][from].first(base));
         buddy_remove(pool, base, from);
         for (int unsigned split = from; split > order; split--) begin
           buddy_insert(pool, base + (1 << (split - 1)), split - 1);
         end
-        allocated[pool][base] = order;
+        piece = base + unit_count;
+        for (int unsigned tail = 0; tail < order; tail++) begin
+          if ((((1 << order) - unit_count) >> tail) & 1) begin
+            buddy_insert(pool, piece, tail);
+            piece += 1 << tail;
+          end
+        end
+        allocated[pool][base] = unit_count;
         return 1'b1;
       end
     end
     base = 0;
     return 1'b0;
+  endfunction
+
+  // A free of n units releases the aligned pieces of n, largest first
+  function automatic void release_units(int unsigned pool, int unsigned base,
+                                        int unsigned unit_count);
+    for (int order = Orders - 1; order >= 0; order--) begin
+      if ((unit_count >> order) & 1) begin
+        release_block(pool, base, order);
+        base += 1 << order;
+      end
+    end
   endfunction
 
   // A test empties a pool by setting its free blocks aside, and returns them
@@ -388,41 +409,41 @@ module tb_route_engine;
     alloc_done <= 1'b0;
     if (rst_n) begin
       if (alloc_valid && alloc_ready) begin
-        alloc_pending.push_back((32'(alloc_req.order) << 8) | 32'(alloc_req.pool));
+        alloc_pending.push_back((32'(alloc_req.unit_count) << 8) | 32'(alloc_req.pool));
       end
       if (free_valid && free_ready) begin
         int unsigned pool;
         int unsigned base;
-        int unsigned order;
-        pool  = free_req.pool;
-        base  = free_req.base;
-        order = free_req.order;
-        if (!allocated[pool].exists(base) || allocated[pool][base] != order) begin
-          $fatal(1, "cycle %0d: free of pool %0d base %0d order %0d that is not allocated", cycle,
-                 pool, base, order);
+        int unsigned unit_count;
+        pool = free_req.pool;
+        base = free_req.base;
+        unit_count = free_req.unit_count;
+        if (!allocated[pool].exists(base) || allocated[pool][base] != unit_count) begin
+          $fatal(1, "cycle %0d: free of pool %0d base %0d units %0d that is not allocated", cycle,
+                 pool, base, unit_count);
         end
         allocated[pool].delete(base);
         free_count++;
         if (free_req.now) begin
           free_now_count++;
-          release_block(pool, base, order);
+          release_units(pool, base, unit_count);
         end else begin
-          limbo.push_back('{pool, base, order, free_req.mark});
+          limbo.push_back('{pool, base, unit_count, free_req.mark});
         end
       end
       for (int idx = limbo.size() - 1; idx >= 0; idx--) begin
         if (gbl_mark_passed(retire_count, limbo[idx].mark)) begin
-          release_block(limbo[idx].pool, limbo[idx].base, limbo[idx].order);
+          release_units(limbo[idx].pool, limbo[idx].base, limbo[idx].unit_count);
           limbo.delete(idx);
         end
       end
       if (alloc_pending.size() != 0 && $urandom_range(99, 0) < alloc_percent) begin
         int unsigned pool;
-        int unsigned order;
+        int unsigned unit_count;
         int unsigned base;
-        pool  = alloc_pending[0] & 8'hff;
-        order = alloc_pending[0] >> 8;
-        if (alloc_take(pool, order, base)) begin
+        pool = alloc_pending[0] & 8'hff;
+        unit_count = alloc_pending[0] >> 8;
+        if (alloc_take(pool, unit_count, base)) begin
           alloc_done     <= 1'b1;
           alloc_rsp.ok   <= 1'b1;
           alloc_rsp.base <= PoolAddrWidth'(base);
@@ -431,8 +452,8 @@ module tb_route_engine;
         end else if (!limbo_has(pool)) begin
           refusals++;
           refusal_cycle = cycle;
-          $display("ALLOC cycle %0d: pool %0d order %0d refused, %0d units free", cycle, pool,
-                   order, free_units[pool]);
+          $display("ALLOC cycle %0d: pool %0d units %0d refused, %0d units free", cycle, pool,
+                   unit_count, free_units[pool]);
           alloc_done     <= 1'b1;
           alloc_rsp.ok   <= 1'b0;
           alloc_rsp.base <= '0;
@@ -753,13 +774,13 @@ module tb_route_engine;
     order = order_of(unit_count);
     if (base % (1 << order) != 0)
       $fatal(1, "%s: block %0d of pool %0d not aligned", what, base, pool);
-    if (!allocated[pool].exists(base) || allocated[pool][base] != order) begin
-      $fatal(1, "%s: live block pool %0d base %0d order %0d is not allocated", what, pool, base,
-             order);
+    if (!allocated[pool].exists(base) || allocated[pool][base] != unit_count) begin
+      $fatal(1, "%s: live block pool %0d base %0d of %0d units is not allocated", what, pool, base,
+             unit_count);
     end
     if (reach[pool].exists(base))
       $fatal(1, "%s: block pool %0d base %0d reached twice", what, pool, base);
-    reach[pool][base] = order;
+    reach[pool][base] = unit_count;
   endfunction
 
   function automatic void walk_node(bit family, int unsigned level, int unsigned row, bit half,
@@ -834,8 +855,8 @@ module tb_route_engine;
     for (int pool = 0; pool < PoolCount; pool++) begin
       foreach (allocated[pool][base]) begin
         if (!reach[pool].exists(base) && !leaked[pool].exists(base)) begin
-          $fatal(1, "pool %0d block %0d order %0d is allocated but neither live nor leaked", pool,
-                 base, allocated[pool][base]);
+          $fatal(1, "pool %0d block %0d of %0d units is allocated but neither live nor leaked",
+                 pool, base, allocated[pool][base]);
         end
       end
     end
