@@ -62,7 +62,7 @@ mutant-proofs:
 # limit, bmc tasks are bounded at the depth their .sby file states. A task in
 # FORMAL_KNOWN fails as the README's known issues say and does not fail the
 # target, but one that passes there does.
-FORMAL_TASKS ?= gbl_admit_order:prove gbl_cmd_bound:prove gbl_alloc_pool:bmc gbl_group_keep:bmc gbl_group_keep:scan
+FORMAL_TASKS ?= gbl_admit_order:prove gbl_cmd_bound:prove gbl_alloc_pool:node gbl_alloc_pool:result gbl_alloc_pool:node_reach gbl_alloc_pool:result_reach gbl_group_keep:bmc gbl_group_keep:scan
 FORMAL_KNOWN ?=
 
 formal:

@@ -1,19 +1,31 @@
+# The allocator never hands out a block that a live path or an unretired
+# lookup can reach, on one pool at a time: the formal build's level-1 node pool
+# (16 half rows, two-unit records) and its result pool (8 words). The node and
+# result tasks are bounded checks to depth 32. That depth holds the lists'
+# build, an allocation, its free, the free's drain and the reuse of the same
+# units: the reach tasks assert that no drained unit is handed out again and
+# are expected to fail, which they do at step 27 in the node pool and at step
+# 29 in the result pool.
 [tasks]
-bmc
-cover
+node
+result
+node_reach
+result_reach
 
 [options]
-bmc: mode bmc
-bmc: depth 32
-cover: mode cover
-cover: depth 32
+mode bmc
+depth 32
+node_reach: expect fail
+result_reach: expect fail
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
+abc bmc3
 
 [script]
-read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_node_alloc_pkg.sv gbl_node_alloc_port.sv gbl_node_alloc_report.sv gbl_node_alloc_pool.sv gbl_alloc_pool_fv.sv --top gbl_alloc_pool_fv
+node: read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_node_alloc_pkg.sv gbl_node_alloc_port.sv gbl_node_alloc_report.sv gbl_node_alloc_slot.sv gbl_node_alloc_pool.sv gbl_alloc_pool_fv.sv --top gbl_alloc_pool_fv
+result: read_slang -G Result=1 gbl_cfg_pkg.sv gbl_pkg.sv gbl_node_alloc_pkg.sv gbl_node_alloc_port.sv gbl_node_alloc_report.sv gbl_node_alloc_slot.sv gbl_node_alloc_pool.sv gbl_alloc_pool_fv.sv --top gbl_alloc_pool_fv
+node_reach: read_slang -D GBL_FV_REACH gbl_cfg_pkg.sv gbl_pkg.sv gbl_node_alloc_pkg.sv gbl_node_alloc_port.sv gbl_node_alloc_report.sv gbl_node_alloc_slot.sv gbl_node_alloc_pool.sv gbl_alloc_pool_fv.sv --top gbl_alloc_pool_fv
+result_reach: read_slang -D GBL_FV_REACH -G Result=1 gbl_cfg_pkg.sv gbl_pkg.sv gbl_node_alloc_pkg.sv gbl_node_alloc_port.sv gbl_node_alloc_report.sv gbl_node_alloc_slot.sv gbl_node_alloc_pool.sv gbl_alloc_pool_fv.sv --top gbl_alloc_pool_fv
 prep -top gbl_alloc_pool_fv
 flatten
 opt -full
@@ -26,5 +38,6 @@ opt_clean
 ../rtl/gbl_node_alloc_pkg.sv
 ../rtl/gbl_node_alloc_port.sv
 ../rtl/gbl_node_alloc_report.sv
+../rtl/gbl_node_alloc_slot.sv
 ../rtl/gbl_node_alloc_pool.sv
 gbl_alloc_pool_fv.sv
