@@ -1333,6 +1333,44 @@ module tb_node_alloc;
     check_initial_lists(pool);
   endtask
 
+  // An add that the reserve refuses waits while blocks are in limbo: with two
+  // free blocks of the reserve order, one add takes the first while the array
+  // it replaces goes into limbo, and the next add, which would take the last,
+  // waits until that array is back and then takes it or the other
+  task automatic test_reserve_wait();
+    int unsigned pool = PoolResult;
+    int unsigned top = largest_order(pool);
+    int unsigned bases[$];
+    int unsigned replaced;
+    strict_all = 1'b1;
+    while (blocks_from(
+        pool, top
+    ) != 0) begin
+      alloc_send(pool, 1 << top, 1'b1, 1'b1);
+      wait_done();
+      bases.push_back(last_base);
+    end
+    // Two free blocks that are not buddies, and the array to be replaced
+    engine_free(pool, bases[0], 1'b1);
+    engine_free(pool, bases[2], 1'b1);
+    replaced = bases[4];
+    wait_quiet();
+    if (blocks_from(pool, top) != 2) fail("setup: two blocks of the reserve order expected");
+    retire_hold = 1'b1;
+    reserve_try(pool, 1 << top, 1'b0, 1'b1);
+    engine_free(pool, replaced, 1'b0);
+    alloc_send(pool, 1 << top, 1'b1, 1'b0);
+    wait_clocks(400);
+    if (pending.size() != 1) fail("the add that would take the last block did not wait");
+    retire_hold = 1'b0;
+    wait_done();
+    if (!last_ok) fail("the add that waited for limbo failed");
+    free_all(1'b1);
+    wait_quiet();
+    check_stats("after frees");
+    check_initial_lists(pool);
+  endtask
+
   // A request for five units when the smallest block that holds them is of
   // order four: the split puts the upper eight units on their list, the five
   // units come from the lower eight, and the tail given back is three units,
@@ -1409,6 +1447,7 @@ module tb_node_alloc;
   `GBL_TB_TEST(odd_pool)
   `GBL_TB_TEST(reserve)
   `GBL_TB_TEST(tail_after_split)
+  `GBL_TB_TEST(reserve_wait)
 `ifdef GBL_TB_ONLY
   `include "tb_only.svh"
 `endif
