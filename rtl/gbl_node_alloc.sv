@@ -48,9 +48,10 @@
 // Access bounds, with M the pool's log2 unit count, k the order asked and j
 // the order found. An allocation takes one read and at most 2 * (j - k) + 1
 // writes, plus one read for each list it abandons (at most M), and then for
-// each tail piece at most two reads and three writes (a read of its own row for
-// an order-0 node piece, a read and a write of the old list head, and its
-// record, two words in the result pool). A free piece of order k takes, for
+// each tail piece at most one read and three writes (a read and a write of the
+// old list head, and its record, two words in the result pool). A node block
+// of an odd number of units is answered only after its order-0 tail piece is
+// on its list. A free piece of order k takes, for
 // each order it merges through, at most two buddy reads, two reads and two
 // writes to unlink the buddy and one write to clear it. At its final order it
 // takes at most two buddy reads, two reads of the buddy's neighbours, one read

@@ -143,6 +143,9 @@ module gbl_node_alloc_pool
   logic           [    UnitsWidth:0] alloc_units;
   logic                              alloc_bad;
   logic                              rsp_grant;
+  logic                              rsp_late_q;
+  logic                              rsp_late_d;
+  unit_t                             block_base;
   logic                              rsp_refuse;
 
   logic                              free_valid;
@@ -312,6 +315,7 @@ module gbl_node_alloc_pool
     lock_d        = lock_q;
     prefer_free_d = prefer_free_q;
     rsp_grant     = 1'b0;
+    rsp_late_d    = rsp_late_q;
     rsp_refuse    = 1'b0;
     stat_step_d   = stat_step_idle;
     free_take     = 1'b0;
@@ -417,11 +421,12 @@ module gbl_node_alloc_pool
               stat_step_d.kind  = StatFreeUp;
               stat_step_d.order = '0;
             end
-            rsp_grant           = 1'b1;
             stat_step_d.granted = 1'b1;
             lock_d              = 1'b0;
             tail_load           = 1'b1;
             tail_d              = 32'(alloc_units) != (32'(1) << op_target_q);
+            rsp_late_d          = !IsResult && !Pair && tail_d && alloc_units[0];
+            rsp_grant           = !rsp_late_d;
             state_d             = tail_d ? SeqTailStep : SeqIdle;
           end
         end
@@ -447,15 +452,7 @@ module gbl_node_alloc_pool
           rd_issued_d   = '0;
           keep_row_read = 1'b1;
           keep_row_load = 1'b1;
-          if (tail_q) begin
-            // A tail piece's buddy lies in the block just handed out. The read
-            // only keeps that live half for the record's write.
-            state_d = list_of_order ? SeqInsertRead : SeqInsertWrite;
-            if (!list_of_order) begin
-              next_valid_d = 1'b0;
-              step_d       = 2'd1;
-            end
-          end else if (!check.buddy_member) begin
+          if (!check.buddy_member) begin
             // Live or unreadable buddy: the block goes on its own list
             if (check.buddy_perr_first || check.buddy_perr_second) begin
               perr_raise = 1'b1;
@@ -567,23 +564,25 @@ module gbl_node_alloc_pool
           count_d[order_idx(op_order_q)] = list_of_order ? count_of_order + unit_t'(1) : unit_t'(1);
           stat_step_d.kind = StatFreeUp;
           lock_d = 1'b0;
+          rsp_grant = rsp_late_q;
+          rsp_late_d = 1'b0;
           tail_d = tail_q && tail_left;
           state_d = tail_d ? SeqTailStep : SeqIdle;
         end
       end
 
       // Next tail piece. Its buddy is handed out, so it goes straight onto its
-      // list, except that an order-0 node piece first reads its row under the
-      // lock to keep the other half.
+      // list. An order-0 node piece shares its row with the block's last unit,
+      // which may hold anything until the engine writes it, so that half is
+      // written as zero, before the response, while the allocator still owns it.
       SeqTailStep: begin
-        step_d      = '0;
-        rd_issued_d = '0;
-        tail_take   = 1'b1;
-        op_base_d   = tail_base;
-        op_order_d  = tail_order;
-        if (!IsResult && !Pair && (tail_order == '0)) begin
-          state_d = SeqBuddyRead;
-        end else if (list_valid_q[order_idx(tail_order)]) begin
+        step_d        = '0;
+        rd_issued_d   = '0;
+        tail_take     = 1'b1;
+        keep_row_load = 1'b1;
+        op_base_d     = tail_base;
+        op_order_d    = tail_order;
+        if (list_valid_q[order_idx(tail_order)]) begin
           state_d = SeqInsertRead;
         end else begin
           next_valid_d = 1'b0;
@@ -618,6 +617,7 @@ module gbl_node_alloc_pool
       lock_q        <= 1'b0;
       prefer_free_q <= 1'b0;
       tail_q        <= 1'b0;
+      rsp_late_q    <= 1'b0;
     end else begin
       state_q       <= state_d;
       built_q       <= built_d;
@@ -635,6 +635,7 @@ module gbl_node_alloc_pool
       lock_q        <= lock_d;
       prefer_free_q <= prefer_free_d;
       tail_q        <= tail_d;
+      rsp_late_q    <= rsp_late_d;
     end
   end
 
@@ -685,7 +686,8 @@ module gbl_node_alloc_pool
       .alloc_live_o       (alloc_live),
       .rsp_grant_i        (rsp_grant),
       .rsp_refuse_i       (rsp_refuse),
-      .rsp_base_i         (op_base_q),
+      .rsp_base_i         (rsp_late_q ? block_base : op_base_q),
+      .block_base_o       (block_base),
       .rsp_valid_o        (rsp_valid_o),
       .rsp_o              (rsp_o),
       .alloc_units_o      (alloc_units),

@@ -52,6 +52,7 @@ module gbl_node_alloc_slot
     input logic free_take_i,
     input logic tail_load_i,
     input logic [UnitBits-1:0] tail_base_i,
+    output logic [UnitBits-1:0] block_base_o,
     output logic tail_left_o,
     output logic [UnitBits-1:0] tail_piece_base_o,
     output logic [OrderWidth-1:0] tail_piece_order_o,
@@ -210,18 +211,22 @@ module gbl_node_alloc_slot
 
   unit_t  tail_base_q;
   count_t tail_left_q;
+  unit_t  block_base_q;
 
   assign tail_piece_order_o = lowest_set(tail_left_q);
   assign tail_piece_base_o  = tail_base_q;
   assign tail_left_o        = tail_left_q != '0;
+  assign block_base_o       = block_base_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tail_base_q <= '0;
-      tail_left_q <= '0;
+      tail_base_q  <= '0;
+      tail_left_q  <= '0;
+      block_base_q <= '0;
     end else if (tail_load_i) begin
-      tail_base_q <= tail_base_i + unit_t'(alloc_units_q);
-      tail_left_q <= (count_t'(1) << alloc_order_q) - alloc_units_q;
+      block_base_q <= tail_base_i;
+      tail_base_q  <= tail_base_i + unit_t'(alloc_units_q);
+      tail_left_q  <= (count_t'(1) << alloc_order_q) - alloc_units_q;
     end else if (tail_take_i) begin
       tail_base_q <= tail_base_q + (unit_t'(1) << tail_piece_order_o);
       tail_left_q <= tail_left_q & (tail_left_q - count_t'(1));

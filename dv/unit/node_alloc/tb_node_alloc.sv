@@ -1371,6 +1371,43 @@ module tb_node_alloc;
     check_initial_lists(pool);
   endtask
 
+  // A block of four units holds two full nodes, whose rows carry one parity
+  // bit each, so each half on its own has bad parity. After the block is freed
+  // and three units of it are handed out again, the unit after them goes onto
+  // the order-0 list. Its record must not share a row with the old node's low
+  // half, or the next read of that list head sees bad parity and drops the
+  // list.
+  task automatic test_stale_last_row();
+    int unsigned pool = 0;
+    int unsigned base = initial_block(pool, 2);
+    word_t row;
+    word_t rdata;
+    strict_all = 1'b1;
+    expect_alloc(pool, 4, base);
+    for (int unsigned index = 0; index < 2; index++) begin
+      row = '0;
+      row[RowWidth-2:0] = {$urandom, $urandom, $urandom, $urandom, $urandom};
+      row[0] = 1'b0;
+      if (!(^row[HalfWidth-1:0])) row[1] = !row[1];
+      row[RowWidth-1] = ^row[RowWidth-2:0];
+      eng_access(pool, 1'b1, unit_row(pool, base) + index, row, 1'b0, 1'b0, rdata);
+    end
+    live[pool][find_live(pool, base)].filled  = 1'b1;
+    live[pool][find_live(pool, base)].pattern = row;
+    live[pool].delete(find_live(pool, base));
+    free_send(pool, base, 4, 1'b1);
+    wait_quiet();
+    expect_alloc(pool, 3, base);
+    expect_alloc(pool, 1, base + 3);
+    wait_quiet();
+    check_stats("after the tail piece was taken");
+    check_reports(0, pool, 0);
+    free_all(1'b1);
+    wait_quiet();
+    check_stats("after frees");
+    check_initial_lists(pool);
+  endtask
+
   // A request for five units when the smallest block that holds them is of
   // order four: the split puts the upper eight units on their list, the five
   // units come from the lower eight, and the tail given back is three units,
@@ -1448,6 +1485,7 @@ module tb_node_alloc;
   `GBL_TB_TEST(reserve)
   `GBL_TB_TEST(tail_after_split)
   `GBL_TB_TEST(reserve_wait)
+  `GBL_TB_TEST(stale_last_row)
 `ifdef GBL_TB_ONLY
   `include "tb_only.svh"
 `endif
