@@ -1315,6 +1315,79 @@ task automatic body_route_pool_exhaust();
 endtask
 
 // ---------------------------------------------------------------------------
+// A full table: adds refused, deletes still complete, adds placed again
+// ---------------------------------------------------------------------------
+
+task automatic body_route_full_table();
+  int unsigned         vrf;
+  int                  refused;
+  int                  refused_before;
+  int                  fullest;
+  rt_prefix_t          victim;
+  longint              alloc_a    [PoolCount];
+  longint              free_a     [PoolCount];
+  longint              leak_a     [PoolCount];
+  longint              alloc_b    [PoolCount];
+  longint              free_b     [PoolCount];
+  longint              leak_b     [PoolCount];
+  rt_setup();
+  vrf = 3;
+  rt_stream_start();
+
+  // Random IPv6 /64s until a whole batch finds no space
+  refused = 0;
+  for (int batch = 0; batch < 300 && refused < 32; batch++) begin
+    refused_before = rt_status_count(StNoSpace);
+    for (int n = 0; n < 32; n++) begin
+      rt_add_or_full(vrf, FamilyV6, 64, lk_random_addr(FamilyV6),
+                     lk_fwd(FwdNexthop, $urandom_range(64, 1)), 16'(1 << StNoSpace));
+    end
+    rt_run("filling the table");
+    refused = rt_status_count(StNoSpace) - refused_before;
+  end
+  if (refused < 32) begin
+    lk_fail($sformatf("full table: %0d routes in place and adds still placed", rt_live.size()));
+    rt_stream_stop();
+    return;
+  end
+  rt_pool_read(alloc_a, free_a, leak_a);
+  fullest = 0;
+  for (int p = 0; p < int'(PoolCount); p++) begin
+    if (free_a[p] * rt_pool_units[fullest] < free_a[fullest] * rt_pool_units[p]) fullest = p;
+  end
+  tb_info($sformatf("full table: %0d routes, pool %0d fullest with %0d of %0d units free",
+                    rt_live.size(), fullest, free_a[fullest], rt_pool_units[fullest]));
+
+  // Every delete completes, the first ones with the table at its fullest
+  for (int n = 0; n < 48 && rt_live.size() != 0; n++) begin
+    victim = rt_live[$urandom_range(rt_live.size()-1)];
+    lk_check(rt_op(OpRouteDelete, victim.vrf, victim.family, victim.len, victim.addr) == StOk,
+             "full table: the model refuses a delete");
+  end
+  rt_run("deletes on the full table");
+  repeat (400) @(posedge clk_i);
+  rt_pool_read(alloc_b, free_b, leak_b);
+  lk_check(free_b[fullest] > free_a[fullest], $sformatf(
+           "full table: pool %0d free units %0d after the deletes, %0d before",
+           fullest,
+           free_b[fullest],
+           free_a[fullest]
+           ));
+  for (int p = 0; p < int'(PoolCount); p++) begin
+    lk_check(leak_b[p] == 0, $sformatf("full table: pool %0d leaked %0d units", p, leak_b[p]));
+  end
+
+  // Adds go in again, each one required to succeed
+  for (int n = 0; n < 8; n++) begin
+    void'(rt_op(OpRouteAdd, vrf, FamilyV6, 64, lk_random_addr(FamilyV6), lk_fwd(FwdNexthop, 5)));
+  end
+  rt_run("adds after the deletes");
+  rt_sweep("every route on the refilled table");
+  rt_stream_stop();
+  vsb_report("full table");
+endtask
+
+// ---------------------------------------------------------------------------
 // Reset in mid-command
 // ---------------------------------------------------------------------------
 
@@ -2511,6 +2584,7 @@ endtask
 `GBL_RT_TEST(route_parity_sibling)
 `GBL_RT_TEST(route_parity_free)
 `GBL_RT_TEST(route_pool_exhaust)
+`GBL_RT_TEST(route_full_table)
 `GBL_RT_TEST(route_reset)
 `GBL_RT_TEST(route_prune)
 `GBL_RT_TEST(route_dr1)
