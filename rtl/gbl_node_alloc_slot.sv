@@ -65,6 +65,12 @@ module gbl_node_alloc_slot
   typedef logic [UnitsWidth:0] count_t;
   typedef logic [OrderWidth-1:0] order_t;
 
+  // The order found is always below the list count. The clamp only keeps the
+  // read inside the array, whose length is not a power of two.
+  function automatic logic [OrderIdxWidth-1:0] order_idx(input order_t order);
+    return (32'(order) < UnitBits) ? OrderIdxWidth'(order) : OrderIdxWidth'(UnitBits - 1);
+  endfunction
+
   function automatic order_t lowest_set(input count_t count);
     order_t order;
     order = '0;
@@ -171,7 +177,9 @@ module gbl_node_alloc_slot
   end
 
   assign reserve_short_o = Reserve && !alloc_reserve_q
-      && (32'(search_order_o) >= LargestOrder) && last_block[OrderIdxWidth'(search_order_o)];
+      && (32'(search_order_o) >= LargestOrder) && last_block[order_idx(
+      search_order_o
+  )];
 
   // ---------------------------------------------------------------------------
   // Free slot, loaded from limbo or by a free of unpublished blocks
