@@ -325,68 +325,94 @@ Node allocator
 The node allocator keeps one binary buddy pool for each node bank of levels 1
 and up and one for the result memory. Each pool runs on its own table port, so
 different pools work at once. A node pool counts half rows and the result pool
-counts result words. The last unit of every pool is never handed out. Each free
-block's first unit holds a tagged record with its order and the links of its
-order's free list, and the list heads and block counts are kept in flops. The
-tag is a pattern that no live word can hold: the low result-base bits all ones
-in a node pool (a live array leaf's result base is even, and an inline leaf
-has bit 1 clear), or an entry's reserved bit in the result pool. A link is as
-wide as the pool's unit address, so it names every unit of the pool.
+counts result words. The last unit of every pool is never handed out (the last
+row, where a record takes two units, as below). Each free block's first unit
+holds a tagged record with its order and the links of its order's free list,
+and the list heads and block counts are kept in flops. The tag is a pattern
+that no live word can hold: the low result-base bits all ones in a node pool (a
+live array leaf's result base is even, and an inline leaf has bit 1 clear), or
+an entry's reserved bit in the result pool. A link is as wide as the pool's
+unit address, so it names every unit of the pool. Each pool checks at
+elaboration that its record fits its unit. A result record keeps its links in
+the two forwarding fields of a word, so a result pool of more than 262,144
+words needs a record of two words first.
 
 Blocks are handed out at their exact size. A request for ``n`` units takes the
 head of the smallest list whose order ``k`` has ``2^k >= n`` and splits it as
-far as order ``ceil(log2 n)``, putting the upper halves on the smaller lists as
-before. It then hands out the first ``n`` units and gives the tail of ``2^k -
-n`` units back as its aligned power-of-two pieces. For example a request for
-five units from a block of eight hands out units 0 to 4 and gives back unit 5
-at order 0 and units 6 and 7 at order 1. A tail piece's buddy lies inside the
-block just handed out, so tail pieces go straight onto their lists without a
-buddy read. A free of ``n`` units at base ``b`` frees the aligned pieces of
-``n`` from ``b`` up, smallest last, and each piece merges with its buddy as
-before. So a child array of 40 leaves takes 40 half rows instead of 64, and a
-result array of three words takes three words instead of four.
+far as order ``m = ceil(log2 n)``, putting the upper halves on the smaller
+lists as before. It then hands out the first ``n`` units of the block of order
+``m`` and gives its tail of ``2^m - n`` units back as aligned power-of-two
+pieces. For example a request for five units from a block of eight hands out
+units 0 to 4 and gives back unit 5 at order 0 and units 6 and 7 at order 1. The
+same request from a block of sixteen at units 16 to 31 first puts units 24 to
+31 on the order-3 list, then hands out units 16 to 20 and gives back unit 21
+and units 22 and 23. A tail piece's buddy lies inside the block just handed
+out, so tail pieces go straight onto their lists without a buddy read. A free
+of ``n`` units at base ``b`` frees the aligned pieces of ``n`` from ``b`` up,
+smallest last, and each piece merges with its buddy as before. So a child array
+of 40 leaves takes 40 half rows instead of 64, and a result array of three
+words takes three words instead of four. A request for no unit, or for more
+than the pool's largest array, fails.
+
+A node block of an odd number of units ends in the lower half of a row whose
+upper half is a tail piece or another block. Until the engine writes that last
+unit it holds whatever was there before, such as the low half of an old full
+node, whose parity is that of the whole old row. So the allocator writes an
+order-0 tail piece's record together with a zero lower half, and only then
+answers the request, while the unit is still its own. The route engine writes
+the last leaf of an odd array by a read-modify-write under the table lock, as
+it writes a lone leaf.
 
 A free reads its buddy's first unit. While the buddy is free with the same
-order, we unlink it and merge one order up, then put the block on its list. A
-buddy that lies past the end of the pool is never free. Every record the
-allocator reads is parity-checked. A bad record read
-through a list head abandons that list, counts the list's units as leaked and
-reports the row. A buddy, or a buddy's neighbour, that is bad or does not link
-back is left alone: nothing is written around it and the block is freed at
-its own order without merging, so one bad record never costs a list twice.
-Once an order's list has been abandoned, a free at that order merges only
-with the list head until reset, so blocks left behind by the abandoned list
-are never unlinked or merged into service. The allocator acts on a record's
-checks one clock after its last word arrives, and the usage counters (free,
-allocated and leaked units) take their step one clock after the decision, to
-meet the clock.
+order, we unlink it, clear its first unit and merge one order up, then put the
+block on its list. A buddy that lies past the end of the pool, or holds its
+last unit, is never free, and this is decided by address without a read. The
+clear is needed because of exact sizes. A buddy can now lie inside a live block
+that does not start there (a tail piece's buddy always does), and a block is
+written by the engine only after it is handed out, or never when its command is
+aborted. A record left behind by an earlier merge could then be read as a free
+buddy, and two such records can still point at each other. With the clear, a
+unit holds a record only while its block is on a list.
 
-A pool may be any whole number of units. After reset it is built as the
-binary decomposition of its size: one free block for each set bit of the unit
-count, the largest at unit 0. A bank can therefore be any whole number of RAM
+Every record the allocator reads is parity-checked. A bad record read through a
+list head abandons that list, counts the list's units as leaked and reports the
+row. A buddy, or a buddy's neighbour, that is bad or does not link back is left
+alone: nothing is written around it and the block is freed at its own order
+without merging, so one bad record never costs a list twice. Once an order's
+list has been abandoned, a free at that order merges only with the list head
+until reset, so blocks left behind by the abandoned list are never unlinked or
+merged into service. The allocator acts on a record's checks one clock after
+its last word arrives, and the usage counters (free, allocated and leaked
+units) take their step one clock after the decision, to meet the clock.
+
+A pool may be any whole number of units. After reset it is built as the binary
+decomposition of its units below the last one (units 0 to ``N - 2`` of ``N``,
+or below the last row where a record takes two units): one free block for each
+set bit, the largest at unit 0. A bank can therefore be any whole number of RAM
 tiles, and the sizes below are set from measured use rather than rounded up to
 a power of two.
 
-Freed blocks wait in a limbo FIFO until their drain mark has passed, and
-blocks of an aborted command skip it. A block in limbo is not on any list, so
-a free whose buddy is in limbo does not merge with it, and the buddy merges
-when it leaves limbo. Every waiting mark is watched every clock and flagged
-once it has passed, so a block may wait in limbo across any number of
-admission-count wraps. An allocation that finds nothing waits while its pool
-has blocks in limbo, and otherwise fails with no space.
+Freed blocks wait in a limbo FIFO until their drain mark has passed, and blocks
+of an aborted command skip it. A block in limbo is not on any list, so a free
+whose buddy is in limbo does not merge with it, and the buddy merges when it
+leaves limbo. Every waiting mark is watched every clock and flagged once it has
+passed, so a block may wait in limbo across any number of admission-count
+wraps. An allocation that finds nothing waits while its pool has blocks in
+limbo, and otherwise fails with no space.
 
-Each pool keeps a reserve so that a route delete never fails for lack of
-space. A delete changes at most one array on each pool (its result array, the
-child array of the level that loses a node, and the copy that turns a node back
-into a leaf), so the reserve is one block large enough for the largest array
-of the pool: 128 half rows for a node pool (64 full nodes) and 64 words for
-the result pool (127 entries). An add's request fails with no space when
-granting it would leave the pool with no free block of the reserve's order or
-above, while a delete or prune request may take that last block. The
-engine marks every request of a delete and prune command with a reserve bit.
-Once a delete has taken the reserve, adds on that pool fail until frees have
-rebuilt a block of the reserve's order, and further deletes wait for limbo or
-take what the lists hold.
+The result pool keeps a reserve so that a route delete can shrink a result
+array on a full result memory. The reserve is one free block of the order of
+the largest result array, ``2^stride`` words (64 at stride 6, ``2 x 2^stride -
+1`` entries), or of the largest block of a smaller pool. An add's request is
+refused when it would take or split the last free block of that order or above.
+Like a request that finds nothing, it then waits while the pool has blocks in
+limbo and fails with no space only when limbo is empty. Once no such block is
+left, adds may still take smaller blocks. The engine marks every request of a
+delete or prune command with a reserve bit, and such a request may take the
+last block. Two deletes that each shrink a result array of more than 32 words
+on a full and fragmented result memory can still leave the second one without
+space. Node pools keep no reserve, because a delete changes nodes in place and
+needs no node block.
 
 Group engine
 ------------

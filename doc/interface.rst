@@ -355,8 +355,16 @@ Route commands
 
 A route add installs a prefix (exists if it is already present, no space if a
 bank or the result memory is full). A route delete removes one (not found if
-absent). A delete builds its smaller arrays in free memory too, so on a full
-bank or result memory it can also complete with no space, and then it changes
+absent). A delete changes nodes in place, and a result array that shrinks is
+built in free memory, so the result memory keeps a reserve for deletes: one
+free block of ``2^stride`` words (64 at stride 6), the size of the largest
+result array. An add whose result array would take or split the last free
+block of that size or larger waits while freed result memory is still
+draining, and completes with no space if that still holds once nothing is
+draining. A delete or prune may take the block. So on a table that adds have
+filled, a delete completes. Two deletes that each shrink a result array of
+more than 32 words on a full and fragmented result memory can still leave the
+second one without space, and it then completes with no space and changes
 nothing. A route modify changes the forwarding index of an existing prefix. A
 route prune detaches the subtree under a prefix and leaks its memory, which is
 how software recovers a range whose words have bad parity before adding its
@@ -649,7 +657,12 @@ The node allocator keeps one pool per node bank of levels 1 and up and one for
 the result memory. Pool ``p`` below ``levels - 1`` holds level ``p + 1`` and
 counts half rows, and pool ``levels - 1`` holds the result memory and counts
 words, so the large build has pools 0 to 10. A freed unit counts as allocated
-until it leaves limbo.
+until it leaves limbo. A block takes exactly the units of its array, and in
+the formal build a node block is rounded up to whole rows. The last unit of
+every pool (the last row of a formal-build node pool) is never handed out, so
+after reset ``POOL_FREE[p]`` reads the pool's units less one (less two there).
+Whenever no allocation or free is in progress, ``POOL_ALLOC[p] + POOL_FREE[p]
++ POOL_LEAK[p]`` equals that value.
 
 Register bits that the table does not name read as zero and ignore writes.
 Counters and the writable interval registers are 32 bits wide, and counters

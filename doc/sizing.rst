@@ -2,10 +2,12 @@ Memory sizing
 =============
 
 The node banks of levels 1 to 10 and the result memory are each served by a
-binary buddy pool. A pool is built as one free block of every order below its
-size, so its unit count must be a power of two. Every depth is therefore a
-power of two, and every depth of 2,048 rows or more is a whole number of
-2,048-row RAM tiles. Node units are half rows and result units are words.
+buddy pool. A pool is built as the binary decomposition of its unit count, so
+a depth can be any whole number of RAM tiles. The depths below were chosen
+when a pool had to hold a power of two of units, and were measured when every
+block was rounded up to a power of two. Blocks now take their exact size, and
+the depths are to be set again from new loads once the inline leaf format is
+in. Node units are half rows and result units are words.
 
 Use is read from the pool usage registers once a load is done and the freed
 blocks have left limbo. Headroom in the tables below is the units of a bank
@@ -53,11 +55,13 @@ takes 15,338,757 clocks, 44.6 clocks per route, and the run takes 42 minutes
 of wall time.
 
 Node rows are 166 bits, so a half row is 83 bits, and result words are 39
-bits. The result memory stays at 262,144 words because the free-list links of
-the result pool are as wide as a result entry's forwarding field, 18 bits,
-which can name no more words. At the stated load it is 95 percent used, which
-leaves less than the quarter that the node banks keep, so a larger result
-memory needs wider links first.
+bits. The result memory stays at 262,144 words. Free-list links are now as
+wide as each pool's unit address, but a result record keeps its two links in a
+word's two 18-bit forwarding fields, and the large build's result pointer
+(19 bits, counting entries) names no more words either. At the stated load it
+is 95 percent used, which leaves less than the quarter that the node banks
+keep, so a larger result memory needs a two-word result record and a wider
+result pointer first.
 
 ``top large measure_bits`` places all 262,144 IPv4 prefixes and refuses none.
 They take 299,523 half rows of 83 bits and 183,823 result words of 39 bits,

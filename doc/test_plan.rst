@@ -121,6 +121,22 @@ a limbo block held across 32,768         node_alloc limbo_wrap
 admissions
 pool exhaustion; delete then add         top route_pool_exhaust; node_alloc exhaust,
 reusing the block under load             limbo_release
+a full table: adds refused, deletes      top route_full_table
+complete, adds placed again
+exact-size blocks and tail give-back,    node_alloc exact_size, tail_after_split
+a tail after a split
+pieces of a free merging through limbo   node_alloc piece_coalesce, split_coalesce
+pools of odd and even sizes that are     node_alloc odd_pool (every bench run uses
+not powers of two                        such pools)
+the result pool's reserve: adds          node_alloc reserve, reserve_wait
+refused, deletes allowed, smaller
+blocks still given to adds, a refused
+add waiting for limbo
+an odd node block whose last unit holds  node_alloc stale_last_row
+half of an old full node
+no block handed out while a live path   formal gbl_alloc_pool node, result (depth 32),
+or an unretired lookup can reach it      node_reach, result_reach; checker
+                                         a_alloc_not_reachable in every run
 reset in mid-command                     top route_reset; route_engine reset_mid
 prune                                    top route_prune; route_engine prune
 a drain mark held across 32,768          route_engine mark_wrap

@@ -37,8 +37,10 @@ Software uses `include/gbl_regs.h`.
   copy-on-write and committed with one write, each commit after the previous
   commit's drain mark. The next command's walk runs during the current
   command's copies and is repeated when the commit rewrites a row it has read.
-  A binary buddy allocator per node bank and for the result memory, with limbo
-  until the drain mark.
+  A buddy allocator per node bank and for the result memory that hands out
+  blocks of the exact size asked and gives the rest of each block back as
+  aligned pieces, with pools of any whole number of units, a reserve in the
+  result memory for deletes, and limbo until the drain mark.
 - Host routes placed by one move where one will do, otherwise by cuckoo moves
   (at most eight), with overflow into the ternary table.
 - Forwarding to a next hop, an underlay group or an overlay group, and drop or
@@ -115,8 +117,8 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
 | stated load of the small build (16K IPv4, 4K IPv6, 2K host), random order, then a lookup of every route | all placed and found | 22,528 of 22,528 placed, every lookup matching the model, fullest pool 70 % | `make measure` (`top small measure_capacity`) |
 | stated load of the large build (256K IPv4, 64K IPv6, 16K host), random order, then a lookup of every route | all placed and found | 344,064 of 344,064 placed, every lookup matching the model, result memory 95 % used | `make measure` (`top large measure_capacity`) |
 | route updates per second on the full small table under full lookup load | at least 500K | 4.46 M (74.7 clocks per update, 4,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile, measured on commit 9a9a26e and not repeated since | `make measure` (`top small measure_update_rate`) |
-| route updates per second at the top under full lookup load, small build | at least 500K | 2.36 M (141.0 clocks per update, 2,000 mixed updates over 5,150 prefixes), lookups at 312.2 M/s and 54 clocks meanwhile | `make test-long` (`top small route_update_rate`) |
-| route updates per second at the top under full lookup load, large build, 12,078 prefixes loaded | at least 500K | 2.31 M (144.2 clocks per update, 3,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile | `make test-long` (`top large route_update_rate`) |
+| route updates per second at the top under full lookup load, small build | at least 500K | 2.36 M (141.0 clocks per update, 2,000 mixed updates over 5,150 prefixes), lookups at 312.2 M/s and 54 clocks meanwhile, measured before blocks took their exact size and not repeated since | `make test-long` (`top small route_update_rate`) |
+| route updates per second at the top under full lookup load, large build, 12,078 prefixes loaded | at least 500K | 2.31 M (144.2 clocks per update, 3,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile, measured before blocks took their exact size and not repeated since | `make test-long` (`top large route_update_rate`) |
 
 ## Known issues
 
@@ -139,10 +141,6 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   a fault (the counts stay exact). A bad record that is still linked in a
   live list and is met as a buddy or neighbour is reported again on every
   free that reads it.
-- In the formal build a leaf is too narrow for a node pool's free record, so
-  the node pools cannot allocate there; only the result pool works. Stride 2
-  leaves a 3-bit internal bitmap, so the record format has to change, not the
-  configuration.
 - A node that loses its last child beside siblings goes back to a leaf only
   when every sibling is childless. Otherwise, or when no block is free for the
   leaves, the array stays full nodes, which is valid but not the smallest
@@ -152,21 +150,36 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
 - A stale walk runs to its end before it is repeated, so it can report a
   parity error on a bad word that the command before it has just pruned. This
   has been reasoned out but not tested.
-- A route delete needs new memory for its copy-on-write arrays, so on a full
-  table a delete can complete with no space.
+- The result pool keeps a reserve for deletes, so on a table that adds have
+  filled a delete completes (`top small route_full_table`, where a node pool
+  fills first). Two deletes that each shrink a result array of more than 32
+  words on a full and fragmented result memory can still leave the second
+  without space. No test sets up that case. Node pools keep no reserve,
+  because the architecture has deletes change nodes in place, but the route
+  engine still copies a node array for a delete that removes a child, so a
+  delete can still find a node pool full until that change is built.
+- The formal build keeps array leaves only and its node records span two
+  units, so the proofs see neither inline leaves nor one-unit node records and
+  their tag rule, which the large and small builds ship.
 - A host route is placed with one move when one will do, and otherwise by a
   random path of at most eight moves, so a /128 can overflow to the ternary
   table while a longer path of moves exists.
 - The large build's 256K IPv4 load (`make measure`, `top large measure_bits`)
   places every prefix but takes 122.2 bits per prefix against the
   requirements' 96. Two sizing passes have been made, and bank depths cannot
-  lower a figure that counts memory in use: the buddy pools round every block
-  up to a power of two, and most /24 prefixes of a populated /20 still take a
-  leaf and a result block of their own. The small build's 16K load gives
-  125.7 bits. This miss stands until the node and result formats change.
-- The large build's result memory is 95 % used at its stated load, because
-  its free-list links are 18 bits and cannot name more than 262,144 words.
-  The node banks keep at least a quarter free.
+  lower a figure that counts memory in use. The figure was measured when the
+  buddy pools rounded every block up to a power of two, and most /24 prefixes
+  of a populated /20 still take a leaf and a result block of their own. The
+  small build's 16K load gives 125.7 bits. Blocks now take their exact size,
+  but neither load has been run again, and the inline leaf format is not in
+  yet, so the miss stands.
+- The large build's result memory is 95 % used at its stated load. Free-list
+  links are now as wide as each pool's unit address, but a result record
+  holds its links in a word's two 18-bit forwarding fields and the large
+  build's result pointer counts at most 262,144 words, so a larger result
+  memory needs a two-word result record and a wider pointer. The node banks
+  keep at least a quarter free. The bank depths have not been changed for
+  pools of any size yet.
 - The large build's update-rate load (`top large measure_update_rate`) has not
   been run.
 - The whole top meets 3.0 ns at the slow corner with 6 ps to spare by the
@@ -175,10 +188,11 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   by up to about 100 ps. The worst path runs from the command executor's slot
   table into the route engine's leak counter through the commit grant. No
   layout has been run.
-- `gbl_node_alloc_pool` (591 lines of logic, after its usage counters and
-  bad-record report moved to `gbl_node_alloc_report`), `gbl_group_bucket`
-  (572), `gbl_group_control` (585) and `gbl_long_prefix_engine` (595) sit
-  just under the 600-line guide.
+- `gbl_node_alloc_pool` has 620 lines of logic, a little above the 600-line
+  guide, after its usage counters and bad-record report moved to
+  `gbl_node_alloc_report` and its request slots and block pieces to
+  `gbl_node_alloc_slot`. `gbl_group_bucket` (572), `gbl_group_control` (585)
+  and `gbl_long_prefix_engine` (595) sit just under it.
 - Two mutants are waived with their reasons in `dv/mutants/waivers.tsv`.
   Row 9 changes only a value that the read pointer never selects. Its proof
   (`make mutant-proofs`, Yosys's equiv passes matching both netlists signal by
@@ -192,10 +206,16 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   formal build. One result per key in order is proved on the admission unit
   with the pipeline taken as any in-order channel, and the completion bound is
   proved for raw table access with the arbiter's grant wait assumed, not
-  proved. The allocator property is checked on the result pool only to depth
-  32, which reaches one or two allocations after the free lists are built but
-  no reuse after a free, because a node pool cannot allocate in the formal
-  build. The member-pass property is checked to depth 16, and the aging
+  proved. The allocator property is checked on one pool at a time to depth
+  32, on the formal build's level-1 node pool cut to 16 half rows (with
+  records of two units) and on its result pool cut to 8 words. Its reach
+  tasks show that this depth holds an allocation, its free, the free's drain
+  and the reuse of the same units (steps 27 and 29). The drain is the limbo
+  FIFO's rule written into the harness, so the FIFO itself is checked only in
+  simulation by the allocator's bound checkers. The property has no proof
+  without a depth limit: k-induction to depth 20 on the result pool ends
+  undecided, its induction step starting from free lists that no run
+  builds, and PDR on the result pool did not close in 25 minutes. The member-pass property is checked to depth 16, and the aging
   visit's rule that only idle buckets with no hit up to the write's own clock
   move is checked to depth 20, both on the bucket unit with free quota maps
   and member rows. The property that a
