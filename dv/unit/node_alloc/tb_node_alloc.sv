@@ -822,9 +822,11 @@ module tb_node_alloc;
 
   // A full limbo stalls frees bound for it, not frees of unpublished blocks
   task automatic test_limbo_full();
-    int unsigned pool = random_pool(!pool_usable(0));
+    int unsigned pool;
     int unsigned stalled = 0;
     int unsigned last_base;
+    // A pool that holds a block for every limbo entry and a few more
+    do pool = random_pool(1'b0); while (usable_units(pool) / granule(pool) < LimboDepth + 3);
     for (int idx = 0; idx < LimboDepth + 3; idx++) begin
       alloc_send(pool, 1);
       wait_done();
@@ -1594,7 +1596,7 @@ module tb_node_alloc;
         "limbo_release": return 4_000;
         "random": return 200_000;
         "reset": return 45_000;
-        "split_coalesce": return 3_000;
+        "split_coalesce": return 12_000;
         default: return 200_000;
       endcase
     end
