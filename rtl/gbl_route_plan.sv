@@ -42,6 +42,7 @@ module gbl_route_plan
   gbl_status_e                                        status_q;
   logic                                               modify_q;
   logic                                               prune_q;
+  logic                                               reserve_q;
   gbl_fwd_t                                           fwd_q;
   logic             [     LevelWidth-1:0]             target_q;
   logic             [     LevelWidth-1:0]             last_q;
@@ -279,6 +280,7 @@ module gbl_route_plan
       status_q        <= walk_status_i;
       modify_q        <= op_modify;
       prune_q         <= op_prune;
+      reserve_q       <= op_delete || op_prune;
       fwd_q           <= walk_fwd_i;
       target_q        <= walk_target_i;
       last_q          <= walk_last_i;
@@ -512,6 +514,7 @@ module gbl_route_plan
   assign plan_o.status = status_q;
   assign plan_o.modify = modify_q;
   assign plan_o.prune = prune_q;
+  assign plan_o.reserve = reserve_q;
   assign plan_o.fwd = fwd_q;
   assign plan_o.target = target_q;
   assign plan_o.last = last_q;
