@@ -312,7 +312,8 @@ the README lists the gap.
        parent's array. The result pool keeps a reserve, and its residual case
        is a known issue.
      - ``route_engine small delete_in_place``, ``top small
-       route_delete_full``, ``top small route_delete_on_full``
+       route_delete_full``; ``top small route_full_table`` fails,
+       because emptied nodes keep their blocks
    * - DR-15
      - On the last level, an inline leaf holding a /32 gets a fourth prefix
        and is committed as an array leaf, which cannot hold the /32, so a

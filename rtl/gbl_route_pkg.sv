@@ -11,7 +11,7 @@ package gbl_route_pkg;
   localparam int unsigned ChildCountWidth = $clog2(ChildBits + 1);
   localparam int unsigned LevelWidth = $clog2(Levels + 1);
   localparam int unsigned LevelIdxBits = $clog2(Levels);
-  localparam int unsigned UnitCountWidth = 8;
+  localparam int unsigned UnitCountWidth = UnitsWidth;
 
   typedef logic [LevelWidth-1:0] gbl_route_level_t;
   typedef logic [LevelIdxBits-1:0] gbl_route_level_idx_t;
@@ -79,6 +79,7 @@ package gbl_route_pkg;
     gbl_status_e                             status;
     logic                                    modify;
     logic                                    prune;
+    logic                                    reserve;
     gbl_fwd_t                                fwd;
     logic [LevelWidth-1:0]                   target;
     logic [LevelWidth-1:0]                   last;
@@ -143,16 +144,6 @@ package gbl_route_pkg;
     return leaf ? UnitCountWidth'(count) : UnitCountWidth'(count) << 1;
   endfunction
 
-  // Allocator order of a block. Every request and free names its size only
-  // through this function.
-  function automatic logic [OrderWidth-1:0] gbl_route_order(input gbl_route_units_t units);
-    logic [OrderWidth-1:0] order;
-    order = '0;
-    for (int unsigned k = 1; k <= 7; k++) begin
-      if (32'(units) > (1 << (k - 1))) order = OrderWidth'(k);
-    end
-    return order;
-  endfunction
 
   // A new node is a leaf when it holds the target prefix and nothing below it.
   // A full-length prefix needs a full node unless it can sit in an inline leaf.

@@ -185,11 +185,13 @@ module gbl_route_update
     return slot;
   endfunction
 
-  // Pool and size of an allocation slot
+  // Pool and size of an allocation slot. Deletes and prunes may take the
+  // pools' reserve.
   function automatic gbl_alloc_req_t slot_req(
       input logic [SlotWidth-1:0] slot, input gbl_route_units_t rj_units,
       input logic [PoolIdWidth-1:0] cj_pool, input gbl_route_units_t cj_units,
-      input logic [LevelWidth-1:0] target, input logic full, input logic inline_write);
+      input logic [LevelWidth-1:0] target, input logic full, input logic inline_write,
+      input logic reserve);
     gbl_alloc_req_t req;
     logic [LevelWidth-1:0] level;
     gbl_route_units_t units;
@@ -204,7 +206,8 @@ module gbl_route_update
       req.pool = PoolIdWidth'(level - 1'b1);
       units    = gbl_route_child_units(1, gbl_route_nat_leaf(level, target, full, inline_write));
     end
-    req.order = gbl_route_order(units);
+    req.unit_count = units;
+    req.reserve    = reserve;
     return req;
   endfunction
 
@@ -217,7 +220,8 @@ module gbl_route_update
       plan_i.cj_units,
       plan_i.target,
       plan_i.full,
-      plan_i.inline_write
+      plan_i.inline_write,
+      plan_i.reserve
   );
   assign done_slot = order_fifo_q[order_rd_q];
 
@@ -363,7 +367,8 @@ module gbl_route_update
       plan_i.cj_units,
       plan_i.target,
       plan_i.full,
-      plan_i.inline_write
+      plan_i.inline_write,
+      plan_i.reserve
   );
 
   always_comb begin
@@ -372,14 +377,14 @@ module gbl_route_update
     if (state_q == UpdFreeNow) begin
       free_valid_o = alloc_ok_q != '0;
       free_o.pool  = free_now_req.pool;
-      free_o.order = free_now_req.order;
+      free_o.unit_count = free_now_req.unit_count;
       free_o.base  = slot_base_q[free_now_slot];
       free_o.now   = 1'b1;
     end else if (state_q == UpdFree) begin
       free_valid_o = free_mask_q != '0;
       free_o.pool  = (free_slot == FreeWidth'(FreeResult)) ? PoolIdWidth'(PoolResult)
                                                            : PoolIdWidth'(free_slot);
-      free_o.order = gbl_route_order(free_units_table[free_slot]);
+      free_o.unit_count = free_units_table[free_slot];
       free_o.base = free_base_table[free_slot];
       free_o.now = free_late;
       free_o.mark = mark_q;
