@@ -1,0 +1,29 @@
+# Gable-ECMP layout of one unit top on ASAP7. The unit comes in DESIGN_NAME
+# and its netlist in SYNTH_NETLIST_FILES.
+
+export PLATFORM = asap7
+export SDC_FILE = $(dir $(DESIGN_CONFIG))gbl.sdc
+
+# The flow times at the slow corner, and the reports take both corners
+export CORNER = WC
+export CORNERS = WC BC
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corners.tcl
+
+# The RAM macro has one typical view, which both corners read
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+export PLACE_DENSITY = 0.60
+
+# Core utilization in percent. Units whose maintenance buses give them many
+# more pins than cells get a die as large as their pins need.
+CORE_UTILIZATION_gbl_port_arbiter = 4
+CORE_UTILIZATION_gbl_cmd_dispatch = 0.8
+CORE_UTILIZATION_gbl_scrubber = 1
+CORE_UTILIZATION_gbl_mem_init = 2.5
+CORE_UTILIZATION_gbl_regs = 30
+export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(DESIGN_NAME)),40)
