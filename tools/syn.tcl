@@ -1,13 +1,19 @@
 # gatesyn script: one top for ASAP7 RVT at the slow corner
 #
-# Usage: gatesyn tools/syn.tcl TOP FILE_LIST OUT_DIR SDC [THREADS]
+# Usage: gatesyn tools/syn.tcl TOP FILE_LIST OUT_DIR SDC [THREADS [STAGES_DIR]]
+#
+# STAGES_DIR, when given, receives the inner stages that guide eqcheck.
 
 if {[llength $argv] < 4} {
-  error "usage: gatesyn tools/syn.tcl TOP FILE_LIST OUT_DIR SDC \[THREADS\]"
+  error "usage: gatesyn tools/syn.tcl TOP FILE_LIST OUT_DIR SDC \[THREADS \[STAGES_DIR\]\]"
 }
-lassign $argv top file_list out_dir sdc_file threads
+lassign $argv top file_list out_dir sdc_file threads stages_dir
 if {$threads eq ""} {
   set threads 1
+}
+set stage_args {}
+if {$stages_dir ne ""} {
+  set stage_args [list -stages $stages_dir]
 }
 
 if {![info exists ::env(FLOW_HOME)]} {
@@ -95,7 +101,7 @@ read_sdc [require_file $sdc_file]
 # report misses that only the estimate of the layout accounts for.
 set_layout_estimate -figures {pin_trees 8}
 
-synthesize
+synthesize {*}$stage_args
 
 # Reports
 file mkdir $out_dir

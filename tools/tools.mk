@@ -66,3 +66,28 @@ synth-units:
 
 synth:
 	$(call syn_tops,gbl_top,top.txt)
+
+# Layout of unit tops on ASAP7: gatesyn, then laypnr under the stock
+# OpenROAD-flow-scripts (pnr/config.mk, pnr/gbl.sdc), then eqcheck of each
+# routed netlist against its RTL. A unit is named alone or as UNIT:BUILD, and
+# the build defaults to PNR_BUILD. Outside CI; pnr_table.py fails on any
+# missing or unreadable report.
+PNR_BUILD ?= large
+PNR_UNITS ?= gbl_port_arbiter gbl_admit gbl_key_hash gbl_nexthop gbl_cmd_dispatch gbl_regs \
+             gbl_ecmp_select
+PNR_CORES ?= 2
+
+.PHONY: pnr pnr-units
+
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-units || status=1; \
+	python3 tools/pnr_table.py build/pnr $(PNR_UNITS) --build $(PNR_BUILD) \
+	  > build/pnr/table.md || status=1; \
+	cat build/pnr/table.md; exit $$status
+
+pnr-units:
+	@status=0; for entry in $(PNR_UNITS); do \
+	  unit=$${entry%%:*}; build=$${entry#*:}; [ "$$build" != "$$entry" ] || build=$(PNR_BUILD); \
+	  tools/pnr_unit.sh $$unit $$build build/pnr/$$build/$$unit $(PNR_CORES) || status=1; \
+	done; exit $$status

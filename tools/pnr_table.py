@@ -1,0 +1,151 @@
+#!/usr/bin/env python3
+"""Results table of make pnr: laypnr's sign-off lines, the router's rule check,
+eqcheck's verdict per unit, and the gate-level run of the top. Any missing
+report or line it can't read fails the run."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+SIGNOFF_LINE = re.compile(r"^(setup|hold) (WC|BC) (-?[\d.]+)$|^(opens|antennas) (\d+)$")
+RESULT_CELLS = re.compile(r"^cells (\d+)$", re.M)
+EQ_VERDICT = re.compile(r"Verdict: (\S+) \(exit (\d+)\)")
+MARK_BEGIN = "<!-- pnr results begin -->"
+MARK_END = "<!-- pnr results end -->"
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    return path.read_text()
+
+
+def cells(syn_dir):
+    match = RESULT_CELLS.search(read_text(syn_dir / "results.rpt"))
+    if not match:
+        raise ReportError(f"{syn_dir}/results.rpt has no cell count")
+    return int(match.group(1))
+
+
+def signoff(report):
+    figures = {}
+    for line in read_text(report).splitlines():
+        match = SIGNOFF_LINE.match(line.strip())
+        if not match:
+            raise ReportError(f"{report}: unread line '{line}'")
+        if match.group(1):
+            figures[f"{match.group(1)} {match.group(2)}"] = float(match.group(3))
+        else:
+            figures[match.group(4)] = int(match.group(5))
+    for key in ("setup WC", "hold WC", "setup BC", "hold BC", "opens", "antennas"):
+        if key not in figures:
+            raise ReportError(f"{report} has no '{key}' line")
+    return figures
+
+
+def route_violations(flow_dir, unit):
+    metrics = json.loads(read_text(flow_dir / f"logs/asap7/{unit}/base/5_2_route.json"))
+    key = "detailedroute__route__drc_errors"
+    if key not in metrics:
+        raise ReportError(f"5_2_route.json has no {key}")
+    drc_report = read_text(flow_dir / f"reports/asap7/{unit}/base/5_route_drc.rpt")
+    return int(metrics[key]), len([line for line in drc_report.splitlines() if line.strip()])
+
+
+def verdict(unit_dir):
+    match = EQ_VERDICT.search(read_text(unit_dir / "eq.log"))
+    if not match:
+        raise ReportError(f"{unit_dir}/eq.log has no verdict")
+    return match.group(1), int(match.group(2))
+
+
+def unit_row(root, unit, build):
+    unit_dir = root / build / unit
+    failed = unit_dir / "failed"
+    if failed.is_file():
+        raise ReportError(f"step {failed.read_text().strip()} failed")
+    flow_dir = unit_dir / "flow"
+    figures = signoff(flow_dir / f"reports/asap7/{unit}/base/6_signoff.rpt")
+    drc, drc_lines = route_violations(flow_dir, unit)
+    eq_word, eq_exit = verdict(unit_dir)
+    met = (
+        min(figures["setup WC"], figures["setup BC"], figures["hold WC"], figures["hold BC"]) >= 0
+        and drc == 0 and drc_lines == 0 and figures["opens"] == 0 and figures["antennas"] == 0
+        and eq_exit == 0
+    )
+    row = (
+        f"| `{unit}` | {build} | {cells(unit_dir / 'syn'):,} "
+        f"| {figures['setup WC']:.0f} | {figures['hold WC']:.0f} "
+        f"| {figures['setup BC']:.0f} | {figures['hold BC']:.0f} "
+        f"| {drc} | {figures['opens']} | {figures['antennas']} | {eq_word.lower()} |"
+    )
+    return row, met
+
+
+def gate_row(gate_dir, test):
+    log = read_text(gate_dir / "sim.log")
+    if "TEST PASSED" not in log:
+        raise ReportError(f"{gate_dir}/sim.log has no pass line")
+    return f"| `gbl_top` netlist, small build, from X | {cells(gate_dir / 'syn'):,} cells | `{test}` passed |"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("root", type=Path)
+    parser.add_argument("units", nargs="+", help="UNIT or UNIT:BUILD")
+    parser.add_argument("--build", default="large")
+    parser.add_argument("--gate", type=Path)
+    parser.add_argument("--gate-test", default="raw_tables")
+    parser.add_argument("--readme", type=Path, help="rewrite the table between the markers")
+    args = parser.parse_args()
+
+    lines = [
+        "| unit | build | cells | setup WC ps | hold WC ps | setup BC ps | hold BC ps "
+        "| router DRC | opens | antennas | equivalence |",
+        "| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |",
+    ]
+    failures = []
+    for entry in args.units:
+        unit, _, build = entry.partition(":")
+        build = build or args.build
+        try:
+            row, met = unit_row(args.root, unit, build)
+            lines.append(row)
+            if not met:
+                failures.append(f"{unit}: a figure is missed")
+        except (ReportError, ValueError, json.JSONDecodeError) as error:
+            lines.append(f"| `{unit}` | {build} | failed: {error} |")
+            failures.append(f"{unit}: {error}")
+    if args.gate:
+        lines.append("")
+        lines.append("| gate-level run | size | test |")
+        lines.append("| --- | ---: | --- |")
+        try:
+            lines.append(gate_row(args.gate, args.gate_test))
+        except (ReportError, ValueError) as error:
+            lines.append(f"| `gbl_top` netlist | failed: {error} | |")
+            failures.append(f"gate-level run: {error}")
+
+    table = "\n".join(lines)
+    print(table)
+    if args.readme:
+        text = read_text(args.readme)
+        if MARK_BEGIN not in text or MARK_END not in text:
+            failures.append(f"{args.readme} has no table markers")
+        else:
+            head, rest = text.split(MARK_BEGIN, 1)
+            _, tail = rest.split(MARK_END, 1)
+            args.readme.write_text(f"{head}{MARK_BEGIN}\n{table}\n{MARK_END}{tail}")
+    for failure in failures:
+        print(failure, file=sys.stderr)
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
