@@ -213,12 +213,21 @@ module gbl_key_hash
   // Clock 1: mask the key
   // ---------------------------------------------------------------------------
 
-  flow_fields_t                key_fields_c1;
-  logic                        unused_key_fields;
-  logic                        key_valid_c2;
-  logic                        key_seed_read_c2;
-  logic         [VrfWidth-1:0] key_vrf_c2;
-  flow_fields_t                key_fields_c2;
+  localparam int unsigned OrderChunkWidth = 32;
+  localparam int unsigned OrderChunks = AddrWidth / OrderChunkWidth;
+
+  flow_fields_t                   key_fields_c1;
+  logic         [OrderChunks-1:0] order_greater_c1;
+  logic         [OrderChunks-1:0] order_equal_c1;
+  logic                           order_port_greater_c1;
+  logic                           unused_key_fields;
+  logic                           key_valid_c2;
+  logic                           key_seed_read_c2;
+  logic         [   VrfWidth-1:0] key_vrf_c2;
+  flow_fields_t                   key_fields_c2;
+  logic         [OrderChunks-1:0] order_greater_c2;
+  logic         [OrderChunks-1:0] order_equal_c2;
+  logic                           order_port_greater_c2;
 
   always_comb begin
     key_fields_c1.src_addr   = lk_key_i.src_addr;
@@ -233,6 +242,18 @@ module gbl_key_hash
       key_fields_c1.flow_label = '0;
     end
   end
+
+  // Endpoint order by 32-bit chunks
+  // The full 128-bit compare does not fit in clock 2 beside the chunk merge,
+  // so each chunk is compared here and clock 2 only ripples the four results.
+  for (genvar chunk = 0; chunk < OrderChunks; chunk++) begin : g_order
+    assign order_greater_c1[chunk] = key_fields_c1.src_addr[chunk*OrderChunkWidth+:OrderChunkWidth] >
+        key_fields_c1.dst_addr[chunk*OrderChunkWidth+:OrderChunkWidth];
+    assign order_equal_c1[chunk] = key_fields_c1.src_addr[chunk*OrderChunkWidth+:OrderChunkWidth] ==
+        key_fields_c1.dst_addr[chunk*OrderChunkWidth+:OrderChunkWidth];
+  end
+
+  assign order_port_greater_c1 = key_fields_c1.src_port > key_fields_c1.dst_port;
 
   // Key id and ingress port travel outside this unit
   assign unused_key_fields = ^{lk_key_i.key_id, lk_key_i.ingress_port};
@@ -249,11 +270,17 @@ module gbl_key_hash
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      key_vrf_c2    <= '0;
-      key_fields_c2 <= '0;
+      key_vrf_c2            <= '0;
+      key_fields_c2         <= '0;
+      order_greater_c2      <= '0;
+      order_equal_c2        <= '0;
+      order_port_greater_c2 <= 1'b0;
     end else if (lk_valid_i) begin
-      key_vrf_c2    <= lk_key_i.vrf;
-      key_fields_c2 <= key_fields_c1;
+      key_vrf_c2            <= lk_key_i.vrf;
+      key_fields_c2         <= key_fields_c1;
+      order_greater_c2      <= order_greater_c1;
+      order_equal_c2        <= order_equal_c1;
+      order_port_greater_c2 <= order_port_greater_c1;
     end
   end
 
@@ -268,9 +295,13 @@ module gbl_key_hash
   logic                        key_reverse_c3;
   flow_fields_t                key_fields_c3;
 
-  assign key_reverse_c2 = (key_fields_c2.src_addr > key_fields_c2.dst_addr) ||
-      ((key_fields_c2.src_addr == key_fields_c2.dst_addr) &&
-       (key_fields_c2.src_port > key_fields_c2.dst_port));
+  // Addresses first, ports on a tie
+  always_comb begin
+    key_reverse_c2 = order_port_greater_c2;
+    for (int chunk = 0; chunk < OrderChunks; chunk++) begin
+      key_reverse_c2 = order_greater_c2[chunk] || (order_equal_c2[chunk] && key_reverse_c2);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
