@@ -208,6 +208,12 @@ engine owns, and a group down command, wait in the slot until that engine has
 completed every earlier command (the engine's open count in the completion
 queue is zero), so those keep command order.
 
+The slot raises its table request from a register of that table's port, a
+clock after the slot may go, and puts the word's parity bit on top as the word
+leaves the slot. Both keep the slot's decode out of the table arbiters and of
+the engines that wait on their grants, at the cost of one clock per raw
+access.
+
 The route engine and the node allocator both reach the node banks and the
 result memory through the engine requester of each table. A
 ``gbl_mnt_share`` per table passes their requests round-robin. A request it

@@ -7,7 +7,7 @@
 // DrainWait clocks of it. The solver picks one well-formed raw read or raw
 // write whose header arrives when every earlier command's completion has been
 // transferred, and we assert that its completion header is offered within
-// CplBound clocks of its last command beat, and within five clocks more than
+// CplBound clocks of its last command beat, and within six clocks more than
 // its grant and drain waits. Completion ready is left free, because no
 // completion can stand ahead of the tracked one.
 //
@@ -22,7 +22,7 @@ module gbl_cmd_bound_fv
 #(
     parameter int unsigned GrantWait = 48,
     parameter int unsigned DrainWait = ClkFifoWrite,
-    parameter int unsigned CplBound  = GrantWait + DrainWait + 4
+    parameter int unsigned CplBound  = GrantWait + DrainWait + 5
 ) (
     input logic                            clk_i,
     input logic                            rst_ni,
@@ -369,7 +369,7 @@ module gbl_cmd_bound_fv
   always_comb begin
     if (rst_ni && (track_state_q == TrackWait)) begin
       a_cpl_bound : assert (32'(track_wait_q) < CplBound);
-      a_cpl_relative : assert (32'(track_wait_q) <= 32'(grant_wait_q) + 32'(mark_age_q) + 5);
+      a_cpl_relative : assert (32'(track_wait_q) <= 32'(grant_wait_q) + 32'(mark_age_q) + 6);
     end
   end
 
@@ -382,6 +382,7 @@ module gbl_cmd_bound_fv
   // Helper invariants for k-induction
   localparam int unsigned SumWidth = 8;
   localparam int unsigned CplDepth = 8;
+  localparam int unsigned TableSlots = 2 ** TableIdWidth;
   localparam logic [2:0] OpNone = 3'd0;
   localparam logic [2:0] OpRead = 3'd1;
   localparam logic [2:0] OpWrite = 3'd2;
@@ -389,6 +390,7 @@ module gbl_cmd_bound_fv
   localparam logic [1:0] StepSecond = 2'd1;
   localparam logic [1:0] StepRead = 2'd2;
   localparam logic [2:0] OpNexthop = 3'd3;
+  localparam logic [2:0] OpSeed = 3'd4;
 
   logic                       parse_open;
   logic                       parse_stash;
@@ -399,6 +401,10 @@ module gbl_cmd_bound_fv
   logic [                2:0] slot_op;
   logic [                1:0] slot_step;
   logic [   TableIdWidth-1:0] slot_table;
+  logic                       slot_req;
+  logic [     TableSlots-1:0] slot_raw_req;
+  logic [     TableSlots-1:0] slot_eng_req;
+  logic [   TableIdWidth-1:0] slot_eng_table;
   logic [                3:0] cpl_count;
   logic [    CplPtrWidth-1:0] cpl_rd_ptr;
   logic [    CplPtrWidth-1:0] cpl_wr_ptr;
@@ -423,6 +429,10 @@ module gbl_cmd_bound_fv
   assign slot_op = u_dispatch.u_exec.slot_op_q;
   assign slot_step = u_dispatch.u_exec.slot_step_q;
   assign slot_table = u_dispatch.u_exec.slot_table_q;
+  assign slot_req = u_dispatch.u_exec.req_on;
+  assign slot_raw_req = u_dispatch.u_exec.raw_req_q;
+  assign slot_eng_req = u_dispatch.u_exec.eng_req_q;
+  assign slot_eng_table = u_dispatch.u_exec.eng_table;
   assign cpl_count = u_dispatch.u_cpl.count_q;
   assign cpl_rd_ptr = u_dispatch.u_cpl.rd_ptr_q;
   assign cpl_wr_ptr = u_dispatch.u_cpl.wr_ptr_q;
@@ -466,6 +476,19 @@ module gbl_cmd_bound_fv
       h_slot_second : assert ((slot_step != StepSecond) || (slot_op == OpNexthop));
       h_slot_step_range : assert (slot_step != 2'd3);
 
+      // The table request belongs to the slot's access
+      h_req_slot :
+      assert (!slot_req || (slot_valid && (slot_step != StepRead) &&
+          (slot_op inside {OpRead, OpWrite, OpNexthop, OpSeed})));
+      h_req_second : assert (!slot_valid || (slot_step != StepSecond) || slot_req);
+      h_req_room : assert (!slot_req || (32'(cpl_count) < CplDepth));
+      h_req_raw :
+      assert ((slot_raw_req == '0) || ((slot_op inside {OpRead, OpWrite}) &&
+          (slot_raw_req == (TableSlots'(1) << slot_table))));
+      h_req_eng :
+      assert ((slot_eng_req == '0) || ((slot_op inside {OpNexthop, OpSeed}) &&
+          (slot_eng_req == (TableSlots'(1) << slot_eng_table))));
+
       // Tracked command
       h_track_idle :
       assert (!track_busy || (track_state_q == TrackWait) ||
@@ -508,13 +531,14 @@ module gbl_cmd_bound_fv
             h_slot_op : assert (slot_op inside {OpNone, OpRead, OpWrite});
             h_slot_first :
             assert ((slot_step != StepFirst) ||
-                ((SumWidth'(track_wait_q) == SumWidth'(port_wait_q) + 1) &&
+                ((slot_req ? (SumWidth'(track_wait_q) == SumWidth'(port_wait_q) + 2) :
+                ((track_wait_q == 1) && (port_wait_q == '0))) &&
                 (grant_wait_q == port_wait_q) &&
                 ((slot_op != OpNone) || (track_wait_q == 1)) && (read_pipe == '0)));
             h_slot_read :
             assert ((slot_step != StepRead) ||
-                ((raw_read_c1_q != '0) && (SumWidth'(track_wait_q) <= SumWidth'(grant_wait_q) + 2)) ||
-                ((raw_read_c2_q != '0) && (SumWidth'(track_wait_q) <= SumWidth'(grant_wait_q) + 3)));
+                ((raw_read_c1_q != '0) && (SumWidth'(track_wait_q) <= SumWidth'(grant_wait_q) + 3)) ||
+                ((raw_read_c2_q != '0) && (SumWidth'(track_wait_q) <= SumWidth'(grant_wait_q) + 4)));
           end
           PhaseQueue: begin
             h_queue_head :
@@ -523,7 +547,7 @@ module gbl_cmd_bound_fv
                 cpl_beat_zero));
             h_queue_mark : assert (!cpl_wait[track_slot_q] || (track_entry_mark == mark_q));
             h_queue_wait :
-            assert (32'(track_wait_q) <= 32'(grant_wait_q) + 2 + 32'(mark_age_q) +
+            assert (32'(track_wait_q) <= 32'(grant_wait_q) + 3 + 32'(mark_age_q) +
                 (cpl_wait[track_slot_q] ? 0 : 2) + (cpl_offered ? 1 : 0));
             h_queue_age : assert (32'(mark_age_q) <= DrainWait);
           end

@@ -1,11 +1,12 @@
 // Command execution: range checks, table access and group down bits
 //
-// A command from the parser is checked and its table word, parity included, is
-// built on the way into the execution slot. From the slot it requests its table
-// port and holds the request until the grant, writes both next-hop copies in
-// turn, or pulses the down bit. The command then leaves for the completion
-// queue with the admission count at its last write as its drain mark, so the
-// next command can start while this one waits for its lookups to drain.
+// A command from the parser is checked and its table word is built on the way
+// into the execution slot. The word's parity bit is added on the way out. From
+// the slot it requests its table port and holds the request until the grant,
+// writes both next-hop copies in turn, or pulses the down bit. The command then
+// leaves for the completion queue with the admission count at its last write
+// as its drain mark, so the next command can start while this one waits for
+// its lookups to drain.
 module gbl_cmd_exec
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -141,9 +142,8 @@ module gbl_cmd_exec
   logic         [                 1:0] word_mode;
   logic         [    MntDataWidth-1:0] word_mask;
   logic         [    MntDataWidth-1:0] word_body;
-  logic         [    MntDataWidth-1:0] word_top;
-  logic                                word_parity;
   logic         [    MntDataWidth-1:0] word_out;
+  logic                                word_parity_add;
 
   // Execution slot
   logic                                slot_valid_q;
@@ -156,19 +156,31 @@ module gbl_cmd_exec
   logic         [    TableIdWidth-1:0] slot_table_q;
   logic         [    MntAddrWidth-1:0] slot_addr_q;
   logic         [    MntDataWidth-1:0] slot_word_q;
+  logic         [    TableIdWidth-1:0] slot_word_table_q;
+  logic                                slot_parity_add_q;
+  logic                                slot_parity_flip_q;
+  logic         [    MntDataWidth-1:0] slot_word_mask;
+  logic         [    MntDataWidth-1:0] slot_word_top;
+  logic                                slot_word_parity;
+  logic         [    MntDataWidth-1:0] slot_wdata;
   logic         [UnderlayIdxWidth-1:0] slot_group_q;
   logic                                slot_down_q;
 
   logic                                slot_go;
   logic                                slot_raw;
   logic                                slot_access;
+  logic                                req_raise;
+  logic                                req_keep;
+  logic         [      TableSlots-1:0] raw_req_next;
+  logic         [      TableSlots-1:0] eng_req_next;
+  logic         [      TableSlots-1:0] raw_req_q;
+  logic         [      TableSlots-1:0] eng_req_q;
   logic                                req_on;
   logic         [    TableIdWidth-1:0] eng_table;
   gbl_mnt_req_t                        req_word;
   logic         [      TableSlots-1:0] raw_gnt_slots;
   logic         [      TableSlots-1:0] eng_gnt_slots;
   gbl_mnt_rsp_t [      TableSlots-1:0] raw_rsp_slots;
-  logic                                req_gnt;
   logic                                granted;
   logic                                read_return;
   logic                                down_now;
@@ -261,20 +273,14 @@ module gbl_cmd_exec
     end
   end
 
-  assign word_mask   = WidthMask[word_table];
-  assign word_body   = word_src & (word_mask >> 1);
-  assign word_top    = word_mask & ~(word_mask >> 1);
-  assign word_parity = ^word_body;
+  // The parity bit is added on the way out of the slot, because the XOR tree
+  // behind the head's read and the decode does not fit in one clock.
+  assign word_mask       = WidthMask[word_table];
+  assign word_body       = word_src & (word_mask >> 1);
+  assign word_out        = (word_mode == RawParityVerbatim) ? (word_src & word_mask) : word_body;
+  assign word_parity_add = (dec_op != DoRawRead) && (word_mode != RawParityVerbatim);
 
-  always_comb begin
-    case (word_mode)
-      RawParityVerbatim: word_out = word_src & word_mask;
-      RawParityFlip: word_out = word_body | (word_top & {MntDataWidth{!word_parity}});
-      default: word_out = word_body | (word_top & {MntDataWidth{word_parity}});
-    endcase
-  end
-
-  assign dec_word = (dec_op == DoRawRead) ? '0 : word_out;
+  assign dec_word        = (dec_op == DoRawRead) ? '0 : word_out;
 
   // Slot control
   // Raw access to an engine's table and group down writes keep command order
@@ -294,10 +300,42 @@ module gbl_cmd_exec
   assign slot_raw = (slot_op_q == DoRawRead) || (slot_op_q == DoRawWrite);
   assign slot_access = slot_raw || (slot_op_q == DoNexthop) || (slot_op_q == DoSeed);
 
-  // The go condition cannot fall while the slot waits, because only this slot
-  // pushes into the completion queue, so a raised request stays up until its grant.
-  assign req_on = slot_valid_q && slot_access &&
-      (((slot_step_q == StepFirst) && slot_go) || (slot_step_q == StepSecond));
+  // Table request
+  // Each port's request valid is a register of its own, raised a clock after
+  // the go condition, so the table arbiters and the engines behind their
+  // grants see no logic of the slot. The go condition cannot fall while the
+  // slot waits, because only this slot pushes into the completion queue, so a
+  // raised request stays up until its grant. A next-hop write moves it on to
+  // the second copy.
+  assign req_raise = slot_valid_q && slot_access && (slot_step_q == StepFirst) && slot_go &&
+      !req_on;
+  assign req_keep = step_update && (step_next == StepSecond);
+
+  always_comb begin
+    raw_req_next = '0;
+    eng_req_next = '0;
+    if (req_raise && slot_raw) begin
+      raw_req_next[slot_table_q] = 1'b1;
+    end
+    if (req_raise && !slot_raw) begin
+      eng_req_next[eng_table] = 1'b1;
+    end
+    if (req_keep) begin
+      eng_req_next[TblNexthopB] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raw_req_q <= '0;
+      eng_req_q <= '0;
+    end else if (req_raise || granted) begin
+      raw_req_q <= raw_req_next;
+      eng_req_q <= eng_req_next;
+    end
+  end
+
+  assign req_on = (raw_req_q != '0) || (eng_req_q != '0);
 
   always_comb begin
     eng_table = TblNexthopA;
@@ -308,12 +346,20 @@ module gbl_cmd_exec
     end
   end
 
+  // Parity bit on top of the slot word
+  assign slot_word_mask = WidthMask[slot_word_table_q];
+  assign slot_word_top = slot_word_mask & ~(slot_word_mask >> 1);
+  assign slot_word_parity = (^slot_word_q) ^ slot_parity_flip_q;
+
+  assign slot_wdata = slot_word_q |
+      (slot_word_top & {MntDataWidth{slot_parity_add_q && slot_word_parity}});
+
   always_comb begin
     req_word       = '0;
     req_word.valid = 1'b1;
     req_word.we    = slot_op_q != DoRawRead;
     req_word.addr  = slot_addr_q;
-    req_word.wdata = slot_word_q;
+    req_word.wdata = slot_wdata;
   end
 
   always_comb begin
@@ -325,8 +371,7 @@ module gbl_cmd_exec
     raw_rsp_slots[TableCount-1:0] = raw_mnt_rsp_i;
   end
 
-  assign req_gnt = slot_raw ? raw_gnt_slots[slot_table_q] : eng_gnt_slots[eng_table];
-  assign granted = req_on && req_gnt;
+  assign granted = ((raw_req_q & raw_gnt_slots) != '0) || ((eng_req_q & eng_gnt_slots) != '0);
   assign read_return = slot_valid_q && (slot_step_q == StepRead) &&
       raw_rsp_slots[slot_table_q].rvalid;
   assign down_now = slot_go && (slot_step_q == StepFirst) && (slot_op_q == DoDown);
@@ -378,25 +423,31 @@ module gbl_cmd_exec
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_op_q     <= DoNone;
-      slot_fence_q  <= 1'b0;
-      slot_opcode_q <= '0;
-      slot_tag_q    <= '0;
-      slot_status_q <= StOk;
-      slot_table_q  <= '0;
-      slot_addr_q   <= '0;
-      slot_group_q  <= '0;
-      slot_down_q   <= 1'b0;
+      slot_op_q          <= DoNone;
+      slot_fence_q       <= 1'b0;
+      slot_opcode_q      <= '0;
+      slot_tag_q         <= '0;
+      slot_status_q      <= StOk;
+      slot_table_q       <= '0;
+      slot_addr_q        <= '0;
+      slot_group_q       <= '0;
+      slot_down_q        <= 1'b0;
+      slot_word_table_q  <= '0;
+      slot_parity_add_q  <= 1'b0;
+      slot_parity_flip_q <= 1'b0;
     end else if (head_pop_o) begin
-      slot_op_q     <= dec_op;
-      slot_fence_q  <= head_hdr_i.fence;
-      slot_opcode_q <= head_hdr_i.opcode;
-      slot_tag_q    <= head_hdr_i.tag;
-      slot_status_q <= dec_status;
-      slot_table_q  <= arg_table;
-      slot_addr_q   <= dec_addr;
-      slot_group_q  <= UnderlayIdxWidth'(arg_group);
-      slot_down_q   <= arg_down;
+      slot_op_q          <= dec_op;
+      slot_fence_q       <= head_hdr_i.fence;
+      slot_opcode_q      <= head_hdr_i.opcode;
+      slot_tag_q         <= head_hdr_i.tag;
+      slot_status_q      <= dec_status;
+      slot_table_q       <= arg_table;
+      slot_addr_q        <= dec_addr;
+      slot_group_q       <= UnderlayIdxWidth'(arg_group);
+      slot_down_q        <= arg_down;
+      slot_word_table_q  <= word_table;
+      slot_parity_add_q  <= word_parity_add;
+      slot_parity_flip_q <= word_mode == RawParityFlip;
     end
   end
 
@@ -412,13 +463,13 @@ module gbl_cmd_exec
     localparam logic [TableIdWidth-1:0] TableId = TableIdWidth'(tbl);
 
     if (TablePresent[tbl]) begin : g_raw
-      assign raw_mnt_req_o[tbl] = (req_on && slot_raw && (slot_table_q == TableId)) ? req_word : '0;
+      assign raw_mnt_req_o[tbl] = raw_req_q[tbl] ? req_word : '0;
     end else begin : g_raw_unused
       assign raw_mnt_req_o[tbl] = '0;
     end
 
     if ((TableId == TblSeed) || (TableId == TblNexthopA) || (TableId == TblNexthopB)) begin : g_eng
-      assign eng_mnt_req_o[tbl] = (req_on && !slot_raw && (eng_table == TableId)) ? req_word : '0;
+      assign eng_mnt_req_o[tbl] = eng_req_q[tbl] ? req_word : '0;
     end else begin : g_eng_unused
       assign eng_mnt_req_o[tbl] = '0;
     end

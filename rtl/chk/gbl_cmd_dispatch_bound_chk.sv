@@ -1,6 +1,6 @@
 // Completion bound of gbl_cmd_dispatch
 // A raw read or raw write whose header arrives when every earlier completion
-// has been transferred must offer its completion header within five clocks,
+// has been transferred must offer its completion header within six clocks,
 // plus the clocks its table request waited for a grant, plus the clocks from
 // its last table access until its drain mark passed, after its last beat.
 // The formal harness formal/gbl_cmd_bound_fv.sv proves the same rule.
@@ -31,7 +31,7 @@ module gbl_cmd_dispatch_bound_chk
   localparam int unsigned OwedWidth = 8;
   localparam int unsigned WaitWidth = 16;
   localparam int unsigned RawWriteBeats = RawBeats + 1;
-  localparam int unsigned SlackClocks = 5;
+  localparam int unsigned SlackClocks = 6;
 
   typedef enum logic [1:0] {
     TrackIdle,
