@@ -19,11 +19,17 @@ export MACRO_PLACE_HALO = 2 2
 
 export PLACE_DENSITY = 0.60
 
+# Hold is repaired before detailed routing, on estimated wires, so the repair
+# aims 25 ps past zero to leave room for the extracted wires at the fast corner
+export HOLD_SLACK_MARGIN = 25
+
 # Core utilization in percent. Units whose maintenance buses give them many
-# more pins than cells get a die as large as their pins need.
+# more pins than cells get a die as large as their pins need, and the key unit
+# one tall enough for its RAM macro.
 CORE_UTILIZATION_gbl_port_arbiter = 4
-CORE_UTILIZATION_gbl_cmd_dispatch = 0.8
+CORE_UTILIZATION_gbl_cmd_dispatch = 0.75
 CORE_UTILIZATION_gbl_scrubber = 1
 CORE_UTILIZATION_gbl_mem_init = 2.5
 CORE_UTILIZATION_gbl_regs = 30
+CORE_UTILIZATION_gbl_key_hash = 25
 export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(DESIGN_NAME)),40)
