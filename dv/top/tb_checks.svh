@@ -31,6 +31,31 @@ always @(posedge clk_i) begin
   if (!rst_ni) check_reset_outputs("during reset");
 end
 
+// Control outputs stay known once a reset has been seen, which matters for a
+// netlist that starts from unknown values
+bit reset_seen = 1'b0;
+
+always @(posedge clk_i) begin
+  if (!rst_ni) begin
+    reset_seen = 1'b1;
+  end else if (reset_seen && $isunknown(
+          {
+            key_ready_o,
+            res_valid_o,
+            cmd_tready_o,
+            cpl_tvalid_o,
+            s_axil_awready_o,
+            s_axil_wready_o,
+            s_axil_bvalid_o,
+            s_axil_arready_o,
+            s_axil_rvalid_o,
+            irq_o
+          }
+      )) begin
+    tb_error("a control output is unknown out of reset");
+  end
+end
+
 // ---------------------------------------------------------------------------
 // Ready rules on the key and command ports
 // ---------------------------------------------------------------------------
