@@ -90,6 +90,8 @@ def unit_row(root, unit, build):
 
 def gate_row(gate_dir, test):
     log = read_text(gate_dir / "sim.log")
+    if f"test {test} seed" not in log:
+        raise ReportError(f"{gate_dir}/sim.log is not a run of {test}")
     if "TEST PASSED" not in log:
         raise ReportError(f"{gate_dir}/sim.log has no pass line")
     return f"| `gbl_top` netlist, small build, from X | {cells(gate_dir / 'syn'):,} cells | `{test}` passed |"
@@ -101,7 +103,7 @@ def main():
     parser.add_argument("units", nargs="+", help="UNIT or UNIT:BUILD")
     parser.add_argument("--build", default="large")
     parser.add_argument("--gate", type=Path)
-    parser.add_argument("--gate-test", default="raw_tables")
+    parser.add_argument("--gate-test", default="lookup_one_group")
     parser.add_argument("--readme", type=Path, help="rewrite the table between the markers")
     args = parser.parse_args()
 

@@ -70,20 +70,25 @@ synth:
 # Layout of unit tops on ASAP7: gatesyn, then laypnr under the stock
 # OpenROAD-flow-scripts (pnr/config.mk, pnr/gbl.sdc), then eqcheck of each
 # routed netlist against its RTL. A unit is named alone or as UNIT:BUILD, and
-# the build defaults to PNR_BUILD. Outside CI; pnr_table.py fails on any
-# missing or unreadable report.
+# the build defaults to PNR_BUILD. Then the small build's whole top is
+# synthesized and its netlist runs one top-level test in Poppy from X. Outside
+# CI; pnr_table.py fails on any missing or unreadable report.
 PNR_BUILD ?= large
 PNR_UNITS ?= gbl_port_arbiter gbl_admit gbl_key_hash gbl_nexthop gbl_cmd_dispatch gbl_regs \
              gbl_ecmp_select
 PNR_CORES ?= 2
+PNR_GATE_TEST ?= lookup_one_group
+PNR_GATE_DIR = build/pnr/gate
+ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v))
 
-.PHONY: pnr pnr-units
+.PHONY: pnr pnr-units pnr-gate
 
 pnr:
 	@status=0; \
 	$(MAKE) --no-print-directory pnr-units || status=1; \
+	$(MAKE) --no-print-directory pnr-gate || status=1; \
 	python3 tools/pnr_table.py build/pnr $(PNR_UNITS) --build $(PNR_BUILD) \
-	  > build/pnr/table.md || status=1; \
+	  --gate $(PNR_GATE_DIR) --gate-test $(PNR_GATE_TEST) > build/pnr/table.md || status=1; \
 	cat build/pnr/table.md; exit $$status
 
 pnr-units:
@@ -91,3 +96,18 @@ pnr-units:
 	  unit=$${entry%%:*}; build=$${entry#*:}; [ "$$build" != "$$entry" ] || build=$(PNR_BUILD); \
 	  tools/pnr_unit.sh $$unit $$build build/pnr/$$build/$$unit $(PNR_CORES) || status=1; \
 	done; exit $$status
+
+# The netlist replaces the RTL; only the packages of the file list are read
+pnr-gate:
+	@rm -rf $(PNR_GATE_DIR); mkdir -p $(PNR_GATE_DIR)/syn
+	@echo "pnr: gate-level run of gbl_top, small build, $(PNR_GATE_TEST)"
+	@$(GATESYN) --run-record $(PNR_GATE_DIR)/syn/run.json tools/syn.tcl gbl_top rtl/gbl_small.f \
+	  $(PNR_GATE_DIR)/syn syn/gbl.sdc $(PNR_CORES) > $(PNR_GATE_DIR)/syn.log 2>&1 \
+	  || { echo "pnr: synthesis failed, see $(PNR_GATE_DIR)/syn.log"; exit 1; }
+	@$(POPPY) sim -nospecify -I . $(shell grep -h '_pkg.sv' rtl/gbl_small.f rtl/gbl_common.f) \
+	  $(ASAP7_CELL_MODELS) syn/asap7_macros_sim.v $(PNR_GATE_DIR)/syn/gbl_top.v \
+	  dv/top/gbl_ref_pkg.sv $(filter-out dv/top/gbl_ref_pkg.sv,$(sort $(wildcard dv/top/gbl_*_pkg.sv))) \
+	  dv/top/tb_top.sv --top tb_top --seed 1 +TEST=$(PNR_GATE_TEST) \
+	  > $(PNR_GATE_DIR)/sim.log 2>&1 && grep -q "TEST PASSED" $(PNR_GATE_DIR)/sim.log \
+	  || { echo "pnr: gate-level run failed, see $(PNR_GATE_DIR)/sim.log"; exit 1; }
+	@echo "pnr: gate-level run passed"
