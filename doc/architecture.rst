@@ -163,7 +163,8 @@ bit falls already reflects it.
 
 In the overlay stage the backup underlay group is used when the primary's down
 bit is set. The down bits are flops in the overlay instance, written by the
-group down command.
+group down command. The command's write is registered once in the overlay
+instance and lands a clock after the command has been executed.
 
 Flow control and ordering
 -------------------------

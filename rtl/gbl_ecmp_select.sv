@@ -411,31 +411,50 @@ module gbl_ecmp_select
 
   // Down bits
   // A write lands at the clock edge, so a lookup reading the same bit in that
-  // clock still sees the old value. The command's write wins over the group
-  // engine's when both name one group in the same clock.
+  // clock still sees the old value. The command's write is registered here
+  // first, because its valid comes from the executor's go logic and reaches
+  // every down bit. Its completion leaves the queue a clock after the write is
+  // issued at the earliest, and lookups read the bits many clocks after
+  // admission, so the extra clock is never seen. The command's write wins over
+  // the group engine's when both name one group in the same clock.
   if (Overlay) begin : g_down
-    logic [UnderlayGroups-1:0] down_q;
-    logic [UnderlayGroups-1:0] down_we;
-    logic [UnderlayGroups-1:0] down_d;
-    logic                      primary_in_range_c5;
+    logic         [UnderlayGroups-1:0] down_q;
+    logic         [UnderlayGroups-1:0] down_d;
+    gbl_down_wr_t                      cmd_down_wr_c1;
+    logic                              primary_in_range_c5;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cmd_down_wr_c1.valid <= 1'b0;
+      end else begin
+        cmd_down_wr_c1.valid <= down_wr_i.valid;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cmd_down_wr_c1.group <= '0;
+        cmd_down_wr_c1.down  <= 1'b0;
+      end else if (down_wr_i.valid) begin
+        cmd_down_wr_c1.group <= down_wr_i.group;
+        cmd_down_wr_c1.down  <= down_wr_i.down;
+      end
+    end
 
     always_comb begin
-      down_we = '0;
-      down_d  = down_q;
+      down_d = down_q;
       if (eng_down_wr_i.valid) begin
-        down_we[eng_down_wr_i.group] = 1'b1;
-        down_d[eng_down_wr_i.group]  = eng_down_wr_i.down;
+        down_d[eng_down_wr_i.group] = eng_down_wr_i.down;
       end
-      if (down_wr_i.valid) begin
-        down_we[down_wr_i.group] = 1'b1;
-        down_d[down_wr_i.group]  = down_wr_i.down;
+      if (cmd_down_wr_c1.valid) begin
+        down_d[cmd_down_wr_c1.group] = cmd_down_wr_c1.down;
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         down_q <= '0;
-      end else if (down_we != '0) begin
+      end else if (eng_down_wr_i.valid || cmd_down_wr_c1.valid) begin
         down_q <= down_d;
       end
     end
