@@ -108,7 +108,7 @@ def main():
     args = parser.parse_args()
 
     lines = [
-        "| unit | build | cells | setup WC ps | hold WC ps | setup BC ps | hold BC ps "
+        "| unit | build | synthesized cells | setup WC ps | hold WC ps | setup BC ps | hold BC ps "
         "| router DRC | opens | antennas | equivalence |",
         "| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |",
     ]

@@ -72,11 +72,14 @@ synth:
 # routed netlist against its RTL. A unit is named alone or as UNIT:BUILD, and
 # the build defaults to PNR_BUILD. Then the small build's whole top is
 # synthesized and its netlist runs one top-level test in Poppy from X. Outside
-# CI; pnr_table.py fails on any missing or unreadable report.
+# CI; pnr_table.py writes the README's layout table and fails on any missing or
+# unreadable report.
 PNR_BUILD ?= large
-PNR_UNITS ?= gbl_port_arbiter gbl_admit gbl_key_hash gbl_nexthop gbl_cmd_dispatch gbl_regs \
-             gbl_ecmp_select
+PNR_UNITS ?= gbl_port_arbiter gbl_admit gbl_key_hash gbl_nexthop:small gbl_cmd_dispatch gbl_regs \
+             gbl_ecmp_select:small gbl_scrubber gbl_mem_init gbl_long_prefix_engine \
+             gbl_ternary_table gbl_host_table:small
 PNR_CORES ?= 2
+PNR_JOBS  ?= 1
 PNR_GATE_TEST ?= lookup_one_group
 PNR_GATE_DIR = build/pnr/gate
 ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v))
@@ -88,14 +91,15 @@ pnr:
 	$(MAKE) --no-print-directory pnr-units || status=1; \
 	$(MAKE) --no-print-directory pnr-gate || status=1; \
 	python3 tools/pnr_table.py build/pnr $(PNR_UNITS) --build $(PNR_BUILD) \
-	  --gate $(PNR_GATE_DIR) --gate-test $(PNR_GATE_TEST) > build/pnr/table.md || status=1; \
+	  --gate $(PNR_GATE_DIR) --gate-test $(PNR_GATE_TEST) --readme README.md \
+	  > build/pnr/table.md || status=1; \
 	cat build/pnr/table.md; exit $$status
 
+# PNR_JOBS units at a time, each on PNR_CORES threads
 pnr-units:
-	@status=0; for entry in $(PNR_UNITS); do \
+	@printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I{} sh -c 'entry={}; \
 	  unit=$${entry%%:*}; build=$${entry#*:}; [ "$$build" != "$$entry" ] || build=$(PNR_BUILD); \
-	  tools/pnr_unit.sh $$unit $$build build/pnr/$$build/$$unit $(PNR_CORES) || status=1; \
-	done; exit $$status
+	  tools/pnr_unit.sh $$unit $$build build/pnr/$$build/$$unit $(PNR_CORES)'
 
 # The netlist replaces the RTL; only the packages of the file list are read
 pnr-gate:
