@@ -92,9 +92,10 @@ names.
 | `make coverage` | line and branch coverage of `rtl/` and the checkers' cover points over every test, against 90 % (outside CI) |
 | `make synth-units`, `make synth` | synthesis and timing at the slow corner, per unit and whole |
 | `make test-sim2` | five top-level tests in the second simulator (outside CI) |
+| `make pnr` | synthesis, layout and equivalence of unit tops on ASAP7, and a gate-level run of the small top (outside CI, see Layout) |
 
-The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
-`tools/`, whose README gives their versions.
+The vendor tools behind `elab`, `synth`, `test-sim2` and `pnr` are named only
+in `tools/`, whose README gives their versions and the step each one runs.
 
 ## Measured results
 
@@ -105,18 +106,73 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
 | failover after a liveness fall | within 16 clocks | 3 clocks | `make test` (`top small lookup_failover`) |
 | route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 106 to 116 clocks per update | `make test` (`route_engine small rate`, `route_engine large rate`) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
-| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns | +6 ps by the layout estimate, +73 ps by ideal-clock timing (510,071 cells, no failing path) | `make synth` |
-| worst setup slack, group engine alone, large build, slow corner | at least 0 at 3.0 ns | +30 ps by the layout estimate, +90 ps by ideal-clock timing (55,894 cells) | `make synth-units SYN_UNITS=gbl_group_engine` |
-| worst setup slack, route unit with the allocator, large build, slow corner | at least 0 at 3.0 ns | +84 ps by the layout estimate, +112 ps by ideal-clock timing (213,069 cells) | `make synth-units SYN_UNITS=gbl_route_unit` |
+| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns | +37 ps by the layout estimate, +56 ps by ideal-clock timing (504,339 cells, no failing path); every path within 150 ps lies in the route unit, the trie walk or the group engine | `make synth` |
+| worst setup slack of each unit alone, large build, slow corner | at least 0 at 3.0 ns | see the table below | `make synth-units` |
 | member remove in a 4,096-bucket group of 512 members under full lookup load | within the specification's bound (427,008 clocks) | 136,385 clocks | `make test-long` (`top large group_remove_bound`) |
 | initialization after reset | none set | 2,089 clocks (large), 2,083 (small) | `make test` (every top-level log) |
-| worst setup slack, long-prefix unit alone, slow corner | at least 0 at 3.0 ns | +801 ps (large), +795 ps (small), estimate without layout | the synthesis script of `make synth-units`, run for this unit alone |
 | bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 122.2 (all 262,144 placed, 10,000 sampled lookups matching the model); the small build's 16K load gives 125.7; misses, see the known issues | `make measure` (`top large measure_bits`, `top small measure_bits`) |
 | stated load of the small build (16K IPv4, 4K IPv6, 2K host), random order, then a lookup of every route | all placed and found | 22,528 of 22,528 placed, every lookup matching the model, fullest pool 70 % | `make measure` (`top small measure_capacity`) |
 | stated load of the large build (256K IPv4, 64K IPv6, 16K host), random order, then a lookup of every route | all placed and found | 344,064 of 344,064 placed, every lookup matching the model, result memory 95 % used | `make measure` (`top large measure_capacity`) |
 | route updates per second on the full small table under full lookup load | at least 500K | 4.46 M (74.7 clocks per update, 4,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile, measured on commit 9a9a26e and not repeated since | `make measure` (`top small measure_update_rate`) |
 | route updates per second at the top under full lookup load, small build | at least 500K | 2.36 M (141.0 clocks per update, 2,000 mixed updates over 5,150 prefixes), lookups at 312.2 M/s and 54 clocks meanwhile | `make test-long` (`top small route_update_rate`) |
 | route updates per second at the top under full lookup load, large build, 12,078 prefixes loaded | at least 500K | 2.31 M (144.2 clocks per update, 3,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile | `make test-long` (`top large route_update_rate`) |
+
+### Synthesis timing per unit
+
+Each unit top is synthesized alone at the slow corner with the clock of
+3.0 ns, and every port takes a fifth of the period for the neighbouring
+unit's register and the wire (`syn/gbl.sdc`). The first slack is the
+synthesis tool's estimate of the layout and the second is ideal-clock timing
+of the netlist. Figures from `make synth-units` on this tree, large build.
+
+| unit | cells | estimate ps | ideal clock ps | worst path |
+| --- | ---: | ---: | ---: | --- |
+| `gbl_admit` | 32,727 | +348 | +770 | result store read pointer to result data |
+| `gbl_key_hash` | 8,372 | +323 | +992 | lookup valid input to seed port grant output |
+| `gbl_trie_walk` | 67,914 | +31 | -153 | last level's lookup register to the walk result |
+| `gbl_result_merge` | 5,587 | +618 | +784 | walk valid input to result port grant output |
+| `gbl_ecmp_select` | 8,612 | +934 | +1,038 | group word to the context register |
+| `gbl_nexthop` | 4,131 | +1,076 | +1,049 | context valid input to the RAM row select |
+| `gbl_cmd_dispatch` | 28,533 | +503 | +996 | slot word to the raw request output |
+| `gbl_regs` | 5,009 | +1,028 | +1,121 | write strobe to a counter |
+| `gbl_scrubber` | 10,390 | +996 | +1,164 | response input to the parity report |
+| `gbl_mem_init` | 8,110 | +1,939 | +1,899 | grant input to a row counter |
+| `gbl_port_arbiter` | 896 | +1,057 | +1,016 | lookup request input to the RAM write enable |
+| `gbl_long_prefix` | 79,126 | +284 | +760 | engine's way word to its write data |
+| `gbl_route_unit` | 212,482 | +68 | +52 | route walk chunk to the plan's old base |
+| `gbl_group_engine` | 55,894 | +30 | +90 | bucket mode to the bucket offset |
+
+## Layout
+
+`make pnr` takes unit tops through synthesis and then through the router
+under the stock OpenROAD-flow-scripts with the ASAP7 platform and its fakeram
+macros, from one flow configuration (`pnr/config.mk`) and one constraint file
+(`pnr/gbl.sdc`). The clock is 3.0 ns (333 MHz). Every input has a maximum
+delay of 600 ps and a minimum of 30 ps, every output a maximum of 600 ps and a
+minimum of -20 ps, and the reset is timed like any other input once the flow
+has buffered it. The flow times at the slow corner (WC) and repairs hold at
+both corners. `pnr/corners.tcl` then reports setup and hold at WC and at the
+fast corner (BC) on the extracted wires, with the wiring opens and antenna
+faults, and the router's own rule check gives the DRC count. Each routed
+netlist is proved equivalent to its RTL, with the RAM macros compared at
+their pins. Last, the small build's whole `gbl_top` is synthesized and its
+netlist runs `top small lookup_one_group` in the second simulator with the
+platform's cell models and `syn/asap7_macros_sim.v`, starting from unknown
+register values. The testbench checks there that every control output is
+known in each clock once a reset has been seen. `make pnr` runs outside CI,
+and `tools/pnr_table.py` writes the table below from its reports.
+
+Units are laid out one at a time. The large build is used where a unit fits,
+and the units with many RAM macros (the next-hop table, the ECMP selector and
+the host table) use the small build's sizes. The long-prefix unit, 79,126
+cells whole, is laid out as its engine, its ternary table and its host table.
+A unit whose maintenance buses give it far more pins than cells gets a die as
+large as its pins need, so the dispatcher's 26,827 pins take a die of about
+0.4 mm² for 3,300 µm² of cells. The trie walk, the result merge, the route
+unit and the group engine are not laid out.
+
+<!-- pnr results begin -->
+<!-- pnr results end -->
 
 ## Known issues
 
@@ -169,16 +225,26 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   The node banks keep at least a quarter free.
 - The large build's update-rate load (`top large measure_update_rate`) has not
   been run.
-- The whole top meets 3.0 ns at the slow corner with 6 ps to spare by the
-  layout estimate (`make synth`), so the margin is thin. Between runs on
-  intermediate versions of this tree, paths whose logic had not changed moved
-  by up to about 100 ps. The worst path runs from the command executor's slot
-  table into the route engine's leak counter through the commit grant. No
-  layout has been run.
+- The whole top meets 3.0 ns at the slow corner with 37 ps to spare by the
+  layout estimate and 56 ps by ideal-clock timing (`make synth`), short of a
+  150 ps margin. Every path within 150 ps lies in the route unit (the node
+  copy's request into the update's leak counter through the commit grant, and
+  the walk into the plan), the trie walk (the last level into the walk result)
+  or the group engine's dividers. Synthesis draws the netlist anew on any
+  change of the text, and runs on intermediate versions of this tree put the
+  trie walk's path between -10 ps and +110 ps with its logic unchanged.
+- The trie walk synthesized alone misses 3.0 ns by 153 ps in ideal-clock
+  timing (`make synth-units SYN_UNITS=gbl_trie_walk`), on the path from the
+  last level's lookup register to the walk result.
 - `gbl_node_alloc_pool` (591 lines of logic, after its usage counters and
   bad-record report moved to `gbl_node_alloc_report`), `gbl_group_bucket`
   (572), `gbl_group_control` (585) and `gbl_long_prefix_engine` (595) sit
   just under the 600-line guide.
+- Mutant row 5 has left `dv/mutants/mutants.tsv` because the line it changed,
+  the executor's decode of its raw request, is gone: each table port's
+  request valid is now a register of its own. The table holds 28 rows. The
+  draw script adds rows only for units not yet drawn, so no row has replaced
+  it.
 - Two mutants are waived with their reasons in `dv/mutants/waivers.tsv`.
   Row 9 changes only a value that the read pointer never selects. Its proof
   (`make mutant-proofs`, Yosys's equiv passes matching both netlists signal by
@@ -216,10 +282,22 @@ The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
   new `top small lookup_parity_nexthop`. The figure has not been taken again
   on this tree. Verilator records no hit for a branch of the form
   `if (...) return ...;`, so seven such lines are excluded with that reason.
-- Place and route, equivalence checking and gate-level simulation (`make pnr`)
-  are not built. The synthesis slack figures are estimates without layout.
+- The trie walk, the result merge, the route unit and the group engine have
+  not been laid out. Neither has the whole top, nor any unit at the large
+  build's sizes where it holds many RAM macros.
+- The large build's next-hop table, 64 RAM macros, was laid out alone once
+  and missed by far: after the clock tree and repair, setup at WC was
+  -4,893 ps and hold -758 ps, because the address and the read select reach
+  macros spread over a die of about 0.5 mm² in one clock. The run was stopped
+  before routing. A layout of this size needs the RAM wrapper's address and
+  read select pipelined, which changes every table's read latency. The small
+  build's next-hop table meets every figure (see Layout).
+- The layout reads the RAM macro's only Liberty view, at the typical corner,
+  for both the slow and the fast corner.
 - The synthesis library for the RAM macros exists only at the typical corner,
   so macro timing is not at the slow corner.
+- The gate-level run covers one top-level test, `top small lookup_one_group`
+  (`make pnr`), on the synthesized netlist without wire delays.
 - Only five top-level tests are run in the second simulator (`make test-sim2`),
   outside CI.
 - Verilator 5.052 misjudges some assertions on nets declared inside generate
