@@ -32,4 +32,5 @@ CORE_UTILIZATION_gbl_scrubber = 1
 CORE_UTILIZATION_gbl_mem_init = 2.5
 CORE_UTILIZATION_gbl_regs = 30
 CORE_UTILIZATION_gbl_key_hash = 25
+CORE_UTILIZATION_gbl_long_prefix_engine = 30
 export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(DESIGN_NAME)),40)

@@ -16,11 +16,17 @@ set output_delay_min -20.0
 
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
+# The port delays count from a virtual clock of the same period, which stands
+# for the neighbouring units' registers. Where the router can, it gives this
+# clock the arrival of the clock tree at our registers, as a neighbour on the
+# same tree would see, so the ports are not timed against an ideal edge.
+create_clock -name clk_ports -period $clock_period
+
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $input_delay_max -clock clk_i $data_inputs
-set_input_delay -min $input_delay_min -clock clk_i $data_inputs
-set_output_delay -max $output_delay_max -clock clk_i [all_outputs]
-set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
+set_input_delay -max $input_delay_max -clock clk_ports $data_inputs
+set_input_delay -min $input_delay_min -clock clk_ports $data_inputs
+set_output_delay -max $output_delay_max -clock clk_ports [all_outputs]
+set_output_delay -min $output_delay_min -clock clk_ports [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.9 [all_outputs]
