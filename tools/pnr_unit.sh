@@ -49,7 +49,8 @@ gatesyn ref --top "$unit" --lib "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 # Layout under the stock flow, laypnr standing in for openroad
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/pnr/config.mk" DESIGN_NAME="$unit" \
   WORK_HOME="$out/flow" SYNTH_NETLIST_FILES="$out/syn/$unit.v" \
-  OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" > "$out/layout.log" 2>&1 || fail layout
+  OPENROAD_EXE="$(command -v laypnr)" PRE_FLOORPLAN_TCL="$root/tools/pnr_align.tcl" \
+  NUM_CORES="$cores" > "$out/layout.log" 2>&1 || fail layout
 
 # Equivalence of the routed netlist
 results=flow/results/asap7/$unit/base
