@@ -58,6 +58,16 @@ def route_violations(flow_dir, unit):
     return int(metrics[key]), len([line for line in drc_report.splitlines() if line.strip()])
 
 
+def electrical(flow_dir, unit):
+    metrics = json.loads(read_text(flow_dir / f"logs/asap7/{unit}/base/6_report.json"))
+    counts = []
+    for key in ("finish__timing__drv__max_slew", "finish__timing__drv__max_cap"):
+        if key not in metrics:
+            raise ReportError(f"6_report.json has no {key}")
+        counts.append(int(metrics[key]))
+    return counts
+
+
 def verdict(unit_dir):
     match = EQ_VERDICT.search(read_text(unit_dir / "eq.log"))
     if not match:
@@ -73,17 +83,20 @@ def unit_row(root, unit, build):
     flow_dir = unit_dir / "flow"
     figures = signoff(flow_dir / f"reports/asap7/{unit}/base/6_signoff.rpt")
     drc, drc_lines = route_violations(flow_dir, unit)
+    slew, cap = electrical(flow_dir, unit)
     eq_word, eq_exit = verdict(unit_dir)
     met = (
         min(figures["setup WC"], figures["setup BC"], figures["hold WC"], figures["hold BC"]) >= 0
         and drc == 0 and drc_lines == 0 and figures["opens"] == 0 and figures["antennas"] == 0
+        and slew == 0 and cap == 0
         and eq_exit == 0
     )
     row = (
         f"| `{unit}` | {build} | {cells(unit_dir / 'syn'):,} "
         f"| {figures['setup WC']:.0f} | {figures['hold WC']:.0f} "
         f"| {figures['setup BC']:.0f} | {figures['hold BC']:.0f} "
-        f"| {drc} | {figures['opens']} | {figures['antennas']} | {eq_word.lower()} |"
+        f"| {drc} | {figures['opens']} | {figures['antennas']} | {slew} / {cap} "
+        f"| {eq_word.lower()} |"
     )
     return row, met
 
@@ -109,8 +122,8 @@ def main():
 
     lines = [
         "| unit | build | synthesized cells | setup WC ps | hold WC ps | setup BC ps | hold BC ps "
-        "| router DRC | opens | antennas | equivalence |",
-        "| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |",
+        "| router DRC | opens | antennas | slew / load limits | equivalence |",
+        "| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |",
     ]
     failures = []
     for entry in args.units:
