@@ -150,28 +150,51 @@ macros, from one flow configuration (`pnr/config.mk`) and one constraint file
 (`pnr/gbl.sdc`). The clock is 3.0 ns (333 MHz). Every input has a maximum
 delay of 600 ps and a minimum of 30 ps, every output a maximum of 600 ps and a
 minimum of -20 ps, and the reset is timed like any other input once the flow
-has buffered it. The flow times at the slow corner (WC) and repairs hold at
-both corners. `pnr/corners.tcl` then reports setup and hold at WC and at the
-fast corner (BC) on the extracted wires, with the wiring opens and antenna
-faults, and the router's own rule check gives the DRC count. Each routed
-netlist is proved equivalent to its RTL, with the RAM macros compared at
-their pins. Last, the small build's whole `gbl_top` is synthesized and its
-netlist runs `top small lookup_one_group` in the second simulator with the
-platform's cell models and `syn/asap7_macros_sim.v`, starting from unknown
-register values. The testbench checks there that every control output is
-known in each clock once a reset has been seen. `make pnr` runs outside CI,
-and `tools/pnr_table.py` writes the table below from its reports.
+has buffered it. The port delays count from a virtual clock that the router
+keeps aligned with the clock tree's arrival at the unit's registers, as a
+neighbouring unit on the same tree would see it.
 
-Units are laid out one at a time. The large build is used where a unit fits,
-and the units with many RAM macros (the next-hop table, the ECMP selector and
-the host table) use the small build's sizes. The long-prefix unit, 79,126
-cells whole, is laid out as its engine, its ternary table and its host table.
-A unit whose maintenance buses give it far more pins than cells gets a die as
-large as its pins need, so the dispatcher's 26,827 pins take a die of about
-0.4 mm² for 3,300 µm² of cells. The trie walk, the result merge, the route
-unit and the group engine are not laid out.
+The flow times at the slow corner (WC) and repairs hold at both corners.
+`pnr/corners.tcl` then reports setup and hold at WC and at the fast corner
+(BC) on the extracted wires, with the wiring opens and antenna faults. The
+router's own rule check gives the DRC count, and the flow's final report the
+pins over their slew or load limit. Each routed netlist is proved equivalent
+to its RTL, with the RAM macros compared at their pins. Last, the small
+build's whole `gbl_top` is synthesized and its netlist runs
+`top small lookup_one_group` in the second simulator with the platform's cell
+models and `syn/asap7_macros_sim.v`, starting from unknown register values.
+The testbench checks there that every control output is known in each clock
+once a reset has been seen. `make pnr` runs outside CI, and
+`tools/pnr_table.py` writes the table below from its reports.
+
+Each unit is laid out alone. The large build is used where a unit fits, and
+the units with many RAM macros (the next-hop table, the ECMP selector and the
+host table) use the small build's sizes. The long-prefix unit, 79,126 cells
+whole, is laid out as its engine, its ternary table and its host table. A unit
+whose maintenance buses give it far more pins than cells gets a die as large
+as its pins need, so the dispatcher's 26,827 pins take a die of about 0.4 mm²
+for 3,300 µm² of cells. The trie walk, the result merge, the route unit and
+the group engine are not laid out.
 
 <!-- pnr results begin -->
+| unit | build | synthesized cells | setup WC ps | hold WC ps | setup BC ps | hold BC ps | router DRC | opens | antennas | slew / load limits | equivalence |
+| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| `gbl_port_arbiter` | large | 896 | 1335 | 39 | 1570 | 29 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_admit` | large | 32,727 | 1362 | 32 | 1555 | 29 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_key_hash` | large | 8,372 | 1311 | 37 | 1521 | 26 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_nexthop` | small | 3,004 | 691 | 46 | 1189 | 26 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_cmd_dispatch` | large | 28,533 | 509 | 17 | 1382 | 3 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_regs` | large | 5,009 | 1502 | 40 | 1634 | 27 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_ecmp_select` | small | 6,103 | 503 | 47 | 1088 | 25 | 0 | 0 | 0 | 25 / 0 | equivalent |
+| `gbl_scrubber` | large | 10,390 | 1177 | 104 | 1775 | 25 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_mem_init` | large | 8,110 | 1959 | 37 | 2140 | 23 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_long_prefix_engine` | large | 21,809 | 1475 | 22 | 1897 | 27 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_ternary_table` | large | 38,891 | 1169 | 57 | 1448 | 30 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_host_table` | small | 15,604 | 329 | -27 | 894 | -11 | 0 | 0 | 0 | 6 / 0 | equivalent |
+
+| gate-level run | size | test |
+| --- | ---: | --- |
+| `gbl_top` netlist, small build, from X | 413,468 cells | `lookup_one_group` passed |
 <!-- pnr results end -->
 
 ## Known issues
@@ -294,6 +317,16 @@ unit and the group engine are not laid out.
   build's next-hop table meets every figure (see Layout).
 - The layout reads the RAM macro's only Liberty view, at the typical corner,
   for both the slow and the fast corner.
+- `make pnr` fails on two units, each after two attempts. The ECMP selector
+  (small build, 26 RAM macros) meets setup, hold, routing and equivalence but
+  leaves 25 pins over the 320 ps slew limit (30 in the first attempt), all on
+  hold buffers that drive long wires, the worst at 469 ps. The host table
+  (small build, 40 RAM macros) misses hold by 27 ps at WC and 11 ps at BC and
+  leaves 6 pins over the slew limit, the worst at 478 ps. Its worst hold
+  path runs from a maintenance input to a macro's write data, and the
+  macro's clock arrives 236 ps after the earliest register clock, which the
+  ports' virtual clock follows. The first attempt, with port
+  delays from an ideal edge, missed hold by 147 ps at WC and 120 ps at BC.
 - The synthesis library for the RAM macros exists only at the typical corner,
   so macro timing is not at the slow corner.
 - The gate-level run covers one top-level test, `top small lookup_one_group`
