@@ -159,7 +159,9 @@ The flow times at the slow corner (WC) and repairs hold at both corners.
 (BC) on the extracted wires, with the wiring opens and antenna faults. The
 router's own rule check gives the DRC count, and the flow's final report the
 pins over their slew or load limit. Each routed netlist is proved equivalent
-to its RTL, with the RAM macros compared at their pins. Last, the small
+to its RTL in the checker's one-way mode, where every power-up state of the
+netlist must act as some power-up state of the RTL and registers need not
+pair one to one, with the RAM macros compared at their pins. Last, the small
 build's whole `gbl_top` is synthesized and its netlist runs
 `top small lookup_one_group` in the second simulator with the platform's cell
 models and `syn/asap7_macros_sim.v`, starting from unknown register values.
