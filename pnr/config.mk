@@ -8,6 +8,7 @@ export SDC_FILE = $(dir $(DESIGN_CONFIG))gbl.sdc
 export CORNER = WC
 export CORNERS = WC BC
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corners.tcl
+export POST_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))post_grt.tcl
 
 # The RAM macro has one typical view, which both corners read
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
