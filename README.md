@@ -155,7 +155,9 @@ keeps aligned with the clock tree's arrival at the unit's registers, as a
 neighbouring unit on the same tree would see it.
 
 The flow times at the slow corner (WC) and repairs hold at both corners.
-`pnr/corners.tcl` then reports setup and hold at WC and at the fast corner
+Because the stock step inserts its hold buffers after the last repair of slew
+and load, `pnr/post_grt.tcl` repairs these again on the global routes before
+detailed routing. `pnr/corners.tcl` then reports setup and hold at WC and at the fast corner
 (BC) on the extracted wires, with the wiring opens and antenna faults. The
 router's own rule check gives the DRC count, and the flow's final report the
 pins over their slew or load limit. Each routed netlist is proved equivalent
@@ -170,29 +172,30 @@ once a reset has been seen. `make pnr` runs outside CI, and
 `tools/pnr_table.py` writes the table below from its reports.
 
 Each unit is laid out alone. The large build is used where a unit fits, and
-the units with many RAM macros (the next-hop table, the ECMP selector and the
-host table) use the small build's sizes. The long-prefix unit, 79,126 cells
+the units with many RAM macros (the next-hop table, the ECMP selector, the
+host table and the result merge) use the small build's sizes. The long-prefix unit, 79,126 cells
 whole, is laid out as its engine, its ternary table and its host table. A unit
 whose maintenance buses give it far more pins than cells gets a die as large
 as its pins need, so the dispatcher's 26,827 pins take a die of about 0.4 mm²
-for 3,300 µm² of cells. The trie walk, the result merge, the route unit and
-the group engine are not laid out.
+for 3,300 µm² of cells. The trie walk, the route unit and the group engine
+are not laid out.
 
 <!-- pnr results begin -->
 | unit | build | synthesized cells | setup WC ps | hold WC ps | setup BC ps | hold BC ps | router DRC | opens | antennas | slew / load limits | equivalence |
 | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
 | `gbl_port_arbiter` | large | 896 | 1335 | 39 | 1570 | 29 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_admit` | large | 32,727 | 1362 | 32 | 1555 | 29 | 0 | 0 | 0 | 0 / 0 | equivalent |
-| `gbl_key_hash` | large | 8,372 | 1311 | 37 | 1521 | 26 | 0 | 0 | 0 | 0 / 0 | equivalent |
-| `gbl_nexthop` | small | 3,004 | 691 | 46 | 1189 | 26 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_key_hash` | large | 8,372 | 1311 | 37 | 1522 | 26 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_nexthop` | small | 3,004 | 688 | 37 | 1187 | 25 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_cmd_dispatch` | large | 28,533 | 509 | 17 | 1382 | 3 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_regs` | large | 5,009 | 1502 | 40 | 1634 | 27 | 0 | 0 | 0 | 0 / 0 | equivalent |
-| `gbl_ecmp_select` | small | 6,103 | 503 | 47 | 1088 | 25 | 0 | 0 | 0 | 25 / 0 | equivalent |
+| `gbl_ecmp_select` | small | 6,103 | 499 | 46 | 1084 | 23 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_scrubber` | large | 10,390 | 1177 | 104 | 1775 | 25 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_mem_init` | large | 8,110 | 1959 | 37 | 2140 | 23 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_long_prefix_engine` | large | 21,809 | 1475 | 22 | 1897 | 27 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_ternary_table` | large | 38,891 | 1169 | 57 | 1448 | 30 | 0 | 0 | 0 | 0 / 0 | equivalent |
-| `gbl_host_table` | small | 15,604 | 329 | -27 | 894 | -11 | 0 | 0 | 0 | 6 / 0 | equivalent |
+| `gbl_host_table` | small | 15,604 | 325 | -23 | 894 | -14 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_result_merge` | small | 3,002 | 908 | 60 | 1300 | 27 | 0 | 0 | 0 | 0 / 0 | equivalent |
 
 | gate-level run | size | test |
 | --- | ---: | --- |
@@ -307,8 +310,8 @@ the group engine are not laid out.
   new `top small lookup_parity_nexthop`. The figure has not been taken again
   on this tree. Verilator records no hit for a branch of the form
   `if (...) return ...;`, so seven such lines are excluded with that reason.
-- The trie walk, the result merge, the route unit and the group engine have
-  not been laid out. Neither has the whole top, nor any unit at the large
+- The trie walk, the route unit and the group engine have not been laid
+  out. Neither has the whole top, nor any unit at the large
   build's sizes where it holds many RAM macros.
 - The large build's next-hop table, 64 RAM macros, was laid out alone once
   and missed by far: after the clock tree and repair, setup at WC was
@@ -319,16 +322,13 @@ the group engine are not laid out.
   build's next-hop table meets every figure (see Layout).
 - The layout reads the RAM macro's only Liberty view, at the typical corner,
   for both the slow and the fast corner.
-- `make pnr` fails on two units, each after two attempts. The ECMP selector
-  (small build, 26 RAM macros) meets setup, hold, routing and equivalence but
-  leaves 25 pins over the 320 ps slew limit (30 in the first attempt), all on
-  hold buffers that drive long wires, the worst at 469 ps. The host table
-  (small build, 40 RAM macros) misses hold by 27 ps at WC and 11 ps at BC and
-  leaves 6 pins over the slew limit, the worst at 478 ps. Its worst hold
-  path runs from a maintenance input to a macro's write data, and the
-  macro's clock arrives 236 ps after the earliest register clock, which the
-  ports' virtual clock follows. The first attempt, with port
-  delays from an ideal edge, missed hold by 147 ps at WC and 120 ps at BC.
+- `make pnr` fails on the host table (small build, 40 RAM macros) after two
+  attempts, on hold alone. The clock tree over its macro die reaches the
+  registers and macros between 327 ps and 578 ps, and the ports are timed
+  against the earliest arrival for inputs and the latest for outputs. So a
+  maintenance input into a macro's write data misses hold by 23 ps at WC, and
+  a response output by 14 ps at BC. The first attempt, with port delays from
+  an ideal edge, missed hold by 147 ps at WC and 120 ps at BC.
 - The synthesis library for the RAM macros exists only at the typical corner,
   so macro timing is not at the slow corner.
 - The gate-level run covers one top-level test, `top small lookup_one_group`
