@@ -106,8 +106,10 @@ in `tools/`, whose README gives their versions and the step each one runs.
 | failover after a liveness fall | within 16 clocks | 3 clocks | `make test` (`top small lookup_failover`) |
 | route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 106 to 116 clocks per update | `make test` (`route_engine small rate`, `route_engine large rate`) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
-| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns | +37 ps by the layout estimate, +56 ps by ideal-clock timing (504,339 cells, no failing path); every path within 150 ps lies in the route unit, the trie walk or the group engine | `make synth` |
+| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns | +37 ps by the layout estimate, +56 ps by ideal-clock timing (504,339 cells, no failing path); every path within 150 ps that the reports list lies in the route unit, the trie walk or the group engine | `make synth` |
 | worst setup slack of each unit alone, large build, slow corner | at least 0 at 3.0 ns | see the table below | `make synth-units` |
+| unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | 12 of 13 unit tops meet every figure; the host table misses hold by 23 ps (see Layout and the known issues) | `make pnr` |
+| small build's synthesized top in one top-level test, from unknown register values | passes, control outputs known | `top small lookup_one_group` passes, control outputs known in every clock out of reset | `make pnr` |
 | member remove in a 4,096-bucket group of 512 members under full lookup load | within the specification's bound (427,008 clocks) | 136,385 clocks | `make test-long` (`top large group_remove_bound`) |
 | initialization after reset | none set | 2,089 clocks (large), 2,083 (small) | `make test` (every top-level log) |
 | bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 122.2 (all 262,144 placed, 10,000 sampled lookups matching the model); the small build's 16K load gives 125.7; misses, see the known issues | `make measure` (`top large measure_bits`, `top small measure_bits`) |
@@ -261,6 +263,12 @@ are not laid out.
   or the group engine's dividers. Synthesis draws the netlist anew on any
   change of the text, and runs on intermediate versions of this tree put the
   trie walk's path between -10 ps and +110 ps with its logic unchanged.
+- The small build's whole top, synthesized for the gate-level run of
+  `make pnr`, meets 3.0 ns with 2 ps to spare by the layout estimate and
+  62 ps by ideal-clock timing, on the route engine's walk into its plan and on
+  its leak counter. An intermediate version of this tree missed by 205 ps in
+  ideal-clock timing on the leak counter. Only the large build's top is
+  timed by `make synth`.
 - The trie walk synthesized alone misses 3.0 ns by 153 ps in ideal-clock
   timing (`make synth-units SYN_UNITS=gbl_trie_walk`), on the path from the
   last level's lookup register to the walk result.
