@@ -267,8 +267,8 @@ are not laid out.
   `make pnr`, meets 3.0 ns with 2 ps to spare by the layout estimate and
   62 ps by ideal-clock timing, on the route engine's walk into its plan and on
   its leak counter. An intermediate version of this tree missed by 205 ps in
-  ideal-clock timing on the leak counter. Only the large build's top is
-  timed by `make synth`.
+  ideal-clock timing on the leak counter. `make synth` times the large
+  build's top unless `BUILD=small` is given.
 - The trie walk synthesized alone misses 3.0 ns by 153 ps in ideal-clock
   timing (`make synth-units SYN_UNITS=gbl_trie_walk`), on the path from the
   last level's lookup register to the walk result.
