@@ -159,15 +159,15 @@ neighbouring unit on the same tree would see it.
 The flow times at the slow corner (WC) and repairs hold at both corners.
 Because the stock step inserts its hold buffers after the last repair of slew
 and load, `pnr/post_grt.tcl` repairs these again on the global routes before
-detailed routing. `pnr/corners.tcl` then reports setup and hold at WC and at the fast corner
-(BC) on the extracted wires, with the wiring opens and antenna faults. The
-router's own rule check gives the DRC count, and the flow's final report the
-pins over their slew or load limit. Each routed netlist is proved equivalent
-to its RTL in the checker's one-way mode, where every power-up state of the
-netlist must act as some power-up state of the RTL and registers need not
-pair one to one, with the RAM macros compared at their pins. Last, the small
-build's whole `gbl_top` is synthesized and its netlist runs
-`top small lookup_one_group` in the second simulator with the platform's cell
+detailed routing. `pnr/corners.tcl` then reports setup and hold at WC and at
+the fast corner (BC) on the extracted wires, with the wiring opens and antenna
+faults. The router's own rule check gives the DRC count, and the flow's final
+report the pins over their slew or load limit. Each routed netlist is proved
+equivalent to its RTL in the checker's one-way mode, where every power-up
+state of the netlist must act as some power-up state of the RTL and registers
+need not pair one to one, with the RAM macros compared at their pins. Last,
+the small build's whole `gbl_top` is synthesized and its netlist runs `top
+small lookup_one_group` in the second simulator with the platform's cell
 models and `syn/asap7_macros_sim.v`, starting from unknown register values.
 The testbench checks there that every control output is known in each clock
 once a reset has been seen. `make pnr` runs outside CI, and
@@ -175,12 +175,12 @@ once a reset has been seen. `make pnr` runs outside CI, and
 
 Each unit is laid out alone. The large build is used where a unit fits, and
 the units with many RAM macros (the next-hop table, the ECMP selector, the
-host table and the result merge) use the small build's sizes. The long-prefix unit, 79,126 cells
-whole, is laid out as its engine, its ternary table and its host table. A unit
-whose maintenance buses give it far more pins than cells gets a die as large
-as its pins need, so the dispatcher's 26,827 pins take a die of about 0.4 mm²
-for 3,300 µm² of cells. The trie walk, the route unit and the group engine
-are not laid out.
+host table and the result merge) use the small build's sizes. The long-prefix
+unit, 79,126 cells whole, is laid out as its engine, its ternary table and its
+host table. A unit whose maintenance buses give it far more pins than cells
+gets a die as large as its pins need, so the dispatcher's 26,827 pins take a
+die of about 0.4 mm² for 3,300 µm² of cells. The trie walk, the route unit and
+the group engine are not laid out.
 
 <!-- pnr results begin -->
 | unit | build | synthesized cells | setup WC ps | hold WC ps | setup BC ps | hold BC ps | router DRC | opens | antennas | slew / load limits | equivalence |
