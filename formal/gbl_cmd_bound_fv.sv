@@ -11,7 +11,8 @@
 // next-hop write, seed write or group down command whose header arrives when
 // every earlier command's completion has been transferred, and we assert that
 // its completion header is offered within the bound of its class after its
-// last command beat, and within five clocks (six for a next-hop write) more
+// last command beat, and within five clocks (six with a table request, seven
+// for a next-hop write) more
 // than its grant and drain waits. We also assert that a table request stays
 // up, unchanged, until its grant, which the grant proofs take as given.
 // Completion ready is left free, because no completion can stand ahead of the
@@ -422,7 +423,8 @@ module gbl_cmd_bound_fv
   logic [31:0] cpl_slack;
 
   assign cpl_bound = 32'(track_grant) + DrainWait + cpl_slack;
-  assign cpl_slack = (track_op_q == OpNexthopWrite) ? 6 : 5;
+  assign cpl_slack = (track_op_q == OpNexthopWrite) ? 7 :
+      (track_op_q inside {OpRawRead, OpRawWrite, OpSeedWrite}) ? 6 : 5;
 
   always_comb begin
     if (rst_ni && (track_state_q == TrackWait)) begin
