@@ -843,8 +843,8 @@ of the command.
 Command                              Bound        large, small  formal
 ===================================  ===========  ============  ========
 no operation, group down             ``L + 5``    58            49
-raw read, raw write, seed write      ``L + 52``   105           96
-next-hop write                       ``L + 148``  201           192
+raw read, raw write, seed write      ``L + 53``   106           97
+next-hop write                       ``L + 149``  202           193
 ===================================  ===========  ============  ========
 
 =========================================  ====================================

@@ -12,9 +12,9 @@
 // every earlier command's completion has been transferred, and we assert that
 // its completion header is offered within the bound of its class after its
 // last command beat, and within five clocks (six with a table request, seven
-// for a next-hop write) more
-// than its grant and drain waits. We also assert that a table request stays
-// up, unchanged, until its grant, which the grant proofs take as given.
+// for a next-hop write) more than its grant and drain waits. We also assert
+// that a table request stays up, unchanged, until its grant, which the grant
+// proofs take as given.
 // Completion ready is left free, because no completion can stand ahead of the
 // tracked one.
 //
@@ -443,6 +443,7 @@ module gbl_cmd_bound_fv
   // Helper invariants for k-induction
   localparam int unsigned SumWidth = 8;
   localparam int unsigned CplDepth = 8;
+  localparam int unsigned TableSlots = 2 ** TableIdWidth;
   localparam logic [2:0] OpNone = 3'd0;
   localparam logic [2:0] OpRead = 3'd1;
   localparam logic [2:0] OpWrite = 3'd2;
@@ -462,6 +463,11 @@ module gbl_cmd_bound_fv
   logic [                2:0] slot_op;
   logic [                1:0] slot_step;
   logic [   TableIdWidth-1:0] slot_table;
+  logic                       slot_req;
+  logic [     TableSlots-1:0] slot_raw_req;
+  logic [     TableSlots-1:0] slot_eng_req;
+  logic [   TableIdWidth-1:0] slot_eng_table;
+  logic                       track_access;
   logic [                3:0] cpl_count;
   logic [    CplPtrWidth-1:0] cpl_rd_ptr;
   logic [    CplPtrWidth-1:0] cpl_wr_ptr;
@@ -486,6 +492,11 @@ module gbl_cmd_bound_fv
   assign slot_op = u_dispatch.u_exec.slot_op_q;
   assign slot_step = u_dispatch.u_exec.slot_step_q;
   assign slot_table = u_dispatch.u_exec.slot_table_q;
+  assign slot_req = u_dispatch.u_exec.req_on;
+  assign slot_raw_req = u_dispatch.u_exec.raw_req_q;
+  assign slot_eng_req = u_dispatch.u_exec.eng_req_q;
+  assign slot_eng_table = u_dispatch.u_exec.eng_table;
+  assign track_access = track_op_q inside {OpRawRead, OpRawWrite, OpNexthopWrite, OpSeedWrite};
   assign cpl_count = u_dispatch.u_cpl.count_q;
   assign cpl_rd_ptr = u_dispatch.u_cpl.rd_ptr_q;
   assign cpl_wr_ptr = u_dispatch.u_cpl.wr_ptr_q;
@@ -528,6 +539,19 @@ module gbl_cmd_bound_fv
       h_slot_step : assert ((slot_step != StepRead) || (slot_op == OpRead));
       h_slot_second : assert ((slot_step != StepSecond) || (slot_op == OpNexthop));
       h_slot_step_range : assert (slot_step != 2'd3);
+
+      // The table request belongs to the slot's access
+      h_req_slot :
+      assert (!slot_req || (slot_valid && (slot_step != StepRead) &&
+          (slot_op inside {OpRead, OpWrite, OpNexthop, OpSeed})));
+      h_req_second : assert (!slot_valid || (slot_step != StepSecond) || slot_req);
+      h_req_room : assert (!slot_req || (32'(cpl_count) < CplDepth));
+      h_req_raw :
+      assert ((slot_raw_req == '0) || ((slot_op inside {OpRead, OpWrite}) &&
+          (slot_raw_req == (TableSlots'(1) << slot_table))));
+      h_req_eng :
+      assert ((slot_eng_req == '0) || ((slot_op inside {OpNexthop, OpSeed}) &&
+          (slot_eng_req == (TableSlots'(1) << slot_eng_table))));
 
       // Tracked command
       h_track_idle :
@@ -578,19 +602,20 @@ module gbl_cmd_bound_fv
                 ((slot_op == OpDown) && (track_op_q == OpGroupDown)));
             h_slot_first :
             assert ((slot_step != StepFirst) ||
-                ((SumWidth'(track_wait_q) == SumWidth'(port_wait_q) + 1) &&
+                ((slot_req ? (SumWidth'(track_wait_q) == SumWidth'(port_wait_q) + 2) :
+                ((track_wait_q == 1) && (port_wait_q == '0))) &&
                 (grant_wait_q == port_wait_q) &&
                 ((slot_op inside {OpRead, OpWrite, OpNexthop, OpSeed}) || (track_wait_q == 1)) &&
                 (read_pipe == '0)));
             h_slot_second_wait :
             assert ((slot_step != StepSecond) ||
-                ((SumWidth'(track_wait_q) == SumWidth'(grant_wait_q) + 2) &&
+                ((SumWidth'(track_wait_q) == SumWidth'(grant_wait_q) + 3) &&
                 (port_wait_q <= grant_wait_q) &&
                 (32'(grant_wait_q - port_wait_q) < ShareWait) && (read_pipe == '0)));
             h_slot_read :
             assert ((slot_step != StepRead) ||
-                ((raw_read_c1_q != '0) && (SumWidth'(track_wait_q) <= SumWidth'(grant_wait_q) + 2)) ||
-                ((raw_read_c2_q != '0) && (SumWidth'(track_wait_q) <= SumWidth'(grant_wait_q) + 3)));
+                ((raw_read_c1_q != '0) && (SumWidth'(track_wait_q) <= SumWidth'(grant_wait_q) + 3)) ||
+                ((raw_read_c2_q != '0) && (SumWidth'(track_wait_q) <= SumWidth'(grant_wait_q) + 4)));
           end
           PhaseQueue: begin
             h_queue_head :
@@ -601,7 +626,7 @@ module gbl_cmd_bound_fv
             h_queue_wait :
             assert (32'(track_wait_q) <= 32'(grant_wait_q) + 2 + 32'(mark_age_q) +
                 (cpl_wait[track_slot_q] ? 0 : 2) + (cpl_offered ? 1 : 0) +
-                ((track_op_q == OpNexthopWrite) ? 1 : 0));
+                (track_access ? 1 : 0) + ((track_op_q == OpNexthopWrite) ? 1 : 0));
             h_queue_age : assert (32'(mark_age_q) <= DrainWait);
           end
           default: h_phase_range : assert (1'b0);

@@ -1,10 +1,11 @@
 // Completion bound of gbl_cmd_dispatch
 // A no-operation, raw read, raw write, next-hop write, seed write or group down
 // command whose header arrives when every earlier completion has been
-// transferred must offer its completion header within five clocks (one more
-// for a command with a table request, two more for a next-hop write), plus the clocks its table requests waited for a grant, plus
-// the clocks from its last table access until its drain mark passed, after its
-// last beat. The formal harness formal/gbl_cmd_bound_fv.sv proves the same rule.
+// transferred must offer its completion header within five clocks (six with a
+// table request, seven for a next-hop write), plus the clocks its table
+// requests waited for a grant, plus the clocks from its last table access until
+// its drain mark passed, after its last beat. The formal harness
+// formal/gbl_cmd_bound_fv.sv proves the same rule.
 // verilator lint_off UNUSEDSIGNAL
 module gbl_cmd_dispatch_bound_chk
   import gbl_pkg::*;
