@@ -280,8 +280,10 @@ queue is zero), so those keep command order.
 The slot raises its table request from a register of that table's port, a
 clock after the slot may go, and puts the word's parity bit on top as the word
 leaves the slot. Both keep the slot's decode out of the table arbiters and of
-the engines that wait on their grants, at the cost of one clock per raw
-access.
+the engines that wait on their grants, at the cost of one clock for every
+command with a table request (raw access, seed write and next-hop write). The
+second next-hop copy costs nothing more, because its request is loaded with the
+first copy's grant.
 
 The route engine and the node allocator both reach the node banks and the
 result memory through the engine requester of each table. A
