@@ -11,10 +11,9 @@
 // next-hop write, seed write or group down command whose header arrives when
 // every earlier command's completion has been transferred, and we assert that
 // its completion header is offered within the bound of its class after its
-// last command beat, and within five clocks (six with a table request, seven
-// for a next-hop write) more than its grant and drain waits. We also assert
-// that a table request stays up, unchanged, until its grant, which the grant
-// proofs take as given.
+// last command beat, and within five clocks (six with a table request) more
+// than its grant and drain waits. We also assert that a table request stays
+// up, unchanged, until its grant, which the grant proofs take as given.
 // Completion ready is left free, because no completion can stand ahead of the
 // tracked one.
 //
@@ -422,9 +421,13 @@ module gbl_cmd_bound_fv
   logic [31:0] cpl_bound;
   logic [31:0] cpl_slack;
 
-  assign cpl_bound = 32'(track_grant) + DrainWait + cpl_slack;
-  assign cpl_slack = (track_op_q == OpNexthopWrite) ? 7 :
-      (track_op_q inside {OpRawRead, OpRawWrite, OpSeedWrite}) ? 6 : 5;
+  // A raw read sets the slack of a table request and never waits for a drain.
+  // A next-hop write can use its whole slack after the longest drain, so its
+  // bound is a clock above the slack.
+  assign cpl_bound = 32'(track_grant) + DrainWait + cpl_slack +
+      ((track_op_q == OpNexthopWrite) ? 1 : 0);
+  assign cpl_slack = (track_op_q inside {OpRawRead, OpRawWrite, OpNexthopWrite, OpSeedWrite}) ?
+      6 : 5;
 
   always_comb begin
     if (rst_ni && (track_state_q == TrackWait)) begin
@@ -625,8 +628,9 @@ module gbl_cmd_bound_fv
             h_queue_mark : assert (!cpl_wait[track_slot_q] || (track_entry_mark == mark_q));
             h_queue_wait :
             assert (32'(track_wait_q) <= 32'(grant_wait_q) + 2 + 32'(mark_age_q) +
-                (cpl_wait[track_slot_q] ? 0 : 2) + (cpl_offered ? 1 : 0) +
-                (track_access ? 1 : 0) + ((track_op_q == OpNexthopWrite) ? 1 : 0));
+                (cpl_wait[track_slot_q] ? 0 : ((track_op_q inside {OpRawRead, OpRawWrite}) ? 2 : 1)) +
+                (cpl_offered ? 1 : 0) + (track_access ? 1 : 0) +
+                ((track_op_q == OpNexthopWrite) ? 1 : 0));
             h_queue_age : assert (32'(mark_age_q) <= DrainWait);
           end
           default: h_phase_range : assert (1'b0);

@@ -2,10 +2,10 @@
 // A no-operation, raw read, raw write, next-hop write, seed write or group down
 // command whose header arrives when every earlier completion has been
 // transferred must offer its completion header within five clocks (six with a
-// table request, seven for a next-hop write), plus the clocks its table
-// requests waited for a grant, plus the clocks from its last table access until
-// its drain mark passed, after its last beat. The formal harness
-// formal/gbl_cmd_bound_fv.sv proves the same rule.
+// table request), plus the clocks its table requests waited for a grant, plus
+// the clocks from its last table access until its drain mark passed, after its
+// last beat. The formal harness formal/gbl_cmd_bound_fv.sv proves the same
+// rule.
 // verilator lint_off UNUSEDSIGNAL
 module gbl_cmd_dispatch_bound_chk
   import gbl_pkg::*;
@@ -168,8 +168,7 @@ module gbl_cmd_dispatch_bound_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (track_state_q == TrackWait) |->
       (32'(elapsed_q) <= 32'(grant_wait_q) + 32'(drain_wait_q) + SlackClocks +
-      32'(track_op_q inside {OpRawRead, OpRawWrite, OpSeedWrite, OpNexthopWrite}) +
-      32'(track_op_q == OpNexthopWrite)))
+      32'(track_op_q inside {OpRawRead, OpRawWrite, OpSeedWrite, OpNexthopWrite})))
   else $error("command completion offered later than its grant and drain waits allow");
 
 endmodule

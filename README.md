@@ -135,7 +135,7 @@ units cut away, which keeps both tasks short.
 | `gbl_lookup_order` order | every accepted key yields exactly one result, in order, through admission, credits, the FIFO and output backpressure | k-induction | 23 s, 20 s |
 | `gbl_admit_order` prove | the same on `gbl_admit` alone with any in-order pipeline | k-induction | 20 s, 18 s |
 | `gbl_port_grant` prove | a held maintenance request is granted within 48 clocks, 96 through the next-hop share | property-directed reachability | 24 s, 22 s |
-| `gbl_cmd_bound` prove | every command the dispatcher executes completes within the bound of the interface specification | k-induction | 147 s, 146 s |
+| `gbl_cmd_bound` prove | every command the dispatcher executes completes within the bound of the interface specification | k-induction | 243 s, 242 s |
 | `gbl_group_keep` keep | a member add, remove or weight pass keeps every surviving owner | k-induction | 3 s, 3 s |
 | `gbl_group_keep` aging | an aging visit moves only a bucket that was idle with no hit up to its write | k-induction | 2 s, 1 s |
 | `gbl_alloc_pool` bmc | the result pool never hands out a block in use | bounded, depth 32 | 44 s, 39 s |
