@@ -231,7 +231,8 @@ bit falls already reflects it.
 
 In the overlay stage the backup underlay group is used when the primary's down
 bit is set. The down bits are flops in the overlay instance, written by the
-group down command.
+group down command. The command's write is registered once in the overlay
+instance and lands a clock after the command has been executed.
 
 Flow control and ordering
 -------------------------
@@ -275,6 +276,14 @@ completion late and would otherwise overtake. A raw access to a table that an
 engine owns, and a group down command, wait in the slot until that engine has
 completed every earlier command (the engine's open count in the completion
 queue is zero), so those keep command order.
+
+The slot raises its table request from a register of that table's port, a
+clock after the slot may go, and puts the word's parity bit on top as the word
+leaves the slot. Both keep the slot's decode out of the table arbiters and of
+the engines that wait on their grants, at the cost of one clock for every
+command with a table request (raw access, seed write and next-hop write). The
+second next-hop copy costs nothing more, because its request is loaded with the
+first copy's grant.
 
 The route engine and the node allocator both reach the node banks and the
 result memory through the engine requester of each table. A

@@ -107,9 +107,10 @@ names.
 | `make coverage` | the same as `make test` |
 | `make synth-units`, `make synth` | synthesis and timing at the slow corner, per unit and whole |
 | `make test-sim2` | five top-level tests in the second simulator (outside CI) |
+| `make pnr` | synthesis, layout and equivalence of unit tops on ASAP7, and a gate-level run of the small top (outside CI, see Layout) |
 
-The vendor tools behind `elab`, `synth` and `test-sim2` are named only in
-`tools/`, whose README gives their versions.
+The vendor tools behind `elab`, `synth`, `test-sim2` and `pnr` are named only
+in `tools/`, whose README gives their versions and the step each one runs.
 
 ## Formal proofs
 
@@ -135,7 +136,7 @@ units cut away, which keeps both tasks short.
 | `gbl_lookup_order` order | every accepted key yields exactly one result, in order, through admission, credits, the FIFO and output backpressure | k-induction | 23 s, 20 s |
 | `gbl_admit_order` prove | the same on `gbl_admit` alone with any in-order pipeline | k-induction | 20 s, 18 s |
 | `gbl_port_grant` prove | a held maintenance request is granted within 48 clocks, 96 through the next-hop share | property-directed reachability | 24 s, 22 s |
-| `gbl_cmd_bound` prove | every command the dispatcher executes completes within the bound of the interface specification | k-induction | 148 s, 139 s |
+| `gbl_cmd_bound` prove | every command the dispatcher executes completes within the bound of the interface specification | k-induction | 243 s, 242 s |
 | `gbl_group_keep` keep | a member add, remove or weight pass keeps every surviving owner | k-induction | 3 s, 3 s |
 | `gbl_group_keep` aging | an aging visit moves only a bucket that was idle with no hit up to its write | k-induction | 2 s, 1 s |
 | `gbl_alloc_pool` bmc | the result pool never hands out a block in use | bounded, depth 32 | 44 s, 39 s |
@@ -156,19 +157,104 @@ share wait of 95 clocks, a next-hop write's completion and a moved bucket.
 | failover after a liveness fall | within 16 clocks | 3 clocks | `make test` (`top small lookup_failover`) |
 | route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 101 to 104 clocks per update, inline writing on | `make test` (`route_engine small rate`, `route_engine large rate`) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
-| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns | +6 ps by the layout estimate, +73 ps by ideal-clock timing (510,071 cells, no failing path) | `make synth` |
-| worst setup slack, group engine alone, large build, slow corner | at least 0 at 3.0 ns | +30 ps by the layout estimate, +90 ps by ideal-clock timing (55,894 cells) | `make synth-units SYN_UNITS=gbl_group_engine` |
-| worst setup slack, route unit with the allocator, large build, slow corner | at least 0 at 3.0 ns | +84 ps by the layout estimate, +112 ps by ideal-clock timing (213,069 cells) | `make synth-units SYN_UNITS=gbl_route_unit` |
+| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns | +37 ps by the layout estimate, +56 ps by ideal-clock timing (504,339 cells, no failing path); every path within 150 ps that the reports list lies in the route unit, the trie walk or the group engine | `make synth` |
+| worst setup slack of each unit alone, large build, slow corner | at least 0 at 3.0 ns | see the table below | `make synth-units` |
+| unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | 12 of 13 unit tops meet every figure; the host table misses hold by 23 ps (see Layout and the known issues) | `make pnr` |
+| small build's synthesized top in one top-level test, from unknown register values | passes, control outputs known | `top small lookup_one_group` passes, control outputs known in every clock out of reset | `make pnr` |
 | member remove in a 4,096-bucket group of 512 members under full lookup load | within the specification's bound (427,008 clocks) | 136,385 clocks | `make test-long` (`top large group_remove_bound`) |
 | initialization after reset | none set | 2,089 clocks (large), 2,083 (small) | `make test` (every top-level log) |
 | line and branch coverage of `rtl/` with the listed exclusions, checkers' cover points | 90 %, 90 %, every point | 99.3 % of lines, 97.6 % of branches, 17 of 17 points, on commit 61c9c51 | `make test` |
-| worst setup slack, long-prefix unit alone, slow corner | at least 0 at 3.0 ns | +801 ps (large), +795 ps (small), estimate without layout | the synthesis script of `make synth-units`, run for this unit alone |
 | bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 122.2 (all 262,144 placed, 10,000 sampled lookups matching the model); the small build's 16K load gives 125.7; misses, see the known issues | `make measure` (`top large measure_bits`, `top small measure_bits`) |
 | stated load of the small build (16K IPv4, 4K IPv6, 2K host), random order, then a lookup of every route | all placed and found | 22,528 of 22,528 placed, every lookup matching the model, fullest pool 70 % | `make measure` (`top small measure_capacity`) |
 | stated load of the large build (256K IPv4, 64K IPv6, 16K host), random order, then a lookup of every route | all placed and found | 344,064 of 344,064 placed, every lookup matching the model, result memory 95 % used | `make measure` (`top large measure_capacity`) |
 | route updates per second on the full small table under full lookup load | at least 500K | 4.46 M (74.7 clocks per update, 4,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile, measured on commit 9a9a26e and not repeated since | `make measure` (`top small measure_update_rate`) |
 | route updates per second at the top under full lookup load, small build | at least 500K | 2.13 M (156.1 clocks per update, 2,000 mixed updates over 5,150 prefixes), lookups at 312.2 M/s and 54 clocks meanwhile | `make test-long` (`top small route_update_rate`) |
 | route updates per second at the top under full lookup load, large build, 12,078 prefixes loaded | at least 500K | 2.31 M (144.2 clocks per update, 3,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile, measured before blocks took their exact size and not repeated since | `make test-long` (`top large route_update_rate`) |
+
+### Synthesis timing per unit
+
+Each unit top is synthesized alone at the slow corner with the clock of
+3.0 ns, and every port takes a fifth of the period for the neighbouring
+unit's register and the wire (`syn/gbl.sdc`). The first slack is the
+synthesis tool's estimate of the layout and the second is ideal-clock timing
+of the netlist. Figures from `make synth-units`, large build, taken before the inline prefix parts and the exact-size allocator landed, except the trie walk, taken after; the route unit and the group engine have changed since.
+
+| unit | cells | estimate ps | ideal clock ps | worst path |
+| --- | ---: | ---: | ---: | --- |
+| `gbl_admit` | 32,727 | +348 | +770 | result store read pointer to result data |
+| `gbl_key_hash` | 8,372 | +323 | +992 | lookup valid input to seed port grant output |
+| `gbl_trie_walk` | 70,353 | +584 | +647 | a level's compute clock, after the inline prefix parts (before them: 67,914 cells, +31 and -153 on the last level into the walk result) |
+| `gbl_result_merge` | 5,587 | +618 | +784 | walk valid input to result port grant output |
+| `gbl_ecmp_select` | 8,612 | +934 | +1,038 | group word to the context register |
+| `gbl_nexthop` | 4,131 | +1,076 | +1,049 | context valid input to the RAM row select |
+| `gbl_cmd_dispatch` | 28,533 | +503 | +996 | slot word to the raw request output |
+| `gbl_regs` | 5,009 | +1,028 | +1,121 | write strobe to a counter |
+| `gbl_scrubber` | 10,390 | +996 | +1,164 | response input to the parity report |
+| `gbl_mem_init` | 8,110 | +1,939 | +1,899 | grant input to a row counter |
+| `gbl_port_arbiter` | 896 | +1,057 | +1,016 | lookup request input to the RAM write enable |
+| `gbl_long_prefix` | 79,126 | +284 | +760 | engine's way word to its write data |
+| `gbl_route_unit` | 212,482 | +68 | +52 | route walk chunk to the plan's old base |
+| `gbl_group_engine` | 55,894 | +30 | +90 | bucket mode to the bucket offset |
+
+## Layout
+
+`make pnr` takes unit tops through synthesis and then through the router
+under the stock OpenROAD-flow-scripts with the ASAP7 platform and its fakeram
+macros, from one flow configuration (`pnr/config.mk`) and one constraint file
+(`pnr/gbl.sdc`). The clock is 3.0 ns (333 MHz). Every input has a maximum
+delay of 600 ps and a minimum of 30 ps, every output a maximum of 600 ps and a
+minimum of -20 ps, and the reset is timed like any other input once the flow
+has buffered it. The port delays count from a virtual clock that the router
+keeps aligned with the clock tree's arrival at the unit's registers, as a
+neighbouring unit on the same tree would see it.
+
+The flow times at the slow corner (WC) and repairs hold at both corners.
+Because the stock step inserts its hold buffers after the last repair of slew
+and load, `pnr/post_grt.tcl` repairs these again on the global routes before
+detailed routing. `pnr/corners.tcl` then reports setup and hold at WC and at
+the fast corner (BC) on the extracted wires, with the wiring opens and antenna
+faults. The router's own rule check gives the DRC count, and the flow's final
+report the pins over their slew or load limit. Each routed netlist is proved
+equivalent to its RTL in the checker's one-way mode, where every power-up
+state of the netlist must act as some power-up state of the RTL and registers
+need not pair one to one, with the RAM macros compared at their pins. Last,
+the small build's whole `gbl_top` is synthesized and its netlist runs `top
+small lookup_one_group` in the second simulator with the platform's cell
+models and `syn/asap7_macros_sim.v`, starting from unknown register values.
+The testbench checks there that every control output is known in each clock
+once a reset has been seen. `make pnr` runs outside CI, and
+`tools/pnr_table.py` writes the table below from its reports.
+
+Each unit is laid out alone. The large build is used where a unit fits, and
+the units with many RAM macros (the next-hop table, the ECMP selector, the
+host table and the result merge) use the small build's sizes. The long-prefix
+unit, 79,126 cells whole, is laid out as its engine, its ternary table and its
+host table. A unit whose maintenance buses give it far more pins than cells
+gets a die as large as its pins need, so the dispatcher's 26,827 pins take a
+die of about 0.4 mm² for 3,300 µm² of cells. The trie walk, the route unit and
+the group engine are not laid out.
+
+<!-- pnr results begin -->
+| unit | build | synthesized cells | setup WC ps | hold WC ps | setup BC ps | hold BC ps | router DRC | opens | antennas | slew / load limits | equivalence |
+| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| `gbl_port_arbiter` | large | 896 | 1335 | 39 | 1570 | 29 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_admit` | large | 32,727 | 1362 | 32 | 1555 | 29 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_key_hash` | large | 8,372 | 1311 | 37 | 1522 | 26 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_nexthop` | small | 3,004 | 688 | 37 | 1187 | 25 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_cmd_dispatch` | large | 28,533 | 509 | 17 | 1382 | 3 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_regs` | large | 5,009 | 1502 | 40 | 1634 | 27 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_ecmp_select` | small | 6,103 | 499 | 46 | 1084 | 23 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_scrubber` | large | 10,390 | 1177 | 104 | 1775 | 25 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_mem_init` | large | 8,110 | 1959 | 37 | 2140 | 23 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_long_prefix_engine` | large | 21,809 | 1475 | 22 | 1897 | 27 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_ternary_table` | large | 38,891 | 1169 | 57 | 1448 | 30 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_host_table` | small | 15,604 | 325 | -23 | 894 | -14 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_result_merge` | small | 3,002 | 908 | 60 | 1300 | 27 | 0 | 0 | 0 | 0 / 0 | equivalent |
+
+| gate-level run | size | test |
+| --- | ---: | --- |
+| `gbl_top` netlist, small build, from X | 413,468 cells | `lookup_one_group` passed |
+<!-- pnr results end -->
 
 ## Known issues
 
@@ -230,12 +316,21 @@ share wait of 95 clocks, a next-hop write's completion and a moved bucket.
   pools of any size yet.
 - The large build's update-rate load (`top large measure_update_rate`) has not
   been run.
-- The whole top meets 3.0 ns at the slow corner with 6 ps to spare by the
-  layout estimate (`make synth`), so the margin is thin. Between runs on
-  intermediate versions of this tree, paths whose logic had not changed moved
-  by up to about 100 ps. The worst path runs from the command executor's slot
-  table into the route engine's leak counter through the commit grant. No
-  layout has been run.
+- The whole top met 3.0 ns at the slow corner with 37 ps to spare by the
+  layout estimate and 56 ps by ideal-clock timing (`make synth`), short of a
+  150 ps margin, on the tree before the inline prefix parts and the exact-size
+  allocator landed; it has not been synthesized whole since. Every path within 150 ps lies in the route unit (the node
+  copy's request into the update's leak counter through the commit grant, and
+  the walk into the plan), the trie walk (the last level into the walk result)
+  or the group engine's dividers. Synthesis draws the netlist anew on any
+  change of the text, and runs on intermediate versions of this tree put the
+  trie walk's path between -10 ps and +110 ps with its logic unchanged.
+- The small build's whole top, synthesized for the gate-level run of
+  `make pnr`, meets 3.0 ns with 2 ps to spare by the layout estimate and
+  62 ps by ideal-clock timing, on the route engine's walk into its plan and on
+  its leak counter. An intermediate version of this tree missed by 205 ps in
+  ideal-clock timing on the leak counter. `make synth` times the large
+  build's top unless `BUILD=small` is given.
 - `gbl_node_alloc_pool` has 620 lines of logic, a little above the 600-line
   guide, after its usage counters and bad-record report moved to
   `gbl_node_alloc_report` and its request slots and block pieces to
@@ -253,11 +348,10 @@ share wait of 95 clocks, a next-hop write's completion and a moved bucket.
   replaces the record RAM by one whose read data is an input shared by both
   designs while every RAM input is proved equal. It closed in 178 s of wall
   time and 78 CPU-seconds on a loaded machine.
-- The mutant table has 30 rows. Row 18 had left it before this tree, and row
-  31 was drawn later from the same unit (`draw_mutants.py --fill 30`) with
-  the kind that brings the table nearest to half control logic. It is killed
-  by `route_engine small random`. The table holds 18 rows of control logic and
-  12 of data logic, because the first draws chose the kind per unit.
+- Rows 5, 18 and 31 have left the mutant table because the lines they
+  changed are gone, and the table was topped up to 30 rows by
+  `draw_mutants.py --fill 30` from the units that lost them, with the kind
+  that brings the table nearest to half control logic.
 - `make formal` proves three of the requirements' five properties without a
   depth limit, one of them only in part, and checks a fourth to a bounded
   depth, all on the formal build (see Formal proofs above). The completion
@@ -289,10 +383,29 @@ share wait of 95 clocks, a next-hop write's completion and a moved bucket.
   walk is used after a row it read was rewritten.
 - Verilator records no hit for a branch of the form `if (...) return ...;`,
   so seven such lines are left out of the coverage figures with that reason.
-- Place and route, equivalence checking and gate-level simulation (`make pnr`)
-  are not built. The synthesis slack figures are estimates without layout.
+- The trie walk, the route unit and the group engine have not been laid
+  out. Neither has the whole top, nor any unit at the large
+  build's sizes where it holds many RAM macros.
+- The large build's next-hop table, 64 RAM macros, was laid out alone once
+  and missed by far: after the clock tree and repair, setup at WC was
+  -4,893 ps and hold -758 ps, because the address and the read select reach
+  macros spread over a die of about 0.5 mm² in one clock. The run was stopped
+  before routing. A layout of this size needs the RAM wrapper's address and
+  read select pipelined, which changes every table's read latency. The small
+  build's next-hop table meets every figure (see Layout).
+- The layout reads the RAM macro's only Liberty view, at the typical corner,
+  for both the slow and the fast corner.
+- `make pnr` fails on the host table (small build, 40 RAM macros) after two
+  attempts, on hold alone. The clock tree over its macro die reaches the
+  registers and macros between 327 ps and 578 ps, and the ports are timed
+  against the earliest arrival for inputs and the latest for outputs. So a
+  maintenance input into a macro's write data misses hold by 23 ps at WC, and
+  a response output by 14 ps at BC. The first attempt, with port delays from
+  an ideal edge, missed hold by 147 ps at WC and 120 ps at BC.
 - The synthesis library for the RAM macros exists only at the typical corner,
   so macro timing is not at the slow corner.
+- The gate-level run covers one top-level test, `top small lookup_one_group`
+  (`make pnr`), on the synthesized netlist without wire delays.
 - Only five top-level tests are run in the second simulator (`make test-sim2`),
   outside CI.
 - Verilator 5.052 misjudges some assertions on nets declared inside generate
