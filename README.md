@@ -31,8 +31,10 @@ Software uses `include/gbl_regs.h`.
 
 - Longest-prefix match for IPv4 (/0 to /32) and IPv6 (/0 to /128) per VRF:
   stride-6 tree-bitmap tries with full nodes and half-row leaves for lengths up
-  to /64, a two-bank 4-way host table for /128 and a 32-entry ternary table for
-  /65 to /127, parity on every word.
+  to /64, whose prefixes sit either in a result array or, up to three of them,
+  inline in the node itself, matched in every level with no result read; a
+  two-bank 4-way host table for /128 and a 32-entry ternary table for /65 to
+  /127; parity on every word.
 - Route add, delete, modify and prune by command while lookups run, built
   copy-on-write and committed with one write, each commit after the previous
   commit's drain mark. The next command's walk runs during the current
@@ -276,10 +278,6 @@ the group engine are not laid out.
   a fault (the counts stay exact). A bad record that is still linked in a
   live list and is met as a buddy or neighbour is reported again on every
   free that reads it.
-- In the formal build a leaf is too narrow for a node pool's free record, so
-  the node pools cannot allocate there; only the result pool works. Stride 2
-  leaves a 3-bit internal bitmap, so the record format has to change, not the
-  configuration.
 - A delete leaves its node in place, with an empty prefix part once its last
   prefix goes, and a node that loses its children to a prune stays a full
   node. No add drops empty slots when it copies an array, so the memory that
@@ -289,9 +287,10 @@ the group engine are not laid out.
   (`top small route_full_table` fails for this reason and is listed in
   `dv/known_failures.txt`).
 - The result pool keeps a reserve for deletes, so on a table that adds have
-  filled a delete completes (`top small route_delete_full`). Two deletes that each shrink a result array
-  of more than 32 words on a full and fragmented result memory can still
-  leave the second without space. No test sets up that case.
+  filled a delete completes (`top small route_delete_full`). Two deletes that
+  each shrink a result array of more than 32 words on a full and fragmented
+  result memory can still leave the second without space. No test sets up
+  that case.
 - The formal build keeps array leaves only and its node records span two
   units, so the proofs see neither inline leaves nor one-unit node records and
   their tag rule, which the large and small builds ship.
