@@ -116,6 +116,8 @@ module gbl_route_update
   logic                                 commit_gnt;
   logic                                 commit_ready_q;
   logic           [               31:0] leak_count_q;
+  logic                                 leak_add_q;
+  logic           [ChildCountWidth-1:0] leak_units_q;
   gbl_perr_t                            perr_q;
 
   // Build
@@ -472,14 +474,31 @@ module gbl_route_update
     cpl_o.mark       = mark_q;
   end
 
+  // The leak count adds a clock after the prune's commit, so that the grant
+  // only loads the strobe and the units. The completion is at least two
+  // clocks after the grant and always sees the new count.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leak_add_q <= 1'b0;
+    end else begin
+      leak_add_q <= commit_gnt && plan_i.prune;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit_gnt) begin
+      leak_units_q <= gbl_route_count64(plan_i.leak_bits);
+    end
+  end
+
   // Leaked subtrees and the parity report of a modify or a gather
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       leak_count_q <= '0;
       perr_q       <= '0;
     end else begin
-      if (commit_gnt && plan_i.prune) begin
-        leak_count_q <= leak_count_q + 32'(gbl_route_count64(plan_i.leak_bits));
+      if (leak_add_q) begin
+        leak_count_q <= leak_count_q + 32'(leak_units_q);
       end
       perr_q.valid <= (state_q == UpdCommitRun && jobs_done && plan_i.modify && result_bad_i)
           || (state_q == UpdJobs && jobs_done && gather_bad);

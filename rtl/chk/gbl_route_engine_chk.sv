@@ -23,6 +23,7 @@ module gbl_route_engine_chk
     input logic           [           Levels:0] mnt_gnt_i,
     input gbl_mnt_rsp_t   [           Levels:0] mnt_rsp_i,
     input logic                                 commit_gnt,
+    input logic                                 leak_add,
     input logic                                 mark_live,
     input logic           [DrainCountWidth-1:0] mark,
     input logic           [         Levels-1:0] walk_req,
@@ -120,6 +121,10 @@ module gbl_route_engine_chk
   a_cpl_open_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) open_q <= 8'd2);
 
+  // A prune's completion sees its leaked units in the count
+  a_cpl_after_leak :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_o |-> !leak_add);
+
   a_cpl_mark :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cpl_valid_o && cpl_o.mark_valid |-> cpl_o.status == StOk);
@@ -201,6 +206,7 @@ endmodule
 bind gbl_route_engine gbl_route_engine_chk u_route_engine_chk (
     .*,
     .commit_gnt(u_update.commit_gnt),
+    .leak_add  (u_update.leak_add_q),
     .mark_live (u_update.mark_live_q),
     .mark      (u_update.mark_q)
 );
