@@ -61,7 +61,8 @@ module gbl_route_engine
   logic                  [   LevelWidth-1:0]               walk_end;
   logic                  [   LevelWidth-1:0]               walk_depth;
   logic                  [   LevelWidth-1:0]               walk_last;
-  logic                  [   LevelWidth-1:0]               walk_inner_len;
+  logic                  [    MatchBits-1:0]               walk_cover_entries;
+  logic                  [    ChildBits-1:0]               walk_cover_children;
   logic                                                    walk_full;
   logic                  [MatchPosWidth-1:0]               walk_pos;
   logic                  [       Levels-1:0][  Stride-1:0] walk_chunk;
@@ -117,7 +118,8 @@ module gbl_route_engine
       .walk_end_o    (walk_end),
       .depth_o       (walk_depth),
       .last_o        (walk_last),
-      .inner_len_o   (walk_inner_len),
+      .cover_entries_o (walk_cover_entries),
+      .cover_children_o(walk_cover_children),
       .full_o        (walk_full),
       .pos_o         (walk_pos),
       .chunk_o       (walk_chunk),
@@ -140,7 +142,8 @@ module gbl_route_engine
       .walk_end_i      (walk_end),
       .walk_depth_i    (walk_depth),
       .walk_last_i     (walk_last),
-      .walk_inner_len_i(walk_inner_len),
+      .walk_cover_entries_i (walk_cover_entries),
+      .walk_cover_children_i(walk_cover_children),
       .walk_full_i     (walk_full),
       .walk_pos_i      (walk_pos),
       .walk_chunk_i    (walk_chunk),

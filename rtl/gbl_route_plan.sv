@@ -24,7 +24,8 @@ module gbl_route_plan
     input  logic             [   LevelWidth-1:0]             walk_end_i,
     input  logic             [   LevelWidth-1:0]             walk_depth_i,
     input  logic             [   LevelWidth-1:0]             walk_last_i,
-    input  logic             [   LevelWidth-1:0]             walk_inner_len_i,
+    input  logic             [    MatchBits-1:0]             walk_cover_entries_i,
+    input  logic             [    ChildBits-1:0]             walk_cover_children_i,
     input  logic                                             walk_full_i,
     input  logic             [MatchPosWidth-1:0]             walk_pos_i,
     input  logic             [       Levels-1:0][Stride-1:0] walk_chunk_i,
@@ -117,10 +118,6 @@ module gbl_route_plan
   logic             [      MatchBits-1:0]             entries_t;
   logic             [      MatchBits-1:0]             entries_x;
   logic             [      MatchBits-1:0]             added_t;
-  logic             [         Stride-1:0]             chunk_x;
-  logic             [     LevelWidth-1:0]             inner_x;
-  logic             [      MatchBits-1:0]             cover_entries;
-  logic             [      ChildBits-1:0]             cover_children;
   logic             [      MatchBits-1:0]             remove_entries;
   logic             [      ChildBits-1:0]             remove_children;
   logic             [      MatchBits-1:0]             kept_entries;
@@ -232,37 +229,11 @@ module gbl_route_plan
   assign inline_kept = inline_remove(walk_inline_i, remove_entries);
   assign inline_modified = inline_modify(walk_inline_i, walk_pos_i, walk_fwd_i);
 
-  // Prefixes and children under the pruned prefix, at the node where it ends
-  assign chunk_x = chunk_table[walk_end_i];
-  assign inner_x = (walk_end_i == walk_target_i) ? walk_inner_len_i : LevelWidth'(Stride);
-
-  always_comb begin
-    logic        [Stride-1:0] top_mask;
-    int unsigned              position;
-    for (int unsigned idx = 0; idx < Stride; idx++) begin
-      top_mask[idx] = idx + 32'(inner_x) >= Stride;
-    end
-    cover_entries = '0;
-    position      = 0;
-    for (int unsigned len = 0; len < Stride; len++) begin
-      for (int unsigned value = 0; value < (1 << len); value++) begin
-        logic [Stride-1:0] aligned;
-        aligned = Stride'(value << (Stride - len));
-        cover_entries[position] = len >= 32'(inner_x) && ((aligned ^ chunk_x) & top_mask) == '0;
-        position++;
-      end
-    end
-    for (int unsigned child = 0; child < ChildBits; child++) begin
-      cover_children[child] = ((Stride'(child) ^ chunk_x) & top_mask) == '0;
-      if (walk_end_i == walk_last_i) cover_entries[InternalBits+child] = cover_children[child];
-    end
-  end
-
   always_comb begin
     if (op_prune) begin
-      remove_entries = cover_entries & entries_x;
+      remove_entries = walk_cover_entries_i & entries_x;
       remove_children = (walk_end_i == walk_last_i) ? '0
-          : cover_children & path_x.word.child_bitmap;
+          : walk_cover_children_i & path_x.word.child_bitmap;
     end else begin
       remove_entries  = pos_bit & entries_x;
       remove_children = '0;

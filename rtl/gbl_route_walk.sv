@@ -32,7 +32,8 @@ module gbl_route_walk
     output logic             [   LevelWidth-1:0]               walk_end_o,
     output logic             [   LevelWidth-1:0]               depth_o,
     output logic             [   LevelWidth-1:0]               last_o,
-    output logic             [   LevelWidth-1:0]               inner_len_o,
+    output logic             [    MatchBits-1:0]               cover_entries_o,
+    output logic             [    ChildBits-1:0]               cover_children_o,
     output logic                                               full_o,
     output logic             [MatchPosWidth-1:0]               pos_o,
     output logic             [       Levels-1:0][  Stride-1:0] chunk_o,
@@ -92,6 +93,11 @@ module gbl_route_walk
   chunk_t           [     LevelTable-1:0] key_chunk;
   logic             [         Stride-1:0] target_chunk;
   logic             [  MatchPosWidth-1:0] pos;
+  logic             [     LevelWidth-1:0] walk_end;
+  logic             [         Stride-1:0] end_chunk;
+  logic             [     LevelWidth-1:0] end_inner_len;
+  logic             [      MatchBits-1:0] cover_entries;
+  logic             [      ChildBits-1:0] cover_children;
   logic                                   range_bad;
   logic             [    RootRowBits-1:0] root_row;
 
@@ -197,6 +203,39 @@ module gbl_route_walk
     if (!full) begin
       pos = MatchPosWidth'((1 << inner_len) - 1)
           + MatchPosWidth'(target_chunk >> (LevelWidth'(Stride) - inner_len));
+    end
+  end
+
+  // Prefixes and children under a pruned prefix, at the node where it ends.
+  // They are decoded here and held with the walk, which keeps the chunk
+  // select off the plan's load.
+  assign walk_end = (cmd_q.hdr.opcode == OpRoutePrune && inner_len == '0 && target != '0)
+      ? target - 1'b1 : target;
+  assign end_chunk = key_chunk[LevelIdxBits'(walk_end)];
+  assign end_inner_len = (walk_end == target) ? inner_len : LevelWidth'(Stride);
+
+  always_comb begin
+    logic        [Stride-1:0] top_mask;
+    int unsigned              position;
+    for (int unsigned idx = 0; idx < Stride; idx++) begin
+      top_mask[idx] = idx + 32'(end_inner_len) >= Stride;
+    end
+    cover_entries = '0;
+    position      = 0;
+    for (int unsigned len = 0; len < Stride; len++) begin
+      for (int unsigned value = 0; value < (1 << len); value++) begin
+        logic [Stride-1:0] aligned;
+        aligned = Stride'(value << (Stride - len));
+        cover_entries[position] = len >= 32'(end_inner_len)
+            && ((aligned ^ end_chunk) & top_mask) == '0;
+        position++;
+      end
+    end
+    for (int unsigned child = 0; child < ChildBits; child++) begin
+      cover_children[child] = ((Stride'(child) ^ end_chunk) & top_mask) == '0;
+      if (walk_end == levels_family - 1'b1) begin
+        cover_entries[InternalBits+child] = cover_children[child];
+      end
     end
   end
 
@@ -381,12 +420,12 @@ module gbl_route_walk
       fwd_o <= cmd_fwd;
       target_o <= target;
       full_o <= full;
-      inner_len_o <= inner_len;
+      cover_entries_o <= cover_entries;
+      cover_children_o <= cover_children;
       pos_o <= pos;
       chunk_o <= key_chunk[Levels-1:0];
       last_o <= levels_family - 1'b1;
-      walk_end_o  <= (cmd_q.hdr.opcode == OpRoutePrune && inner_len == '0 && target != '0)
-          ? target - 1'b1 : target;
+      walk_end_o <= walk_end;
     end
   end
 
