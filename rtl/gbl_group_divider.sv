@@ -1,8 +1,10 @@
 // Restoring shift-subtract divider, one quotient bit a clock
 //
-// The caller guarantees that the quotient fits in QuotWidth bits. We start with
-// the divisor shifted up by QuotWidth - 1 and halve it each clock, so the
-// quotient is ready QuotWidth clocks after the start.
+// The caller guarantees that the quotient fits in QuotWidth bits, so the
+// numerator's bits above the low QuotWidth are less than the denominator. We
+// start the partial remainder with those bits and shift in one low bit each
+// clock, so the subtract is only as wide as the denominator and the quotient is
+// ready QuotWidth clocks after the start.
 module gbl_group_divider #(
     parameter  int unsigned NumWidth  = 40,
     parameter  int unsigned DenWidth  = 26,
@@ -19,16 +21,19 @@ module gbl_group_divider #(
     output logic [QuotWidth-1:0] quotient_o
 );
 
-  logic [ NumWidth-1:0] remainder_q;
-  logic [ NumWidth-1:0] divisor_q;
+  logic [ DenWidth-1:0] remainder_q;
+  logic [ DenWidth-1:0] divisor_q;
+  logic [QuotWidth-1:0] low_bits_q;
   logic [QuotWidth-1:0] quotient_q;
   logic [StepWidth-1:0] steps_left_q;
   logic                 done_q;
-  logic [   NumWidth:0] difference;
+  logic [   DenWidth:0] trial;
+  logic [ DenWidth+1:0] difference;
   logic                 fits;
 
-  assign difference = {1'b0, remainder_q} - {1'b0, divisor_q};
-  assign fits       = !difference[NumWidth];
+  assign trial      = {remainder_q, low_bits_q[QuotWidth-1]};
+  assign difference = {1'b0, trial} - {2'b00, divisor_q};
+  assign fits       = !difference[DenWidth+1];
 
   // Step counter
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -50,17 +55,17 @@ module gbl_group_divider #(
     if (!rst_ni) begin
       remainder_q <= '0;
       divisor_q   <= '0;
+      low_bits_q  <= '0;
       quotient_q  <= '0;
     end else if (start_i) begin
-      remainder_q <= numerator_i;
-      divisor_q   <= NumWidth'(denominator_i) << (QuotWidth - 1);
+      remainder_q <= DenWidth'(numerator_i >> QuotWidth);
+      divisor_q   <= denominator_i;
+      low_bits_q  <= numerator_i[QuotWidth-1:0];
       quotient_q  <= '0;
     end else if (steps_left_q != '0) begin
-      if (fits) begin
-        remainder_q <= difference[NumWidth-1:0];
-      end
-      divisor_q  <= divisor_q >> 1;
-      quotient_q <= {quotient_q[QuotWidth-2:0], fits};
+      remainder_q <= fits ? difference[DenWidth-1:0] : trial[DenWidth-1:0];
+      low_bits_q  <= low_bits_q << 1;
+      quotient_q  <= {quotient_q[QuotWidth-2:0], fits};
     end
   end
 
