@@ -179,7 +179,7 @@ Each unit top is synthesized alone at the slow corner with the clock of
 3.0 ns, and every port takes a fifth of the period for the neighbouring
 unit's register and the wire (`syn/gbl.sdc`). The first slack is the
 synthesis tool's estimate of the layout and the second is ideal-clock timing
-of the netlist. Figures from `make synth-units`, large build, taken before the inline prefix parts and the exact-size allocator landed, except the trie walk, taken after; the route unit and the group engine have changed since.
+of the netlist. Figures from `make synth-units`, large build, taken before the inline prefix parts and the exact-size allocator landed, except the trie walk, the route unit and the group engine, taken after.
 
 | unit | cells | estimate ps | ideal clock ps | worst path |
 | --- | ---: | ---: | ---: | --- |
@@ -195,8 +195,8 @@ of the netlist. Figures from `make synth-units`, large build, taken before the i
 | `gbl_mem_init` | 8,110 | +1,939 | +1,899 | grant input to a row counter |
 | `gbl_port_arbiter` | 896 | +1,057 | +1,016 | lookup request input to the RAM write enable |
 | `gbl_long_prefix` | 79,126 | +284 | +760 | engine's way word to its write data |
-| `gbl_route_unit` | 212,482 | +68 | +52 | route walk chunk to the plan's old base |
-| `gbl_group_engine` | 55,894 | +30 | +90 | bucket mode to the bucket offset |
+| `gbl_route_unit` | 223,249 | +178 | +286 | a node pool's operation order to its port check, after the leak counter and the prune decode were pipelined (before them: 222,458 cells, +92 and +95, with the leak counter at +167 by ideal-clock timing) |
+| `gbl_group_engine` | 55,090 | +174 | +140 | the unbalanced walk's step to its group count, after the dividers' subtract was narrowed (before it: 56,205 cells, +147 and +110 on the quota divider's remainder) |
 
 ## Layout
 
@@ -324,6 +324,12 @@ the group engine are not laid out.
   or the group engine's dividers. Synthesis draws the netlist anew on any
   change of the text, and runs on intermediate versions of this tree put the
   trie walk's path between -10 ps and +110 ps with its logic unchanged.
+  Since then the leak counter adds a clock after the commit grant, the walk
+  registers the prune's decode for the plan, and the dividers subtract only
+  as wide as the denominator. Per-unit runs no longer list these paths
+  (`make synth-units`), but the group engine's unbalanced-group count still
+  comes within 140 ps by ideal-clock timing, and the whole top has not been
+  synthesized again.
 - The small build's whole top, synthesized for the gate-level run of
   `make pnr`, meets 3.0 ns with 2 ps to spare by the layout estimate and
   62 ps by ideal-clock timing, on the route engine's walk into its plan and on
