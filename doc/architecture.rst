@@ -422,6 +422,15 @@ of 40 leaves takes 40 half rows instead of 64, and a result array of three
 words takes three words instead of four. A request for no unit, or for more
 than the pool's largest array, fails.
 
+A request for more than 32 units is rounded up to the next power of two, so a
+large array takes a whole buddy block and gives no tail back. Without this a
+random-order load refused adds with most of a bank free. A large child array
+grows one node at a time and moves on every add, and the one- and two-node
+arrays that took its old tail pieces kept its old block from merging again,
+so no 128-unit block was left (``top small measure_capacity`` refused 1,240 of
+22,528 routes with the level-2 bank 38 % allocated). Arrays of 32 units or
+fewer, which are most of them, keep their exact size.
+
 A node block of an odd number of units ends in the lower half of a row whose
 upper half is a tail piece or another block. Until the engine writes that last
 unit it holds whatever was there before, such as the low half of an old full
