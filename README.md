@@ -159,7 +159,7 @@ share wait of 95 clocks, a next-hop write's completion and a moved bucket.
 | failover after a liveness fall | within 16 clocks | 3 clocks | `make test` (`top small lookup_failover`) |
 | route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 101 to 104 clocks per update, inline writing on | `make test` (`route_engine small rate`, `route_engine large rate`) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
-| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns | +37 ps by the layout estimate, +56 ps by ideal-clock timing (504,339 cells, no failing path); every path within 150 ps that the reports list lies in the route unit, the trie walk or the group engine | `make synth` |
+| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +12 ps by the layout estimate, +59 ps by ideal-clock timing (512,722 cells, no failing path); the worst path runs from a route node copier's request into the allocator's tail-piece base | `make synth` |
 | worst setup slack of each unit alone, large build, slow corner | at least 0 at 3.0 ns | see the table below | `make synth-units` |
 | unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | 12 of 13 unit tops meet every figure; the host table misses hold by 23 ps (see Layout and the known issues) | `make pnr` |
 | small build's synthesized top in one top-level test, from unknown register values | passes, control outputs known | `top small lookup_one_group` passes, control outputs known in every clock out of reset | `make pnr` |
@@ -315,21 +315,21 @@ the group engine are not laid out.
   pools of any size yet.
 - The large build's update-rate load (`top large measure_update_rate`) has not
   been run.
-- The whole top met 3.0 ns at the slow corner with 37 ps to spare by the
-  layout estimate and 56 ps by ideal-clock timing (`make synth`), short of a
-  150 ps margin, on the tree before the inline prefix parts and the exact-size
-  allocator landed; it has not been synthesized whole since. Every path within 150 ps lies in the route unit (the node
-  copy's request into the update's leak counter through the commit grant, and
-  the walk into the plan), the trie walk (the last level into the walk result)
-  or the group engine's dividers. Synthesis draws the netlist anew on any
-  change of the text, and runs on intermediate versions of this tree put the
-  trie walk's path between -10 ps and +110 ps with its logic unchanged.
-  Since then the leak counter adds a clock after the commit grant, the walk
-  registers the prune's decode for the plan, and the dividers subtract only
-  as wide as the denominator. Per-unit runs no longer list these paths
-  (`make synth-units`), but the group engine's unbalanced-group count still
-  comes within 140 ps by ideal-clock timing, and the whole top has not been
-  synthesized again.
+- The whole top meets 3.0 ns at the slow corner with 12 ps to spare by the
+  layout estimate and 59 ps by ideal-clock timing (`make synth`, 512,722
+  cells, on the tree with the inline prefix parts, the exact-size allocator
+  and the margin changes below), short of the 150 ps margin. Its worst path
+  now runs from a route node copier's request register into the allocator's
+  tail-piece base of the level-2 pool, a path that the exact-size allocator
+  brought in. Two rounds of pipelining have been made: the executor, key unit
+  and down bits, then the route engine's leak counter (a clock after the
+  commit grant), the prune's decode (registered in the walk) and the group
+  dividers (a remainder as wide as the denominator). Per-unit runs no longer
+  list those paths (`make synth-units`), but the group engine's
+  unbalanced-group count still comes within 140 ps by ideal-clock timing.
+  Synthesis draws the netlist anew on any change of the text, and runs on
+  intermediate versions of this tree moved paths with unchanged logic by up
+  to about 100 ps.
 - The small build's whole top, synthesized for the gate-level run of
   `make pnr`, meets 3.0 ns with 2 ps to spare by the layout estimate and
   62 ps by ideal-clock timing, on the route engine's walk into its plan and on
@@ -415,24 +415,18 @@ the group engine are not laid out.
   outside CI.
 - Verilator 5.052 misjudges some assertions on nets declared inside generate
   blocks, so several checkers assert on ports and flops only.
-- CI has not been run whole since coverage joined the test stage. The last
-  run of `.ci/run` in a fresh clone with an empty HOME on 8 cores, on commit
-  a2864f0 with the machine otherwise idle, took 12.2 minutes of wall time and
-  80.5 CPU-minutes: 372 tests passed with none failed, all five formal tasks
-  passed, and all 29 mutant rows passed (25 killed, 2 proved, 2 waived). The
-  test stage alone (`make test JOBS=4` with an empty compiler cache, on a
-  machine shared with other builds) took 64.6 CPU-minutes without coverage on
-  commit e36d8b7 and 76.4 with coverage on commit 61c9c51: 45.3 in the
-  builds, 30.8 in the runs and 0.2 in the coverage check. Coverage thus adds
-  about 12 CPU-minutes, row 31 about 1.3, and the proof of row 27 (78
-  CPU-seconds) about 0.5 more than the simulation it replaced (49). That puts
-  a whole run near 94 CPU-minutes against a budget of 110, an estimate and not
-  a measurement.
-  `.ci/run` now prints each stage's CPU time. The C++ compile of the two
-  top-level testbenches is the largest single cost (13 CPU-minutes each with
-  coverage), because Verilator flattens the design and the tests into one
-  module. The testbench files are built without coverage counters, which
-  leaves about 4 % less C++ in the top-level build.
+- CI takes longer than its ten-minute aim. A run of `.ci/run` in a fresh
+  clone with an empty HOME on 8 cores, on commit c4e7b0c, with other builds
+  and layout runs sharing the machine, took 22.5 minutes of wall time and
+  86.3 CPU-minutes (test stage 59.4, formal 7.7, mutants 18.8): 409 tests
+  passed with none failed, the coverage check included (99.3 % of lines,
+  97.2 % of branches, 22 of 22 cover points); all eleven formal tasks passed;
+  and all 30 mutant rows passed (26 killed, 3 proved, 1 waived). The later
+  commits change the route unit's and the group divider's timing, the
+  allocator's block sizes and documents, and were checked with their own
+  unit and top-level lists, not with a whole CI run. The C++ compile of the
+  two top-level testbenches is the largest single cost, because Verilator
+  flattens the design and the tests into one module.
 - The allocator bench's `small random.1` run (`+BUSY=2`) draws its background
   lookup load from another random stream since the bench's helpers moved into
   a class, so it makes 1,857 allocations where it made 1,851. It passes.
