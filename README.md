@@ -60,7 +60,7 @@ Software uses `include/gbl_regs.h`.
   emptied underlay group's down bit set before its bucket pass. Group regions
   are checked row by row against regions of their own kind.
 - Liveness choice when a result is first offered, with a stable payload while
-  it waits, and failover within 3 clocks.
+  it waits, and failover within 4 clocks.
 - CRC-32 and CRC-16/CCITT flow hashes with per-VRF seeds and a symmetric mode.
 - Credits against a 64-entry result FIFO, so output backpressure never drops or
   repeats a lookup.
@@ -156,7 +156,7 @@ share wait of 95 clocks, a next-hop write's completion and a moved bucket.
 | --- | --- | --- | --- |
 | lookup rate, IPv4 and IPv6, output always ready | 312 M/s | 0.9375 per clock = 312.2 M/s at 333 MHz | `make test` (`top small rate`) |
 | latency, both families | at most 56 clocks | 54 clocks | `make test` (`top small rate`, `top large lookup_latency`) |
-| failover after a liveness fall | within 16 clocks | 3 clocks | `make test` (`top small lookup_failover`) |
+| failover after a liveness fall | within 16 clocks | 3 to 4 clocks (4 in the last CI run) | `make test` (`top small lookup_failover`) |
 | route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 101 to 104 clocks per update, inline writing on | `make test` (`route_engine small rate`, `route_engine large rate`) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
 | worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +12 ps by the layout estimate, +59 ps by ideal-clock timing (512,722 cells, no failing path); the worst path runs from a route node copier's request into the allocator's tail-piece base | `make synth` |
