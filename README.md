@@ -164,8 +164,8 @@ share wait of 95 clocks, a next-hop write's completion and a moved bucket.
 | member remove in a 4,096-bucket group of 512 members under full lookup load | within the specification's bound (427,008 clocks) | 136,385 clocks | `make test-long` (`top large group_remove_bound`) |
 | initialization after reset | none set | 2,089 clocks (large), 2,083 (small) | `make test` (every top-level log) |
 | line and branch coverage of `rtl/` with the listed exclusions, checkers' cover points | 90 %, 90 %, every point | 99.3 % of lines, 97.6 % of branches, 17 of 17 points, on commit 61c9c51 | `make test` |
-| bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 122.2 (all 262,144 placed, 10,000 sampled lookups matching the model); the small build's 16K load gives 125.7; misses, see the known issues | `make measure` (`top large measure_bits`, `top small measure_bits`) |
-| stated load of the small build (16K IPv4, 4K IPv6, 2K host), random order, then a lookup of every route | all placed and found | 22,528 of 22,528 placed, every lookup matching the model, fullest pool 70 % | `make measure` (`top small measure_capacity`) |
+| bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 122.2 (all 262,144 placed, 10,000 sampled lookups matching the model); the small build's 16K load gives 88.1 but places only 16,264 of its 16,384; misses, see the known issues | `make measure` (`top large measure_bits`, `top small measure_bits`) |
+| stated load of the small build (16K IPv4, 4K IPv6, 2K host), random order, then a lookup of every route | all placed and found | misses: 21,288 of 22,528 placed, 1,240 adds refused with no space in the level-2 pool (see the known issues), every placed route's lookup matching the model, fullest pool 55 % | `make measure` (`top small measure_capacity`) |
 | stated load of the large build (256K IPv4, 64K IPv6, 16K host), random order, then a lookup of every route | all placed and found | 344,064 of 344,064 placed, every lookup matching the model, result memory 95 % used | `make measure` (`top large measure_capacity`) |
 | route updates per second on the full small table under full lookup load | at least 500K | 4.46 M (74.7 clocks per update, 4,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile, measured on commit 9a9a26e and not repeated since | `make measure` (`top small measure_update_rate`) |
 | route updates per second at the top under full lookup load, small build | at least 500K | 2.13 M (156.1 clocks per update, 2,000 mixed updates over 5,150 prefixes), lookups at 312.2 M/s and 54 clocks meanwhile | `make test-long` (`top small route_update_rate`) |
@@ -303,10 +303,28 @@ the group engine are not laid out.
   requirements' 96. Two sizing passes have been made, and bank depths cannot
   lower a figure that counts memory in use. The figure was measured when the
   buddy pools rounded every block up to a power of two, and most /24 prefixes
-  of a populated /20 still take a leaf and a result block of their own. The
-  small build's 16K load gives 125.7 bits. Blocks now take their exact size,
-  but neither load has been run again, and the inline leaf format is not in
-  yet, so the miss stands.
+  of a populated /20 still take a leaf and a result block of their own. Blocks
+  now take their exact size, and the large load has not been run again. The
+  small build's 16K load, run again, gives 88.1 bits but has 120 adds refused
+  by the fragmentation below.
+- Exact-size blocks fragment the small build's level-2 node bank (pool 1) at
+  its stated load. When a large child array is placed, the tail of its block
+  goes back onto the free lists as small pieces, and one- and two-node arrays
+  take these first, because a request takes the smallest free block that
+  holds it. When the large array grows and moves, those small arrays keep its
+  old block from merging back. In `top small measure_capacity` the pool
+  refuses its first request at add 2,513 of 22,528 while it holds 1,980 of
+  its 8,191 units in 196 blocks. Every one of its 64 aligned 128-unit regions
+  then holds at least one live block, and 39 of them hold only arrays of at
+  most 8 units. By the end 1,240 adds (856 IPv4, 384 IPv6) are refused, all
+  of them requests of 34 to 112 units in this pool, which is 38 % allocated
+  with free blocks of orders 0 to 5 only (1, 119, 128, 104, 106 and 55 of
+  them). `top small measure_bits` refuses 120 adds of 66 to 122 units there in
+  the same way. A temporary check in both runs found no two free buddies of
+  one order left apart and no free that differed from its grant, so the pool
+  follows its specification. Before blocks took their exact size the
+  load placed every route with the fullest pool at 70 %. Both runs are listed
+  in `dv/known_failures.txt`.
 - The large build's result memory is 95 % used at its stated load. Free-list
   links are now as wide as each pool's unit address, but a result record
   holds its links in a word's two 18-bit forwarding fields and the large
