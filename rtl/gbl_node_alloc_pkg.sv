@@ -66,11 +66,8 @@ package gbl_node_alloc_pkg;
     return InternalBits < OrderWidth + 2 * gbl_alloc_link_width(unit_count);
   endfunction
 
-  // Units a block takes, rounded up to whole rows where the record spans two
-  function automatic logic [UnitsWidth:0] gbl_alloc_round(input bit pair,
-                                                          input logic [UnitsWidth:0] unit_count);
-    return pair ? unit_count + (UnitsWidth + 1)'(unit_count[0]) : unit_count;
-  endfunction
+  // Largest request handed out at its exact size
+  localparam int unsigned ExactUnitsMax = 32;
 
   // Smallest order whose block holds the units
   function automatic logic [OrderWidth-1:0] gbl_alloc_order(input logic [UnitsWidth:0] unit_count);
@@ -80,6 +77,17 @@ package gbl_node_alloc_pkg;
       if (32'(unit_count) > (32'(1) << (k - 1))) order = OrderWidth'(k);
     end
     return order;
+  endfunction
+
+  // Units a block takes. A large request takes its whole power-of-two block,
+  // so its tail never pins the block apart, and a small one is rounded up to
+  // whole rows where the record spans two.
+  function automatic logic [UnitsWidth:0] gbl_alloc_round(input bit pair,
+                                                          input logic [UnitsWidth:0] unit_count);
+    if (32'(unit_count) > ExactUnitsMax) begin
+      return (UnitsWidth + 1)'(1) << gbl_alloc_order(unit_count);
+    end
+    return pair ? unit_count + (UnitsWidth + 1)'(unit_count[0]) : unit_count;
   endfunction
 
 endpackage

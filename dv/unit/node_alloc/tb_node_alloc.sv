@@ -177,7 +177,12 @@ module tb_node_alloc;
     return 1 << largest_order(pool);
   endfunction
 
+  // A request above 32 units holds its whole power-of-two block, and a smaller
+  // one its exact size in whole granules
+  localparam int unsigned ExactLimit = 32;
+
   function automatic int unsigned held_units(int unsigned pool, int unsigned unit_count);
+    if (unit_count > ExactLimit) return 1 << order_of(unit_count);
     return (unit_count + granule(pool) - 1) / granule(pool) * granule(pool);
   endfunction
 
@@ -1170,24 +1175,44 @@ module tb_node_alloc;
     end
   endtask
 
-  // Blocks come out at their exact size, and the tail of the block that held
-  // them goes back as aligned pieces, each at the head of its own list, so an
-  // allocation of a piece's size right after gets that piece. Then everything
-  // is freed and must merge back into the initial lists.
+  // Blocks of up to 32 units come out at their exact size, and the tail of the
+  // block that held them goes back as aligned pieces, each at the head of its
+  // own list, so an allocation of a piece's size right after gets that piece.
+  // A larger request takes its whole power-of-two block, which the pool's
+  // allocated count shows. Then everything is freed and must merge back into
+  // the initial lists.
   task automatic test_exact_size();
-    int unsigned sizes[$] = '{5, 3, 1, 7, 6, 9, 40, 33, 127, 65, 64, 128, 2, 11, 100, 24};
+    int unsigned sizes[$] = '{5, 3, 1, 7, 6, 9, 40, 33, 127, 65, 64, 128, 2, 11, 100, 24, 31, 32};
     strict_all = 1'b1;
     for (int pool = 0; pool < PoolCount; pool++) begin
       foreach (sizes[idx]) begin
         int unsigned unit_count = held_units(pool, sizes[idx]);
         int unsigned order = order_of(unit_count);
         int unsigned piece;
+        int unsigned allocated_before;
         if (sizes[idx] > max_request(pool)) continue;
+        wait_quiet();
+        allocated_before = 32'(pool_stat[pool].allocated);
         alloc_send(pool, sizes[idx], 1'b1);
         wait_done();
         if (!last_ok) begin
           fail($sformatf("pool %0d refused %0d units", pool, sizes[idx]));
           continue;
+        end
+        if (sizes[idx] > ExactLimit) begin
+          int unsigned block_units = 1 << order_of(sizes[idx]);
+          int unsigned held;
+          wait_quiet();
+          held = 32'(pool_stat[pool].allocated) - allocated_before;
+          if (held != block_units) begin
+            fail($sformatf(
+                 "pool %0d request of %0d units holds %0d, expected a block of %0d",
+                 pool,
+                 sizes[idx],
+                 held,
+                 block_units
+                 ));
+          end
         end
         piece = last_base + unit_count;
         for (int unsigned tail = 0; tail < order; tail++) begin

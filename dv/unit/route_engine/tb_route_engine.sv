@@ -245,10 +245,12 @@ module tb_route_engine;
   // Behavioural allocator, written from the allocator's specification: a binary
   // buddy per pool with blocks of 2^k units aligned to 2^k, merged with their
   // buddy when both are free, and the last unit of every pool never handed out.
-  // Freed blocks wait in limbo until their mark has passed.
+  // A request above 32 units holds its whole block. Freed blocks wait in limbo
+  // until their mark has passed.
   // ---------------------------------------------------------------------------
 
   localparam int unsigned Orders = 32;
+  localparam int unsigned ExactLimit = 32;
 
   typedef struct {
     int unsigned pool;
@@ -325,12 +327,17 @@ module tb_route_engine;
     alloc_pending.delete();
   endfunction
 
+  function automatic int unsigned held_units(int unsigned unit_count);
+    return (unit_count > ExactLimit) ? 1 << order_of(unit_count) : unit_count;
+  endfunction
+
   // Returns 1 with a base, 0 when no free block is large enough. The lowest
   // block of the smallest order that fits is split down to the order that
-  // holds the units, and the tail beyond them goes back as aligned pieces.
+  // holds the units, and the tail beyond those held goes back as aligned pieces.
   function automatic bit alloc_take(int unsigned pool, int unsigned unit_count,
                                     output int unsigned base);
-    int unsigned order = order_of(unit_count);
+    int unsigned held = held_units(unit_count);
+    int unsigned order = order_of(held);
     for (int unsigned from = order; from < Orders; from ++) begin
       if (free_set[pool][from].num() != 0) begin
         int unsigned piece;
@@ -339,9 +346,9 @@ module tb_route_engine;
         for (int unsigned split = from; split > order; split--) begin
           buddy_insert(pool, base + (1 << (split - 1)), split - 1);
         end
-        piece = base + unit_count;
+        piece = base + held;
         for (int unsigned tail = 0; tail < order; tail++) begin
-          if ((((1 << order) - unit_count) >> tail) & 1) begin
+          if ((((1 << order) - held) >> tail) & 1) begin
             buddy_insert(pool, piece, tail);
             piece += 1 << tail;
           end
@@ -354,11 +361,12 @@ module tb_route_engine;
     return 1'b0;
   endfunction
 
-  // A free of n units releases the aligned pieces of n, largest first
+  // A free of n units releases the aligned pieces of the units held, largest first
   function automatic void release_units(int unsigned pool, int unsigned base,
                                         int unsigned unit_count);
+    int unsigned held = held_units(unit_count);
     for (int order = Orders - 1; order >= 0; order--) begin
-      if ((unit_count >> order) & 1) begin
+      if ((held >> order) & 1) begin
         release_block(pool, base, order);
         base += 1 << order;
       end
