@@ -46,8 +46,9 @@ Software uses `include/gbl_regs.h`.
   and a delete rewrites its node's prefix part in place without a node block
   (`route_engine small delete_in_place`).
   A buddy allocator per node bank and for the result memory that hands out
-  blocks of the exact size asked and gives the rest of each block back as
-  aligned pieces, with pools of any whole number of units, a reserve in the
+  blocks of up to 32 units at the exact size asked and gives the rest of each
+  block back as aligned pieces, and a larger request its whole power-of-two
+  block, with pools of any whole number of units, a reserve in the
   result memory for deletes, and limbo until the drain mark.
 - Host routes placed by one move where one will do, otherwise by cuckoo moves
   (at most eight), with overflow into the ternary table.
@@ -166,8 +167,8 @@ share wait of 95 clocks, a next-hop write's completion and a moved bucket.
 | member remove in a 4,096-bucket group of 512 members under full lookup load | within the specification's bound (427,008 clocks) | 136,385 clocks | `make test-long` (`top large group_remove_bound`) |
 | initialization after reset | none set | 2,089 clocks (large), 2,083 (small) | `make test` (every top-level log) |
 | line and branch coverage of `rtl/` with the listed exclusions, checkers' cover points | 90 %, 90 %, every point | 99.3 % of lines, 97.6 % of branches, 17 of 17 points, on commit 61c9c51 | `make test` |
-| bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 122.2 (all 262,144 placed, 10,000 sampled lookups matching the model); the small build's 16K load gives 88.1 but places only 16,264 of its 16,384; misses, see the known issues | `make measure` (`top large measure_bits`, `top small measure_bits`) |
-| stated load of the small build (16K IPv4, 4K IPv6, 2K host), random order, then a lookup of every route | all placed and found | misses: 21,288 of 22,528 placed, 1,240 adds refused with no space in the level-2 pool (see the known issues), every placed route's lookup matching the model, fullest pool 55 % | `make measure` (`top small measure_capacity`) |
+| bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 122.2 (all 262,144 placed, 10,000 sampled lookups matching the model), misses, see the known issues; the small build's 16K load places all 16,384 at 91.3 | `make measure` (`top large measure_bits`, `top small measure_bits`) |
+| stated load of the small build (16K IPv4, 4K IPv6, 2K host), random order, then a lookup of every route | all placed and found | 22,528 of 22,528 placed, every lookup matching the model, fullest pool 61 % (level 6, 2,482 of 4,096 half rows) | `make measure` (`top small measure_capacity`) |
 | stated load of the large build (256K IPv4, 64K IPv6, 16K host), random order, then a lookup of every route | all placed and found | 344,064 of 344,064 placed, every lookup matching the model, result memory 95 % used | `make measure` (`top large measure_capacity`) |
 | route updates per second on the full small table under full lookup load | at least 500K | 4.46 M (74.7 clocks per update, 4,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile, measured on commit 9a9a26e and not repeated since | `make measure` (`top small measure_update_rate`) |
 | route updates per second at the top under full lookup load, small build | at least 500K | 2.13 M (156.1 clocks per update, 2,000 mixed updates over 5,150 prefixes), lookups at 312.2 M/s and 54 clocks meanwhile | `make test-long` (`top small route_update_rate`) |
@@ -303,27 +304,22 @@ the group engine are not laid out.
   lower a figure that counts memory in use. The figure was measured when the
   buddy pools rounded every block up to a power of two, and most /24 prefixes
   of a populated /20 still take a leaf and a result block of their own. Blocks
-  now take their exact size, and the large load has not been run again. The
-  small build's 16K load, run again, gives 88.1 bits but has 120 adds refused
-  by the fragmentation below.
-- Exact-size blocks fragment the small build's level-2 node bank (pool 1) at
-  its stated load. When a large child array is placed, the tail of its block
-  goes back onto the free lists as small pieces, and one- and two-node arrays
-  take these first, because a request takes the smallest free block that
-  holds it. When the large array grows and moves, those small arrays keep its
-  old block from merging back. In `top small measure_capacity` the pool
-  refuses its first request at add 2,513 of 22,528 while it holds 1,980 of
-  its 8,191 units in 196 blocks. Every one of its 64 aligned 128-unit regions
-  then holds at least one live block, and 39 of them hold only arrays of at
-  most 8 units. By the end 1,240 adds (856 IPv4, 384 IPv6) are refused, all
-  of them requests of 34 to 112 units in this pool, which is 38 % allocated
-  with free blocks of orders 0 to 5 only (1, 119, 128, 104, 106 and 55 of
-  them). `top small measure_bits` refuses 120 adds of 66 to 122 units there in
-  the same way. A temporary check in both runs found no two free buddies of
-  one order left apart and no free that differed from its grant, so the pool
-  follows its specification. Before blocks took their exact size the
-  load placed every route with the fullest pool at 70 %. Both runs are listed
-  in `dv/known_failures.txt`.
+  of up to 32 units now take their exact size, and the large load has not been
+  run again. The small build's 16K load, run again, places every prefix at
+  91.3 bits (`top small measure_bits`).
+- Blocks of up to 32 units take their exact size, and a larger request takes
+  its whole power-of-two block. With exact sizes for every request, the small
+  build's level-2 node bank (pool 1) fragmented at its stated load. The tail
+  of a large child array's block went back as small pieces, one- and two-node
+  arrays took them, and when the large array grew and moved they kept its old
+  block from merging back. `top small measure_capacity` then refused 1,240
+  adds, all requests of 34 to 112 units, with the pool 38 % allocated, and
+  `top small measure_bits` refused 120. With large requests rounded up, both
+  runs place every route (fullest pool 61 %, 91.3 bits per prefix). Small
+  arrays still leave tail pieces, so a pool can still fragment under a load
+  of other shape, and no test measures how close the stated load comes to it.
+  The formal build's pools hand out at most 15 units, so the proofs never see
+  a rounded request.
 - The large build's result memory is 95 % used at its stated load. Free-list
   links are now as wide as each pool's unit address, but a result record
   holds its links in a word's two 18-bit forwarding fields and the large
