@@ -418,7 +418,7 @@ and units 22 and 23. A tail piece's buddy lies inside the block just handed
 out, so tail pieces go straight onto their lists without a buddy read. A free
 of ``n`` units at base ``b`` frees the aligned pieces of ``n`` from ``b`` up,
 smallest last, and each piece merges with its buddy as before. So a child array
-of 40 leaves takes 40 half rows instead of 64, and a result array of three
+of 20 leaves takes 20 half rows instead of 32, and a result array of three
 words takes three words instead of four. A request for no unit, or for more
 than the pool's largest array, fails.
 
@@ -486,9 +486,10 @@ Like a request that finds nothing, it then waits while the pool has blocks in
 limbo and fails with no space only when limbo is empty. Once no such block is
 left, adds may still take smaller blocks. The engine marks every request of a
 delete or prune command with a reserve bit, and such a request may take the
-last block. Two deletes that each shrink a result array of more than 32 words
-on a full and fragmented result memory can still leave the second one without
-space. Node pools keep no reserve, because a delete changes nodes in place and
+last block. A delete can still find no space in one sequence on a full
+result memory: a delete that splits the reserve block for a small array, an
+add that then takes one of the split-off pieces, and a delete that needs a
+whole 64-word block. Node pools keep no reserve, because a delete changes nodes in place and
 needs no node block.
 
 Group engine

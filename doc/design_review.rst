@@ -410,3 +410,62 @@ the README lists the gap.
      - low
      - The banks are re-sized from a measured load by one rule.
      - ``make measure`` (``top small measure_capacity``)
+
+Review of the large-block rounding
+----------------------------------
+
+Requests above 32 units were later made to take a whole power-of-two block,
+after a random-order load showed exact-size tails fragmenting the level-2
+bank. The new rule was reviewed the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-29
+     - If only the request is rounded, a free of 33 units returns 33 of the 64
+       units held and the rest leak; if only the free is rounded, it frees
+       units another array holds.
+     - high
+     - One rounding function serves requests, frees and aborted blocks.
+     - ``node_alloc small exact_size``, ``node_alloc small random``
+   * - DR-30
+     - The usage counters and the bits-per-prefix figure do not say whether a
+       rounded block counts as asked or as held.
+     - medium
+     - The counters count the units held.
+     - ``node_alloc small exact_size`` (a request of 40 raises the allocated
+       count by 64)
+   * - DR-31
+     - The formal build's largest request is 15 units, so no proof reaches the
+       rounding.
+     - medium
+     - Not fixed. Listed in the README's known issues.
+     - none
+   * - DR-32
+     - A 33-leaf array reuses a block that held full nodes. The read-modify-write
+       of its last leaf keeps the stale upper half of an old full node, whose
+       parity covered the whole old row, so a scrub of that row can report a
+       false parity error.
+     - medium
+     - Not fixed. Listed in the README's known issues.
+     - none
+   * - DR-33
+     - The architecture's example of exact sizes used a 40-leaf array, which
+       the rule now rounds to 64.
+     - low
+     - The example uses 20 leaves.
+     - text only
+   * - DR-34
+     - The stated reserve limitation no longer held: with rounding, a second
+       large shrink gets the first one's whole old block back from limbo. The
+       case that still fails is a small delete that splits the reserve, an add
+       that takes a piece, then a large delete.
+     - low
+     - The specification and the README state that case.
+     - none

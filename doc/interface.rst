@@ -430,10 +430,12 @@ memory, so the result memory keeps a reserve for deletes: one free block of
 add whose result array would take or split the last free block of that size or
 larger waits while freed result memory is still draining, and completes with
 no space if that still holds once nothing is draining. A delete or prune may
-take the block. So on a table that adds have filled, a delete completes. Two
-deletes that each shrink a result array of more than 32 words on a full and
-fragmented result memory can still leave the second one without space, and it
-then completes with no space and changes nothing. A route modify changes the
+take the block. So on a table that adds have filled, a delete completes. One
+sequence on a full result memory can still leave a delete without space: a
+delete that splits the reserve block for a small array, an add that then
+takes one of the split-off pieces, and a delete that needs a whole 64-word
+block. That delete completes with no space and changes nothing. A result array
+of more than 32 words takes a whole block of the next power of two. A route modify changes the
 forwarding index of an existing prefix. A route prune detaches the subtree
 under a prefix and leaks its memory, which is how software recovers a range
 whose words have bad parity before adding its routes again. A prune completes

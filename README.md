@@ -46,8 +46,9 @@ Software uses `include/gbl_regs.h`.
   and a delete rewrites its node's prefix part in place without a node block
   (`route_engine small delete_in_place`).
   A buddy allocator per node bank and for the result memory that hands out
-  blocks of the exact size asked and gives the rest of each block back as
-  aligned pieces, with pools of any whole number of units, a reserve in the
+  blocks of up to 32 units at the exact size asked and gives the rest of each
+  block back as aligned pieces, and a larger request its whole power-of-two
+  block, with pools of any whole number of units, a reserve in the
   result memory for deletes, and limbo until the drain mark.
 - Host routes placed by one move where one will do, otherwise by cuckoo moves
   (at most eight), with overflow into the ternary table.
@@ -166,8 +167,8 @@ share wait of 95 clocks, a next-hop write's completion and a moved bucket.
 | member remove in a 4,096-bucket group of 512 members under full lookup load | within the specification's bound (427,008 clocks) | 136,385 clocks | `make test-long` (`top large group_remove_bound`) |
 | initialization after reset | none set | 2,089 clocks (large), 2,083 (small) | `make test` (every top-level log) |
 | line and branch coverage of `rtl/` with the listed exclusions, checkers' cover points | 90 %, 90 %, every point | 99.3 % of lines, 97.6 % of branches, 17 of 17 points, on commit 61c9c51 | `make test` |
-| bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 122.2 (all 262,144 placed, 10,000 sampled lookups matching the model); the small build's 16K load gives 125.7; misses, see the known issues | `make measure` (`top large measure_bits`, `top small measure_bits`) |
-| stated load of the small build (16K IPv4, 4K IPv6, 2K host), random order, then a lookup of every route | all placed and found | 22,528 of 22,528 placed, every lookup matching the model, fullest pool 70 % | `make measure` (`top small measure_capacity`) |
+| bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 122.2 (all 262,144 placed, 10,000 sampled lookups matching the model), misses, see the known issues; the small build's 16K load places all 16,384 at 91.3 | `make measure` (`top large measure_bits`, `top small measure_bits`) |
+| stated load of the small build (16K IPv4, 4K IPv6, 2K host), random order, then a lookup of every route | all placed and found | 22,528 of 22,528 placed, every lookup matching the model, fullest pool 61 % (level 6, 2,482 of 4,096 half rows) | `make measure` (`top small measure_capacity`) |
 | stated load of the large build (256K IPv4, 64K IPv6, 16K host), random order, then a lookup of every route | all placed and found | 344,064 of 344,064 placed, every lookup matching the model, result memory 95 % used | `make measure` (`top large measure_capacity`) |
 | route updates per second on the full small table under full lookup load | at least 500K | 4.46 M (74.7 clocks per update, 4,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile, measured on commit 9a9a26e and not repeated since | `make measure` (`top small measure_update_rate`) |
 | route updates per second at the top under full lookup load, small build | at least 500K | 2.13 M (156.1 clocks per update, 2,000 mixed updates over 5,150 prefixes), lookups at 312.2 M/s and 54 clocks meanwhile | `make test-long` (`top small route_update_rate`) |
@@ -287,10 +288,18 @@ the group engine are not laid out.
   (`top small route_full_table` fails for this reason and is listed in
   `dv/known_failures.txt`).
 - The result pool keeps a reserve for deletes, so on a table that adds have
-  filled a delete completes (`top small route_delete_full`). Two deletes that
-  each shrink a result array of more than 32 words on a full and fragmented
-  result memory can still leave the second without space. No test sets up
-  that case.
+  filled a delete completes (`top small route_delete_full`). One sequence on
+  a full result memory can still leave a delete without space: a delete that
+  splits the reserve block for a small array, an add that takes one of the
+  split-off pieces, then a delete that needs a whole 64-word block. No test
+  sets up that case.
+- A node array of an odd number of half rows above 32 takes a rounded
+  power-of-two block, and the upper half of its last row belongs to that
+  block but is never written. The engine's read-modify-write of the last leaf
+  keeps whatever that half held, such as half of an old full node whose parity
+  covered the whole old row, so the scrubber can report a parity error on a
+  row whose live leaf is good. Lookups check a leaf's own half and are not
+  affected. This was found by reasoning in review and has no test.
 - The formal build keeps array leaves only and its node records span two
   units, so the proofs see neither inline leaves nor one-unit node records and
   their tag rule, which the large and small builds ship.
@@ -302,10 +311,23 @@ the group engine are not laid out.
   requirements' 96. Two sizing passes have been made, and bank depths cannot
   lower a figure that counts memory in use. The figure was measured when the
   buddy pools rounded every block up to a power of two, and most /24 prefixes
-  of a populated /20 still take a leaf and a result block of their own. The
-  small build's 16K load gives 125.7 bits. Blocks now take their exact size,
-  but neither load has been run again, and the inline leaf format is not in
-  yet, so the miss stands.
+  of a populated /20 still take a leaf and a result block of their own. Blocks
+  of up to 32 units now take their exact size, and the large load has not been
+  run again. The small build's 16K load, run again, places every prefix at
+  91.3 bits (`top small measure_bits`).
+- Blocks of up to 32 units take their exact size, and a larger request takes
+  its whole power-of-two block. With exact sizes for every request, the small
+  build's level-2 node bank (pool 1) fragmented at its stated load. The tail
+  of a large child array's block went back as small pieces, one- and two-node
+  arrays took them, and when the large array grew and moved they kept its old
+  block from merging back. `top small measure_capacity` then refused 1,240
+  adds, all requests of 34 to 112 units, with the pool 38 % allocated, and
+  `top small measure_bits` refused 120. With large requests rounded up, both
+  runs place every route (fullest pool 61 %, 91.3 bits per prefix). Small
+  arrays still leave tail pieces, so a pool can still fragment under a load
+  of other shape, and no test measures how close the stated load comes to it.
+  The formal build's pools hand out at most 15 units, so the proofs never see
+  a rounded request.
 - The large build's result memory is 95 % used at its stated load. Free-list
   links are now as wide as each pool's unit address, but a result record
   holds its links in a word's two 18-bit forwarding fields and the large
