@@ -438,17 +438,14 @@ the group engine are not laid out.
 - Verilator 5.052 misjudges some assertions on nets declared inside generate
   blocks, so several checkers assert on ports and flops only.
 - CI takes longer than its ten-minute aim. A run of `.ci/run` in a fresh
-  clone with an empty HOME on 8 cores, on commit c4e7b0c, with other builds
-  and layout runs sharing the machine, took 22.5 minutes of wall time and
-  86.3 CPU-minutes (test stage 59.4, formal 7.7, mutants 18.8): 409 tests
+  clone with an empty HOME on 8 cores, on commit 247a055, with one long
+  measurement sharing the machine, took 14.0 minutes of wall time and
+  79.7 CPU-minutes (test stage 60.5, formal 6.9, mutants 18.7): 409 tests
   passed with none failed, the coverage check included (99.3 % of lines,
   97.2 % of branches, 22 of 22 cover points); all eleven formal tasks passed;
-  and all 30 mutant rows passed (26 killed, 3 proved, 1 waived). The later
-  commits change the route unit's and the group divider's timing, the
-  allocator's block sizes and documents, and were checked with their own
-  unit and top-level lists, not with a whole CI run. The C++ compile of the
-  two top-level testbenches is the largest single cost, because Verilator
-  flattens the design and the tests into one module.
+  and all 30 mutant rows passed (26 killed, 3 proved, 1 waived). The C++
+  compile of the two top-level testbenches is the largest single cost,
+  because Verilator flattens the design and the tests into one module.
 - The allocator bench's `small random.1` run (`+BUSY=2`) draws its background
   lookup load from another random stream since the bench's helpers moved into
   a class, so it makes 1,857 allocations where it made 1,851. It passes.
