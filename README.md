@@ -167,7 +167,7 @@ share wait of 95 clocks, a next-hop write's completion and a moved bucket.
 | member remove in a 4,096-bucket group of 512 members under full lookup load | within the specification's bound (427,008 clocks) | 136,385 clocks | `make test-long` (`top large group_remove_bound`) |
 | initialization after reset | none set | 2,089 clocks (large), 2,083 (small) | `make test` (every top-level log) |
 | line and branch coverage of `rtl/` with the listed exclusions, checkers' cover points | 90 %, 90 %, every point | 99.3 % of lines, 97.6 % of branches, 17 of 17 points, on commit 61c9c51 | `make test` |
-| bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 122.2 (all 262,144 placed, 10,000 sampled lookups matching the model), measured before the inline prefix parts and the exact-size allocator and not run again since; the small build's 16K load places all 16,384 at 91.3 on this tree | `make measure` (`top large measure_bits`, `top small measure_bits`) |
+| bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 87.7 on this tree, but 692 of the 262,144 adds are refused with no space, so the run fails (see the known issues); 122.2 with all placed before the inline prefix parts and the exact-size allocator; the small build's 16K load places all 16,384 at 91.3 on this tree | `make measure` (`top large measure_bits`, `top small measure_bits`) |
 | stated load of the small build (16K IPv4, 4K IPv6, 2K host), random order, then a lookup of every route | all placed and found | 22,528 of 22,528 placed, every lookup matching the model, fullest pool 61 % (level 6, 2,482 of 4,096 half rows) | `make measure` (`top small measure_capacity`) |
 | stated load of the large build (256K IPv4, 64K IPv6, 16K host), random order, then a lookup of every route | all placed and found | 344,064 of 344,064 placed, every lookup matching the model, result memory 95 % used, measured before the inline prefix parts and the exact-size allocator and not run again since | `make measure` (`top large measure_capacity`) |
 | route updates per second on the full small table under full lookup load | at least 500K | 4.46 M (74.7 clocks per update, 4,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile, measured on commit 9a9a26e and not repeated since | `make measure` (`top small measure_update_rate`) |
@@ -307,14 +307,15 @@ the group engine are not laid out.
   random path of at most eight moves, so a /128 can overflow to the ternary
   table while a longer path of moves exists.
 - The large build's 256K IPv4 load (`make measure`, `top large measure_bits`)
-  places every prefix but takes 122.2 bits per prefix against the
-  requirements' 96. Two sizing passes have been made, and bank depths cannot
-  lower a figure that counts memory in use. The figure was measured when the
-  buddy pools rounded every block up to a power of two, and most /24 prefixes
-  of a populated /20 still took a leaf and a result block of their own.
-  Prefix parts now hold up to three prefixes inline and blocks of up to 32
-  units take their exact size, and the large load has not been run again. The small build's 16K load, run again, places every prefix at
-  91.3 bits (`top small measure_bits`).
+  takes 87.7 bits per prefix on this tree, within the requirements' 96, but
+  692 of its 262,144 adds complete with no space while the fullest bank
+  (level 4) is 52 % allocated, so the run fails and is listed in
+  `dv/known_failures.txt`. The refusals come in the last 5 % of the load.
+  Before the inline prefix parts and the exact-size allocator the same load
+  placed every prefix at 122.2 bits. The small build's 16K load places every
+  prefix at 91.3 bits (`top small measure_bits`). The large build's stated
+  load (`top large measure_capacity`) and update-rate load have not been run
+  on this tree, and the bank depths have not been re-sized.
 - Blocks of up to 32 units take their exact size, and a larger request takes
   its whole power-of-two block. With exact sizes for every request, the small
   build's level-2 node bank (pool 1) fragmented at its stated load. The tail
