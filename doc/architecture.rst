@@ -192,13 +192,10 @@ full-length prefix and grows past three prefixes becomes a full node the same
 way, with an array-form prefix part and the full-length prefixes in its child
 bitmap.
 
-A delete never allocates on a node bank. A node whose last prefix is deleted
-keeps its place in its parent's array and gets an empty inline prefix part,
-written in place, and its bit in the parent's child bitmap stays set. A walk
-through it finds nothing and keeps the best match it had. So a node never
-loses a child by a delete, and a delete needs new memory only for a smaller
-result array of five or more entries. Empty nodes stay until an add copies
-their array, which may drop them.
+A delete or prune that leaves a node with no prefix and no child removes the
+node from its parent's array, and an ancestor that empties in turn goes too, so
+the tries hold no empty nodes. A full node that loses its last child drops its
+child array. The Route engine section below gives the rules.
 
 Every word the engine decodes is parity-checked: the walk's nodes, the node
 it changes and the result words whose entries it moves between the two forms.
@@ -366,26 +363,109 @@ add below a leaf                the parent's array is copied as full nodes, and
 new node at the end of a path   a leaf (or a full node in an array of full
                                 nodes) with an inline part of one prefix
 new interior node of a chain    an inline part with no prefix
-delete or prune in an inline    the part is rewritten inline, possibly empty
-part
+delete or prune in an inline    the part is rewritten inline, or the node is
+part                            removed when it is left empty
 delete or prune in an array     three prefixes or fewer left are gathered from
 part                            the result array into an inline part; more are
                                 rebuilt into a new array
 modify of an inline prefix      the part is rewritten inline
 ==============================  ================================================
 
-A delete therefore never takes a node block, and a node or leaf whose last
-prefix goes stays in its parent's array with an empty inline part. A prune
-still drops the children under its prefix by a copy of the node's array and
-leaks their subtrees, and the node stays a full node when it loses its last
-child. A gather checks the parity of every result word it reads. If one is
-bad, the command writes nothing, frees the blocks it took, reports the row and
+A gather checks the parity of every result word it reads. If one is bad, the
+command writes nothing, frees the blocks it took, reports the row and
 completes with status parity, because the inline part would otherwise carry a
 wrong index with good parity.
 
+Removing empty nodes
+~~~~~~~~~~~~~~~~~~~~
+
+A node is empty when it holds no prefix and no child. On the family's last
+level a node has no children, and the full-length prefixes marked in its child
+bitmap count as prefixes. After a delete or prune the plan checks the path from
+the changed node upward. The changed node is removed when it is left empty, and
+each ancestor is removed when it holds no prefix and its only child is the
+removed node below it. The nearest ancestor that is not removed is the keeper.
+It is either a node that keeps a prefix or another child, or the root entry,
+which is never removed.
+
+The keeper's word is the commit word. It is rewritten with the path child's bit
+cleared in its child bitmap and a new child base, and its new child array is a
+copy of the old one without the removed child. The copy is the plan's one
+child-array job, built in free memory like any other. When the removed child
+was the keeper's last child, the keeper is rewritten with a zero child bitmap
+and child base, no array is built and the commit takes no block. The keeper
+keeps its own place and form in its parent's array, so a full node without
+children stays a full node. The commit unlinks the keeper's old child array,
+the one-node child arrays of every removed ancestor below it and the result
+array of the changed node, if it had one, and all of them are freed with the
+commit's mark.
+
+For example, take 10.1.2.0/24 as the only prefix under 10.1.0.0/16, with the
+level-3 node of the /20 (level 3 holds /20 boundaries) a leaf in an array of
+four leaves. Its delete removes the leaf, and its parent at level 2 has no
+prefix and no other child, so the parent goes as well. If the level-1 node
+keeps other children, it is the keeper. Its new level-2 array is the old one
+less one full node, and the old level-2 array and the parent's one-leaf
+level-3 array are freed.
+
+A lookup reads the keeper's word once. With the old word it walks the old path
+and finds the deleted prefix, and with the new one it stops at the keeper with
+the best match it had, which is the longest match without the deleted prefix.
+A walk of the engine's next command that read a removed node read the keeper's
+row first, so it is repeated as for any commit.
+
+The copy needs a child array one node smaller than the old one, which can fail
+on a full node bank. A delete therefore asks for the copy's block with the
+reserve bit, like its result array requests, and when the node pool has no
+block and nothing in limbo, the delete falls back to the old rule: the changed
+node gets an empty prefix part written in place, stays in its parent's array
+and is removed by the next delete or prune that empties a node of the same
+array and finds space. Such a node is reachable and counted as allocated, so
+it is not a leak. A delete never completes with no space because of a node
+bank.
+
+An array of full nodes in which no node has a child any more holds twice the
+memory it needs. When a commit leaves the keeper without children, the engine
+reads the keeper's siblings afterwards. If none of them has a child, it copies
+the keeper's parent's array as leaves (each full node's low half is already
+laid out as a leaf) and commits at the keeper's parent with the leaf flag set.
+This second commit is part of the same command, which completes after its
+drain mark. It allocates with the reserve bit, and when it finds no space it
+is skipped, which changes nothing a lookup sees.
+
+Reclaiming pruned subtrees
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A prune copies its node's child array without the children under its prefix
+and commits as before. After that commit's drain mark has passed, the engine
+walks every detached subtree in its own maintenance slots and frees what it
+reaches. The walk is depth first and keeps one array cursor per level in flops
+(base, child count, leaf flag and position), eleven at most. It reads each node
+of a detached array, frees the node's result array when its prefix part is in
+array form, and descends into its child array. An array is freed once all of
+its words have been read, so no block is handed out again while the walk still
+needs it. The old child array of the pruned node itself is freed last, because
+the detached children are read from it. Every block is freed with a mark that
+has already passed, so it goes straight through limbo.
+
+A detached word with bad parity, or one that holds an allocator free record,
+is not trusted. Nothing it names is freed. The walk goes on below it only to
+count: every block it reaches under a bad word through words with good parity
+is added, in units, to the ``ROUTE_LEAK`` counter and left allocated, and the
+bad word's row is logged as for any engine read. Everything that hangs under
+good words comes back.
+
+The prune completes when its commit's drain mark has passed, as before. The
+reclaim walk then runs in the back end, one read per maintenance slot of each
+bank and one free per allocator acceptance, and the back end takes no new
+command until it is done. The front end may walk the next command meanwhile.
+So a command that follows a prune waits at most the reclaim time of that prune,
+which the interface specification bounds by the number of words in the
+detached subtrees.
+
 The formal build's leaf has no room for an inline entry, so there the engine
-writes array parts only. New nodes then have empty array parts, and a delete
-that empties an array part leaves it empty in place.
+writes array parts only. New nodes then have empty array parts, and a node
+whose array part and children are all gone is removed as above.
 
 Node allocator
 --------------
@@ -489,8 +569,10 @@ delete or prune command with a reserve bit, and such a request may take the
 last block. A delete can still find no space in one sequence on a full
 result memory: a delete that splits the reserve block for a small array, an
 add that then takes one of the split-off pieces, and a delete that needs a
-whole 64-word block. Node pools keep no reserve, because a delete changes nodes in place and
-needs no node block.
+whole 64-word block. Node pools keep no reserve. A delete or prune copies at most
+one child array, one node smaller than the one it frees, and when a node pool
+has no block for it the delete falls back to an empty prefix part written in
+place, as the Route engine section describes.
 
 Group engine
 ------------
