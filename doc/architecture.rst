@@ -400,13 +400,13 @@ the one-node child arrays of every removed ancestor below it and the result
 array of the changed node, if it had one, and all of them are freed with the
 commit's mark.
 
-For example, take 10.1.2.0/24 as the only prefix under 10.1.0.0/16, with the
-level-3 node of the /20 (level 3 holds /20 boundaries) a leaf in an array of
-four leaves. Its delete removes the leaf, and its parent at level 2 has no
-prefix and no other child, so the parent goes as well. If the level-1 node
-keeps other children, it is the keeper. Its new level-2 array is the old one
-less one full node, and the old level-2 array and the parent's one-leaf
-level-3 array are freed.
+For example, take 10.1.2.0/24 as the only prefix under 10.0.0.0/14. It sits
+in the level-4 node of 10.1.0.0/20 (IPv4 levels 1 to 5 start at /2, /8, /14,
+/20 and /26), a leaf that is its parent's only child. Its delete removes the
+leaf, and the parent, the level-3 node of 10.0.0.0/14, has no prefix and no
+other child, so it goes as well. If the level-2 node of 10.0.0.0/8 keeps other
+children, it is the keeper. Its new level-3 array is the old one less one full
+node, and the old level-3 array and the one-leaf level-4 array are freed.
 
 A lookup reads the keeper's word once. With the old word it walks the old path
 and finds the deleted prefix, and with the new one it stops at the keeper with
@@ -418,11 +418,17 @@ The copy needs a child array one node smaller than the old one, which can fail
 on a full node bank. A delete therefore asks for the copy's block with the
 reserve bit, like its result array requests, and when the node pool has no
 block and nothing in limbo, the delete falls back to the old rule: the changed
-node gets an empty prefix part written in place, stays in its parent's array
-and is removed by the next delete or prune that empties a node of the same
-array and finds space. Such a node is reachable and counted as allocated, so
-it is not a leak. A delete never completes with no space because of a node
-bank.
+node gets an empty prefix part written in place and stays in its parent's
+array. The plan never reads siblings, so such a node stays until an add puts a
+prefix in it again. It is reachable and counted as allocated, so it is not a
+leak. A delete never completes with no space because of a node bank.
+
+A prune on a full node bank works the same way when its node is left empty: the
+node's whole word is rewritten in place with an empty prefix part and a zero
+child bitmap and base, which takes no block, and the reclaim walk below frees
+its old child array. A prune whose node keeps a prefix or a child needs a copy
+of its array without the detached children, and when no block is found it
+writes nothing and completes with no space.
 
 An array of full nodes in which no node has a child any more holds twice the
 memory it needs. When a commit leaves the keeper without children, the engine
@@ -431,13 +437,21 @@ the keeper's parent's array as leaves (each full node's low half is already
 laid out as a leaf) and commits at the keeper's parent with the leaf flag set.
 This second commit is part of the same command, which completes after its
 drain mark. It allocates with the reserve bit, and when it finds no space it
-is skipped, which changes nothing a lookup sees.
+is skipped, which changes nothing a lookup sees. It is also skipped when any
+sibling it reads has bad parity, because the copy would change the word's form
+and give a corrupted prefix part good parity. That row is logged and counted,
+but the command completes ok, because its delete has committed. Only a parity
+error found before the first commit gives a command status parity. A walk of
+the next command that reached the old array read the parent's row, so it is
+repeated after the second commit as after the first.
 
 Reclaiming pruned subtrees
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A prune copies its node's child array without the children under its prefix
-and commits as before. After that commit's drain mark has passed, the engine
+and commits as before. Its node's old child array is not freed by the commit,
+unlike every other unlinked block, because the detached children are read from
+it. After that commit's drain mark has passed, the engine
 walks every detached subtree in its own maintenance slots and frees what it
 reaches. The walk is depth first and keeps one array cursor per level in flops
 (base, child count, leaf flag and position), eleven at most. It reads each node
@@ -453,15 +467,19 @@ is not trusted. Nothing it names is freed. The walk goes on below it only to
 count: every block it reaches under a bad word through words with good parity
 is added, in units, to the ``ROUTE_LEAK`` counter and left allocated, and the
 bad word's row is logged as for any engine read. Everything that hangs under
-good words comes back.
+good words comes back. The count is exact when the bad word's pointer fields
+are intact, as when a raw write stored the word with its parity inverted. A
+flip in a child base, child bitmap or leaf flag makes the count walk follow
+the wrong range, which frees nothing and only makes the count wrong, and it
+may read any words that range reaches.
 
 The prune completes when its commit's drain mark has passed, as before. The
 reclaim walk then runs in the back end, one read per maintenance slot of each
 bank and one free per allocator acceptance, and the back end takes no new
 command until it is done. The front end may walk the next command meanwhile.
 So a command that follows a prune waits at most the reclaim time of that prune,
-which the interface specification bounds by the number of words in the
-detached subtrees.
+which the interface specification bounds by the number of words the walk
+reads. Pool usage settles before the route engine completes its next command.
 
 The formal build's leaf has no room for an inline entry, so there the engine
 writes array parts only. New nodes then have empty array parts, and a node
@@ -569,7 +587,10 @@ delete or prune command with a reserve bit, and such a request may take the
 last block. A delete can still find no space in one sequence on a full
 result memory: a delete that splits the reserve block for a small array, an
 add that then takes one of the split-off pieces, and a delete that needs a
-whole 64-word block. Node pools keep no reserve. A delete or prune copies at most
+whole 64-word block. The same holds without the add, when the first delete
+splits the reserve for a small array and the second needs a whole 64-word
+block, so the reserve guarantees only the first delete after adds have filled
+the memory. Node pools keep no reserve. A delete or prune copies at most
 one child array, one node smaller than the one it frees, and when a node pool
 has no block for it the delete falls back to an empty prefix part written in
 place, as the Route engine section describes.

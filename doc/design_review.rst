@@ -469,3 +469,92 @@ bank. The new rule was reviewed the same way.
      - low
      - The specification and the README state that case.
      - none
+
+Review of node removal and prune reclaim
+----------------------------------------
+
+Deletes and prunes were then made to remove emptied nodes, and prunes to free
+what they detach. The new rules were given with the requirements to a reviewer
+who had no part in them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-35
+     - A sibling read for the leaf reconversion has bad parity after the
+       delete's commit. Stopping with status parity reports a committed delete
+       as failed, and converting the word would give its corrupted prefix part
+       good parity.
+     - medium-high
+     - The reconversion is skipped on any bad sibling, the row is logged, and
+       the command completes ok. Only errors before the first commit give
+       status parity.
+     - none yet
+   * - DR-36
+     - A prune on a full node bank had no stated outcome, and the delete's
+       fallback (an empty prefix part in place) would erase prefixes the prune
+       keeps and leave the detached children linked.
+     - medium-high
+     - A prune that empties its node rewrites the whole word with no children
+       in place and reclaims the old array. One that keeps a prefix or a child
+       completes with no space and writes nothing.
+     - none yet
+   * - DR-37
+     - The pruned node's old child array was freed both by the commit and by
+       the reclaim walk, so two later allocations could share its units.
+     - medium-high
+     - The commit does not free that array. The reclaim walk frees it last.
+     - none yet
+   * - DR-38
+     - A route flapping in a large array now copies the array on the delete as
+       well as on the add, and a child flapping under a leaf of a large array
+       converts the array both ways. At 64-node arrays that is about 1,000 to
+       1,500 clocks per update under full lookup load, against the 666 of the
+       update-rate target.
+     - medium
+     - Not changed. Whether the target holds depends on the update mix, which
+       ``top large measure_update_rate`` measures. Lazy removal in large arrays
+       is the fix if it misses.
+     - ``top large measure_update_rate`` (``make measure``)
+   * - DR-39
+     - An empty node left by the node-bank fallback is never removed, because
+       no later command reads its siblings.
+     - medium
+     - Stated: it stays, reachable and counted, until an add fills it. It only
+       arises on a full node bank.
+     - none yet
+   * - DR-40
+     - The count walk under a bad word follows that word's own pointer fields,
+       so a flip there makes the leak count wrong and can read an unrelated
+       range.
+     - medium
+     - Stated: the count is exact when the pointer fields are intact. Nothing
+       is freed under a bad word, so no block is freed twice.
+     - none yet
+   * - DR-41
+     - Two deletes with no add between them defeat the result reserve: the
+       first splits it for a small array, the second needs a whole 64-word
+       block.
+     - low
+     - The stated guarantee is corrected to the first delete after adds fill
+       the memory.
+     - none yet
+   * - DR-42
+     - Pool usage read at a prune's completion still includes the subtree that
+       the reclaim walk has not freed yet.
+     - low
+     - Stated: usage settles before the route engine completes its next
+       command.
+     - none yet
+   * - DR-43
+     - The worked example of a removal put the /20 node on the wrong level and
+       removed a parent that had other children.
+     - low
+     - The example is corrected.
+     - text only
