@@ -19,10 +19,11 @@ module gbl_group_unbalanced
 
   localparam int unsigned OvlIdxWidth = (OverlayGroups > 1) ? $clog2(OverlayGroups) : 1;
   localparam int unsigned UndIdxWidth = (UnderlayGroups > 1) ? $clog2(UnderlayGroups) : 1;
+  localparam int unsigned CountWidth = $clog2(UnderlayGroups + OverlayGroups + 1);
 
   logic [UnderlayGroups-1:0] und_unbalanced_q;
   logic [ OverlayGroups-1:0] ovl_unbalanced_q;
-  logic [              31:0] unbalanced_q;
+  logic [    CountWidth-1:0] unbalanced_q;
   logic                      flag_new;
   logic                      flag_write;
   logic                      flag_level;
@@ -100,6 +101,9 @@ module gbl_group_unbalanced
   end
 
   // Count stage
+  //
+  // The count holds at most one per group, so it is kept only as wide as the
+  // group total, which keeps its carry chain within the clock.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_valid_q <= 1'b0;
@@ -118,6 +122,6 @@ module gbl_group_unbalanced
     end
   end
 
-  assign unbalanced_o = unbalanced_q;
+  assign unbalanced_o = 32'(unbalanced_q);
 
 endmodule
