@@ -478,6 +478,9 @@ module gbl_group_keep_fv
           h_buffer_word :
           assert (u_bucket.u_bucket_port.buf_word_q[head+2'(idx)] ==
               bkt_ram_q[row_t'(base + decided + 32'(idx))]);
+          h_buffer_bad :
+          assert (u_bucket.u_bucket_port.buf_bad_q[head+2'(idx)] ==
+              ^u_bucket.u_bucket_port.buf_word_q[head+2'(idx)]);
         end
       end
     end

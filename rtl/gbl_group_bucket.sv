@@ -215,7 +215,12 @@ module gbl_group_bucket
   logic                        stream_on;
   logic                        buf_pop;
   logic                        head_valid;
+  // The word's own parity bit is left to the bound checker, which checks the
+  // buffer's parity verdict against it
+  /* verilator lint_off UNUSEDSIGNAL */
   logic        [BucketWidth:0] head_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        head_bad;
   logic                        scan_rd_want_q;
   logic                        cancel_q;
   logic                        scan_cancel;
@@ -257,6 +262,7 @@ module gbl_group_bucket
       .rd_busy_o     (bkt_rd_busy),
       .head_valid_o  (head_valid),
       .head_word_o   (head_word),
+      .head_bad_o    (head_bad),
       .bkt_req_o     (bkt_req_o),
       .bkt_gnt_i     (bkt_gnt_i),
       .bkt_rsp_i     (bkt_rsp_i)
@@ -381,7 +387,7 @@ module gbl_group_bucket
   gbl_perr_t   perr_q;
 
   assign old_word = gbl_bucket_t'(head_word[BucketWidth-1:0]);
-  assign old_bad = reads_bucket && ^head_word;
+  assign old_bad = head_bad;
   assign always_write = (mode_q == ModeFill) || (mode_q == ModeSwap);
   always_comb begin
     case (mode_q)

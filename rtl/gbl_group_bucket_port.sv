@@ -35,6 +35,7 @@ module gbl_group_bucket_port
     output logic                                 rd_busy_o,
     output logic                                 head_valid_o,
     output logic         [$bits(gbl_bucket_t):0] head_word_o,
+    output logic                                 head_bad_o,
     output gbl_mnt_req_t                         bkt_req_o,
     input  logic                                 bkt_gnt_i,
     // Read data is matched to our own grants, so rvalid is not needed
@@ -144,6 +145,7 @@ module gbl_group_bucket_port
   logic [BufferIdxWidth-1:0]                buf_head_q;
   logic [BufferIdxWidth-1:0]                buf_tail_q;
   logic [   BufferDepth-1:0][BucketWidth:0] buf_word_q;
+  logic [   BufferDepth-1:0]                buf_bad_q;
   logic                                     buf_push;
   logic                                     stream_rd_want;
 
@@ -161,6 +163,7 @@ module gbl_group_bucket_port
       buf_head_q  <= '0;
       buf_tail_q  <= '0;
       buf_word_q  <= '0;
+      buf_bad_q   <= '0;
     end else if (start_i) begin
       rd_offset_q <= '0;
       in_flight_q <= '0;
@@ -175,6 +178,7 @@ module gbl_group_bucket_port
       buf_count_q <= buf_count_q + CountWidth'(buf_push) - CountWidth'(buf_pop_i);
       if (buf_push) begin
         buf_word_q[buf_tail_q] <= bkt_rsp_i.rdata[BucketWidth:0];
+        buf_bad_q[buf_tail_q]  <= ^bkt_rsp_i.rdata[BucketWidth:0];
         buf_tail_q             <= buf_tail_q + 1'b1;
       end
       if (buf_pop_i) begin
@@ -183,9 +187,12 @@ module gbl_group_bucket_port
     end
   end
 
-  // Fill and swap read nothing and see every bucket without an owner
+  // Fill and swap read nothing and see every bucket without an owner. The
+  // parity of a word is taken as it enters the buffer, because the decision
+  // stage's rewrite compare sits behind it in the same clock.
   assign head_valid_o   = reads_bucket_i ? (buf_count_q != '0) : 1'b1;
   assign head_word_o    = reads_bucket_i ? buf_word_q[buf_head_q] : '0;
+  assign head_bad_o     = reads_bucket_i && buf_bad_q[buf_head_q];
 
   assign wr_pend_o      = bkt_wr_pend_q;
   assign wr_busy_o      = bkt_wr_pend_q || (bkt_req_q.valid && bkt_req_q.we);

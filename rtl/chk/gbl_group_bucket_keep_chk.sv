@@ -2,7 +2,8 @@
 // In a member add, remove or weight pass, a bucket whose word has good parity
 // and a valid primary keeps that primary, unless a remove pass takes out that
 // primary's slot. The formal harness formal/gbl_group_keep_fv.sv proves the
-// same rule against the stored words.
+// same rule against the stored words. The buffer's parity verdict must match
+// the head word it stands for.
 // verilator lint_off UNUSEDSIGNAL
 module gbl_group_bucket_keep_chk
   import gbl_pkg::*;
@@ -16,7 +17,9 @@ module gbl_group_bucket_keep_chk
     input logic        [MemberIdxWidth-1:0] slot_q,
     input logic                             bkt_wr_set,
     input gbl_bucket_t                      bkt_wr_set_word,
-    input logic        [     BucketWidth:0] head_word
+    input logic        [     BucketWidth:0] head_word,
+    input logic                             reads_bucket,
+    input logic                             head_bad
 );
 
   localparam logic [2:0] ModeAdd = 3'd2;
@@ -34,6 +37,11 @@ module gbl_group_bucket_keep_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bkt_wr_set && owner_survives |-> bkt_wr_set_word.primary == old_bucket.primary)
   else $error("member pass moved a bucket whose owner survives");
+
+  // Parity verdict taken as the word entered the buffer
+  a_head_parity :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_bad == (reads_bucket && ^head_word))
+  else $error("buffered parity verdict differs from the head word's parity");
 
 endmodule
 
