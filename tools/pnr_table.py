@@ -110,6 +110,28 @@ def gate_row(gate_dir, test):
     return f"| `gbl_top` netlist, small build, from X | {cells(gate_dir / 'syn'):,} cells | `{test}` passed |"
 
 
+def row_key(line):
+    cells_of_row = [cell.strip() for cell in line.strip("|").split("|")]
+    return tuple(cells_of_row[:2])
+
+
+def merge_rows(old_lines, new_rows):
+    """The README's table with each new row in place of the old row of the
+    same unit and build, and rows it lacked added at the end of the unit
+    table, before the gate-level table."""
+    if len(old_lines) < 2 or not old_lines[0].startswith("| unit |"):
+        raise SystemExit("the README's layout table has no unit header")
+    end = old_lines.index("") if "" in old_lines else len(old_lines)
+    unit_lines = old_lines[:end]
+    for row in new_rows:
+        keys = [row_key(line) for line in unit_lines]
+        if row_key(row) in keys:
+            unit_lines[keys.index(row_key(row))] = row
+        else:
+            unit_lines.append(row)
+    return "\n".join(unit_lines + old_lines[end:])
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("root", type=Path)
@@ -118,6 +140,11 @@ def main():
     parser.add_argument("--gate", type=Path)
     parser.add_argument("--gate-test", default="lookup_one_group")
     parser.add_argument("--readme", type=Path, help="rewrite the table between the markers")
+    parser.add_argument(
+        "--rows-only",
+        action="store_true",
+        help="rewrite only the named units' rows of the README's table, adding any it lacks",
+    )
     args = parser.parse_args()
 
     lines = [
@@ -155,7 +182,9 @@ def main():
             failures.append(f"{args.readme} has no table markers")
         else:
             head, rest = text.split(MARK_BEGIN, 1)
-            _, tail = rest.split(MARK_END, 1)
+            old_table, tail = rest.split(MARK_END, 1)
+            if args.rows_only:
+                table = merge_rows(old_table.strip("\n").split("\n"), lines[2:])
             args.readme.write_text(f"{head}{MARK_BEGIN}\n{table}\n{MARK_END}{tail}")
     for failure in failures:
         print(failure, file=sys.stderr)

@@ -77,14 +77,15 @@ synth:
 PNR_BUILD ?= large
 PNR_UNITS ?= gbl_port_arbiter gbl_admit gbl_key_hash gbl_nexthop:small gbl_cmd_dispatch gbl_regs \
              gbl_ecmp_select:small gbl_scrubber gbl_mem_init gbl_long_prefix_engine \
-             gbl_ternary_table gbl_host_table:small gbl_result_merge:small
+             gbl_ternary_table gbl_host_table:small gbl_result_merge:small \
+             gbl_group_engine:small gbl_trie_walk:formal
 PNR_CORES ?= 2
 PNR_JOBS  ?= 1
 PNR_GATE_TEST ?= lookup_one_group
 PNR_GATE_DIR = build/pnr/gate
 ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v))
 
-.PHONY: pnr pnr-units pnr-gate
+.PHONY: pnr pnr-units pnr-gate pnr-rows
 
 pnr:
 	@status=0; \
@@ -94,6 +95,15 @@ pnr:
 	  --gate $(PNR_GATE_DIR) --gate-test $(PNR_GATE_TEST) --readme README.md \
 	  > build/pnr/table.md || status=1; \
 	cat build/pnr/table.md; exit $$status
+
+# Only the units named in PNR_UNITS, whose rows replace or join theirs in the
+# README's table; the other rows and the gate-level run are left as they are
+pnr-rows:
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-units || status=1; \
+	python3 tools/pnr_table.py build/pnr $(PNR_UNITS) --build $(PNR_BUILD) --readme README.md \
+	  --rows-only > build/pnr/rows.md || status=1; \
+	cat build/pnr/rows.md; exit $$status
 
 # PNR_JOBS units at a time, each on PNR_CORES threads
 pnr-units:
