@@ -26,9 +26,9 @@ export HOLD_SLACK_MARGIN = 25
 
 # Core utilization in percent. Units whose maintenance buses give them many
 # more pins than cells get a die as large as their pins need, and the key unit
-# one tall enough for its RAM macro. The trie walk's figure is for the formal
-# build's sizes, where its node banks are flops and its 13,294 port bits set
-# the die.
+# one tall enough for its RAM macro. The trie walk's and the route unit's
+# figures are for the formal build's sizes, where every memory is flops and
+# the 13,294 and 4,694 port bits set the die.
 CORE_UTILIZATION_gbl_port_arbiter = 4
 CORE_UTILIZATION_gbl_cmd_dispatch = 0.75
 CORE_UTILIZATION_gbl_scrubber = 1
@@ -37,4 +37,5 @@ CORE_UTILIZATION_gbl_regs = 30
 CORE_UTILIZATION_gbl_key_hash = 25
 CORE_UTILIZATION_gbl_long_prefix_engine = 30
 CORE_UTILIZATION_gbl_trie_walk = 3
+CORE_UTILIZATION_gbl_route_unit = 15
 export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(DESIGN_NAME)),40)
