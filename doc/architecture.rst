@@ -609,7 +609,9 @@ A member add or weight change ends its bucket pass as soon as no member is
 below quota, because no later bucket can change. A bucket word with bad parity
 that a member pass reads is rebuilt as if it had no owner, reported, and makes
 the command complete with status parity once its pass has finished, so the
-member change is never left half done.
+member change is never left half done. The pass's read buffer takes each
+word's parity as the word arrives, so the decision clock starts from a ready
+verdict.
 
 Bucket and member regions of valid groups are recorded so that a create or a
 swap that overlaps another group is refused.
