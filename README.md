@@ -111,6 +111,7 @@ names.
 | `make synth-units`, `make synth` | synthesis and timing at the slow corner, per unit and whole |
 | `make test-sim2` | five top-level tests in the second simulator (outside CI) |
 | `make pnr` | synthesis, layout and equivalence of unit tops on ASAP7, and a gate-level run of the small top (outside CI, see Layout) |
+| `make pnr-rows` | the same for the unit tops named in `PNR_UNITS` alone, rewriting only their rows of the layout table (outside CI) |
 
 The vendor tools behind `elab`, `synth`, `test-sim2` and `pnr` are named only
 in `tools/`, whose README gives their versions and the step each one runs.
@@ -160,9 +161,9 @@ share wait of 95 clocks, a next-hop write's completion and a moved bucket.
 | failover after a liveness fall | within 16 clocks | 3 to 4 clocks (4 in the last CI run) | `make test` (`top small lookup_failover`) |
 | route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 101 to 104 clocks per update, inline writing on | `make test` (`route_engine small rate`, `route_engine large rate`) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
-| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +12 ps by the layout estimate, +59 ps by ideal-clock timing (512,722 cells, no failing path); the worst path runs from a route node copier's request into the allocator's tail-piece base | `make synth` |
+| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +35 ps by the layout estimate, but -152 ps by ideal-clock timing (513,465 cells, five failing endpoints, -412 ps in all), every failing path ending at a tail-piece base of the allocator's slots, the worst in the level-10 node pool | `make synth` |
 | worst setup slack of each unit alone, large build, slow corner | at least 0 at 3.0 ns | see the table below | `make synth-units` |
-| unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | 12 of 13 unit tops meet every figure; the host table misses hold by 23 ps (see Layout and the known issues) | `make pnr` |
+| unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | 15 of 16 unit tops meet every figure, the group engine at the small build's sizes and the trie walk and route unit at the formal build's, these three on this tree and the others on earlier versions of it; the host table misses hold by 23 ps (see Layout and the known issues) | `make pnr`, the group engine, trie walk and route unit rows by `make pnr-rows` |
 | small build's synthesized top in one top-level test, from unknown register values | passes, control outputs known | `top small lookup_one_group` passes, control outputs known in every clock out of reset | `make pnr` |
 | member remove in a 4,096-bucket group of 512 members under full lookup load | within the specification's bound (427,008 clocks) | 136,385 clocks | `make test-long` (`top large group_remove_bound`) |
 | initialization after reset | none set | 2,089 clocks (large), 2,083 (small) | `make test` (every top-level log) |
@@ -180,14 +181,14 @@ Each unit top is synthesized alone at the slow corner with the clock of
 3.0 ns, and every port takes a fifth of the period for the neighbouring
 unit's register and the wire (`syn/gbl.sdc`). The first slack is the
 synthesis tool's estimate of the layout and the second is ideal-clock timing
-of the netlist. Figures from `make synth-units`, large build, taken before the inline prefix parts and the exact-size allocator landed, except the trie walk, the route unit and the group engine, taken after.
+of the netlist. Figures from `make synth-units`, large build, on this tree.
 
 | unit | cells | estimate ps | ideal clock ps | worst path |
 | --- | ---: | ---: | ---: | --- |
 | `gbl_admit` | 32,727 | +348 | +770 | result store read pointer to result data |
 | `gbl_key_hash` | 8,372 | +323 | +992 | lookup valid input to seed port grant output |
-| `gbl_trie_walk` | 70,353 | +584 | +647 | a level's compute clock, after the inline prefix parts (before them: 67,914 cells, +31 and -153 on the last level into the walk result) |
-| `gbl_result_merge` | 5,587 | +618 | +784 | walk valid input to result port grant output |
+| `gbl_trie_walk` | 70,353 | +584 | +647 | a level's compute clock |
+| `gbl_result_merge` | 5,591 | +527 | +641 | walk valid input to the result RAM's write data |
 | `gbl_ecmp_select` | 8,612 | +934 | +1,038 | group word to the context register |
 | `gbl_nexthop` | 4,131 | +1,076 | +1,049 | context valid input to the RAM row select |
 | `gbl_cmd_dispatch` | 28,533 | +503 | +996 | slot word to the raw request output |
@@ -196,8 +197,16 @@ of the netlist. Figures from `make synth-units`, large build, taken before the i
 | `gbl_mem_init` | 8,110 | +1,939 | +1,899 | grant input to a row counter |
 | `gbl_port_arbiter` | 896 | +1,057 | +1,016 | lookup request input to the RAM write enable |
 | `gbl_long_prefix` | 79,126 | +284 | +760 | engine's way word to its write data |
-| `gbl_route_unit` | 223,249 | +178 | +286 | a node pool's operation order to its port check, after the leak counter and the prune decode were pipelined (before them: 222,458 cells, +92 and +95, with the leak counter at +167 by ideal-clock timing) |
-| `gbl_group_engine` | 55,090 | +174 | +140 | the unbalanced walk's step to its group count, after the dividers' subtract was narrowed (before it: 56,205 cells, +147 and +110 on the quota divider's remainder) |
+| `gbl_route_unit` | 222,335 | +26 | +54 | an allocator pool's next-block register to the unit's maintenance request output |
+| `gbl_group_engine` | 55,952 | +163 | +317 | the job's level to the below-quota bits of the bucket unit's quota map |
+
+The group engine's paths within 150 ps have been pipelined. The unbalanced
+count is only as wide as the number of groups, which took its carry chain,
+at +140 ps by ideal-clock timing, off the list of worst paths. The next run of the same
+engine then showed the bucket pass's rewrite decision at +75 ps, from the
+buffered word's parity through the rewrite compare into the write request, so
+the buffer now takes each word's parity as it arrives. The route unit's worst
+path lies in the allocator, which these changes leave as it was.
 
 ## Layout
 
@@ -234,8 +243,19 @@ host table and the result merge) use the small build's sizes. The long-prefix
 unit, 79,126 cells whole, is laid out as its engine, its ternary table and its
 host table. A unit whose maintenance buses give it far more pins than cells
 gets a die as large as its pins need, so the dispatcher's 26,827 pins take a
-die of about 0.4 mm² for 3,300 µm² of cells. The trie walk, the route unit and
-the group engine are not laid out.
+die of about 0.4 mm² for 3,300 µm² of cells.
+
+Units past 40,000 cells are laid out at reduced sizes. The group engine,
+55,952 cells at the large build's sizes, is laid out at the small build's,
+23,646 cells with 20 RAM macros. The trie walk and the route unit stay past
+40,000 cells even at the small build's sizes (50,986 cells with 100 RAM
+macros, and 204,822 cells), so they are laid out at the formal build's. There
+the walk has eight levels of stride 2 whose node banks, 8 to 32 rows each,
+are flops (29,640 cells), and the route unit has 39,853 cells and no RAM.
+These two layouts show how the units' pipelines, ports and control fare in
+layout, but not the logic depth of a stride-6 level or the walk's RAM macros.
+`make pnr-rows` with `PNR_UNITS` set lays out only the named units and
+rewrites only their rows below.
 
 <!-- pnr results begin -->
 | unit | build | synthesized cells | setup WC ps | hold WC ps | setup BC ps | hold BC ps | router DRC | opens | antennas | slew / load limits | equivalence |
@@ -253,6 +273,9 @@ the group engine are not laid out.
 | `gbl_ternary_table` | large | 38,891 | 1169 | 57 | 1448 | 30 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_host_table` | small | 15,604 | 325 | -23 | 894 | -14 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_result_merge` | small | 3,002 | 908 | 60 | 1300 | 27 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_group_engine` | small | 23,646 | 664 | 65 | 1158 | 28 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_trie_walk` | formal | 29,640 | 295 | 44 | 996 | 19 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_route_unit` | formal | 39,853 | 1233 | 33 | 1742 | 20 | 0 | 0 | 0 | 0 / 0 | equivalent |
 
 | gate-level run | size | test |
 | --- | ---: | --- |
@@ -338,21 +361,27 @@ the group engine are not laid out.
   pools of any size yet.
 - The large build's update-rate load (`top large measure_update_rate`) has not
   been run.
-- The whole top meets 3.0 ns at the slow corner with 12 ps to spare by the
-  layout estimate and 59 ps by ideal-clock timing (`make synth`, 512,722
-  cells, on the tree with the inline prefix parts, the exact-size allocator
-  and the margin changes below), short of the 150 ps margin. Its worst path
-  now runs from a route node copier's request register into the allocator's
-  tail-piece base of the level-2 pool, a path that the exact-size allocator
-  brought in. Two rounds of pipelining have been made: the executor, key unit
+- The whole top misses 3.0 ns at the slow corner by ideal-clock timing, by
+  152 ps, while the layout estimate has it met with 35 ps to spare (`make
+  synth`, 513,465 cells, on this tree), far short of the 150 ps margin. Five
+  endpoints fail, all tail-piece bases of the allocator's slots, the worst in
+  the level-10 node pool and reached from that pool's request register, paths
+  that the exact-size allocator brought in. An earlier run, on a tree before
+  the allocator took whole power-of-two blocks for large requests, met with
+  12 ps by the estimate and 59 ps by ideal-clock timing on the same kind of
+  path. Two rounds of pipelining have been made: the executor, key unit
   and down bits, then the route engine's leak counter (a clock after the
   commit grant), the prune's decode (registered in the walk) and the group
   dividers (a remainder as wide as the denominator). Per-unit runs no longer
-  list those paths (`make synth-units`), but the group engine's
-  unbalanced-group count still comes within 140 ps by ideal-clock timing.
-  Synthesis draws the netlist anew on any change of the text, and runs on
-  intermediate versions of this tree moved paths with unchanged logic by up
-  to about 100 ps.
+  list those paths (`make synth-units`). The group engine's unbalanced-group
+  count and its bucket pass's rewrite decision have since been pipelined too,
+  and its worst path is now +163 ps by the layout estimate and +317 ps by
+  ideal-clock timing. The route unit alone now meets 3.0 ns by only 26 ps by
+  the layout estimate and 54 ps by ideal-clock timing, on an allocator pool's
+  next-block register into its maintenance request output. Synthesis draws
+  the netlist anew on any change of the text, and runs on intermediate
+  versions of this tree moved paths with unchanged logic by up to about
+  100 ps.
 - The small build's whole top, synthesized for the gate-level run of
   `make pnr`, meets 3.0 ns with 2 ps to spare by the layout estimate and
   62 ps by ideal-clock timing, on the route engine's walk into its plan and on
@@ -411,9 +440,20 @@ the group engine are not laid out.
   walk is used after a row it read was rewritten.
 - Verilator records no hit for a branch of the form `if (...) return ...;`,
   so seven such lines are left out of the coverage figures with that reason.
-- The trie walk, the route unit and the group engine have not been laid
-  out. Neither has the whole top, nor any unit at the large
-  build's sizes where it holds many RAM macros.
+- The trie walk and the route unit are laid out only at the formal build's
+  sizes and the group engine only at the small build's (see Layout). The
+  whole top has not been laid out, nor any unit at the large build's sizes
+  where it holds many RAM macros.
+- The small build's trie walk (50,986 cells, 100 RAM macros), past the
+  40,000-cell guide, was laid out once outside `make pnr` at 40 % core
+  utilization to see how the stride-6 levels and their macros fare, and
+  missed by far. After the clock tree and repair, setup at WC was -1,052 ps,
+  from the lookup's VRF input to the write data of a level-0 macro. Over its
+  die of 0.86 mm² the clock tree reaches the registers after about 1.0 ns,
+  while the port delays' virtual clock spans 543 ps to 987 ps of that, and
+  hold repair at 3,866 endpoints took back setup slack. The run was stopped
+  before routing. As in the large next-hop table below, the path runs from a
+  port to a macro pin in one clock across a die of this size.
 - The large build's next-hop table, 64 RAM macros, was laid out alone once
   and missed by far: after the clock tree and repair, setup at WC was
   -4,893 ps and hold -758 ps, because the address and the read select reach
