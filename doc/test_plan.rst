@@ -318,7 +318,8 @@ within a bound                           top group_remove_bound
 a member add, remove or weight pass      ``gbl_group_keep`` keep on the bucket unit,
 keeps every surviving owner              unbounded (bmc, depth 16, by hand);
                                          gbl_group_bucket_keep_chk a_owner_kept,
-                                         gbl_group_bucket_chk a_remove_keeps
+                                         a_head_parity; gbl_group_bucket_chk
+                                         a_remove_keeps
 aging moves only idle buckets with no    ``gbl_group_keep`` aging on the bucket
 hit up to the write                      unit, unbounded (scan, depth 20, by hand);
                                          gbl_group_bucket_chk a_scan_move_idle,
