@@ -80,6 +80,7 @@ package gbl_route_pkg;
     logic                                    modify;
     logic                                    prune;
     logic                                    reserve;
+    logic                                    remove;
     gbl_fwd_t                                fwd;
     logic [LevelWidth-1:0]                   target;
     logic [LevelWidth-1:0]                   last;

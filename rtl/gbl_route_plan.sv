@@ -2,10 +2,12 @@
 //
 // We turn a walk into at most one result-array rebuild, one child-array
 // rebuild and a chain of new single nodes, with the word whose rewrite commits
-// the change and the blocks that the commit unlinks. A delete changes only the
-// prefix part of its node, in place, so it never needs a node block. The plan
-// is loaded as the walk is taken, counted on the next clock and its block
-// sizes on the one after, and then holds still until the next load.
+// the change and the blocks that the commit unlinks. A delete or prune that
+// empties its node removes it, with every ancestor left bare, by a copy of the
+// keeper's child array; when the back end finds no node block for that copy
+// it asks for the fallback, which empties the node in place. The plan is
+// loaded as the walk is taken, counted on the next clock and its block sizes
+// on the one after, and then holds still until the next load or fallback.
 module gbl_route_plan
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -17,6 +19,7 @@ module gbl_route_plan
     input  logic                                             load_i,
     input  logic                                             count_i,
     input  logic                                             order_i,
+    input  logic                                             fallback_i,
     input  logic             [              7:0]             walk_op_i,
     input  gbl_status_e                                      walk_status_i,
     input  gbl_fwd_t                                         walk_fwd_i,
@@ -44,6 +47,7 @@ module gbl_route_plan
   logic                                               modify_q;
   logic                                               prune_q;
   logic                                               reserve_q;
+  logic                                               remove_q;
   gbl_fwd_t                                           fwd_q;
   logic             [     LevelWidth-1:0]             target_q;
   logic             [     LevelWidth-1:0]             last_q;
@@ -96,6 +100,11 @@ module gbl_route_plan
   logic             [ ResultPtrWidth-1:0]             mod_base_q;
   logic             [      MatchBits-1:0]             mod_below_q;
 
+  // Place of the emptied node, for the fallback
+  logic                                               empty_leaf_q;
+  logic             [   MntAddrWidth-1:0]             empty_row_q;
+  logic                                               empty_half_q;
+
   // Counted plan
   logic             [EntryCountWidth-1:0]             rj_new_count_q;
   logic             [ChildCountWidth-1:0]             cj_new_count_q;
@@ -133,6 +142,17 @@ module gbl_route_plan
   gbl_leaf_inline_t                                   inline_modified;
   gbl_route_path_t  [     LevelTable-1:0]             path_table;
   chunk_t           [     LevelTable-1:0]             chunk_table;
+
+  // Node removal
+  logic             [         Levels-1:0]             bare;
+  logic             [     LevelWidth-1:0]             keeper;
+  gbl_route_path_t                                    path_k;
+  logic             [      ChildBits-1:0]             keeper_kept;
+  logic             [         Levels-1:0]             removed_arrays;
+  logic             [         Levels-1:0]             remove_free;
+  logic                                               end_empty;
+  logic                                               remove_node;
+  gbl_node_t                                          empty_word;
 
   // Inline leaf edits: entries stay in ascending position and unused ones zero
   function automatic gbl_leaf_inline_t inline_insert(
@@ -206,7 +226,7 @@ module gbl_route_plan
   assign entries_x = path_x.entries;
   assign added_t = entries_t | pos_bit;
   assign found_t = walk_depth_i == walk_target_i;
-  assign unused_path = ^{path_t, path_x, path_d, path_parent};
+  assign unused_path = ^{path_t, path_x, path_d, path_parent, path_k};
 
   always_comb begin
     pos_bit = '0;
@@ -242,6 +262,45 @@ module gbl_route_plan
     kept_children = path_x.word.child_bitmap & ~remove_children;
   end
 
+  // The node at the walk's end is empty once it keeps no prefix and no child.
+  // On the last level its child bitmap holds full-length prefixes, which are
+  // among its entries. An ancestor is bare when it holds no prefix and only
+  // the child on the path, and the keeper is the nearest ancestor that is not
+  // bare, or the root entry.
+  assign end_empty = kept_entries == '0 && (walk_end_i == walk_last_i || kept_children == '0);
+  assign remove_node = walk_status_i == StOk && (op_delete || op_prune)
+      && walk_depth_i == walk_end_i && (remove_entries != '0 || remove_children != '0)
+      && end_empty && walk_end_i != '0;
+
+  always_comb begin
+    for (int unsigned level = 0; level < Levels; level++) begin
+      bare[level] = path_table[level].entry_count == '0
+          && path_table[level].child_count == ChildCountWidth'(1);
+    end
+    keeper = '0;
+    for (int unsigned level = 1; level < Levels; level++) begin
+      if (LevelWidth'(level) < walk_end_i && !bare[level]) keeper = LevelWidth'(level);
+    end
+    for (int unsigned level = 0; level < Levels; level++) begin
+      removed_arrays[level] = LevelWidth'(level) >= keeper && LevelWidth'(level) < walk_end_i;
+    end
+  end
+
+  // The keeper's old array, the one-node arrays of removed ancestors, and
+  // the node's own array when a prune detached its children
+  assign remove_free = removed_arrays | ((remove_children != '0) ? Levels'(1) << walk_end_i : '0);
+
+  assign path_k = path_table[keeper];
+  assign keeper_kept = path_k.word.child_bitmap & ~(ChildBits'(1) << chunk_table[keeper]);
+
+  // Word of a node emptied in place: an empty prefix part and no children
+  always_comb begin
+    empty_word = '0;
+    if (InlineWrite) begin
+      {empty_word.internal_bitmap, empty_word.result_base} = gbl_route_empty_part();
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Plan
   // ---------------------------------------------------------------------------
@@ -252,6 +311,7 @@ module gbl_route_plan
       modify_q        <= op_modify;
       prune_q         <= op_prune;
       reserve_q       <= op_delete || op_prune;
+      remove_q        <= 1'b0;
       fwd_q           <= walk_fwd_i;
       target_q        <= walk_target_i;
       last_q          <= walk_last_i;
@@ -428,6 +488,26 @@ module gbl_route_plan
           commit_cj_q   <= 1'b1;
           free_child_q  <= Levels'(1) << walk_end_i;
         end
+        if (remove_node) begin
+          // The emptied node and its bare ancestors leave the keeper's array,
+          // which is copied without them. The keeper's word commits, and the
+          // node's own result array and detached children go as planned above.
+          remove_q        <= 1'b1;
+          rj_valid_q      <= 1'b0;
+          gather_q        <= 1'b0;
+          commit_rj_q     <= 1'b0;
+          commit_inline_q <= 1'b0;
+          cj_valid_q      <= 1'b1;
+          cj_level_q      <= keeper;
+          cj_old_bits_q   <= path_k.word.child_bitmap;
+          cj_new_bits_q   <= keeper_kept;
+          cj_old_base_q   <= path_k.word.child_base;
+          cj_old_leaf_q   <= path_k.word.child_leaf;
+          cj_new_leaf_q   <= path_k.word.child_leaf;
+          commit_level_q  <= keeper;
+          commit_cj_q     <= 1'b1;
+          free_child_q    <= remove_free;
+        end
       end
 
       if (walk_status_i == StOk && op_modify && !(found_t && (entries_t & pos_bit) != '0)) begin
@@ -437,6 +517,16 @@ module gbl_route_plan
         modify_q        <= 1'b0;
         commit_inline_q <= 1'b1;
         inline_word_q   <= inline_modified;
+      end
+    end else if (fallback_i) begin
+      // No node block for the copy: the node stays in its parent's array,
+      // emptied in place, and only the arrays it unlinks itself are freed
+      remove_q       <= 1'b0;
+      cj_valid_q     <= 1'b0;
+      commit_cj_q    <= 1'b0;
+      commit_level_q <= rj_level_q;
+      for (int unsigned level = 0; level < Levels; level++) begin
+        if (LevelWidth'(level) < rj_level_q) free_child_q[level] <= 1'b0;
       end
     end
   end
@@ -448,6 +538,14 @@ module gbl_route_plan
       commit_leaf_q <= path_table[commit_level_q].leaf;
       commit_row_q  <= path_table[commit_level_q].row;
       commit_half_q <= path_table[commit_level_q].half;
+      empty_leaf_q  <= path_table[rj_level_q].leaf;
+      empty_row_q   <= path_table[rj_level_q].row;
+      empty_half_q  <= path_table[rj_level_q].half;
+    end else if (fallback_i) begin
+      commit_word_q <= empty_word;
+      commit_leaf_q <= empty_leaf_q;
+      commit_row_q  <= empty_row_q;
+      commit_half_q <= empty_half_q;
     end
   end
 
@@ -486,6 +584,7 @@ module gbl_route_plan
   assign plan_o.modify = modify_q;
   assign plan_o.prune = prune_q;
   assign plan_o.reserve = reserve_q;
+  assign plan_o.remove = remove_q;
   assign plan_o.fwd = fwd_q;
   assign plan_o.target = target_q;
   assign plan_o.last = last_q;
