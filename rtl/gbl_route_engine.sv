@@ -73,6 +73,7 @@ module gbl_route_engine
   logic                                                    plan_load;
   logic                                                    plan_count;
   logic                                                    plan_order;
+  logic                                                    plan_fallback;
   gbl_route_plan_t                                         plan;
 
   logic                                                    commit_valid;
@@ -135,6 +136,7 @@ module gbl_route_engine
       .load_i          (plan_load),
       .count_i         (plan_count),
       .order_i         (plan_order),
+      .fallback_i      (plan_fallback),
       .walk_op_i       (walk_op),
       .walk_status_i   (walk_status),
       .walk_fwd_i      (walk_fwd),
@@ -160,6 +162,7 @@ module gbl_route_engine
       .plan_load_o       (plan_load),
       .plan_count_o      (plan_count),
       .plan_order_o      (plan_order),
+      .plan_fallback_o   (plan_fallback),
       .plan_i            (plan),
       .commit_valid_o    (commit_valid),
       .commit_level_o    (commit_level),

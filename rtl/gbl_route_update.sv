@@ -6,8 +6,10 @@
 // write of an existing word (or the result word of a modify) makes the change
 // visible, and the blocks it unlinked are freed with that write's mark. A
 // command that fails before its commit frees what it took, and so does one
-// whose gather into an inline prefix part read a bad result word. The walk is
-// let go as the plan is counted, so that the next command walks meanwhile.
+// whose gather into an inline prefix part read a bad result word. A node
+// removal that finds no node block for its copy is planned again as the empty
+// node written in place. The walk is let go as the plan is counted, so that
+// the next command walks meanwhile.
 module gbl_route_update
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -20,6 +22,7 @@ module gbl_route_update
     output logic                                        plan_load_o,
     output logic                                        plan_count_o,
     output logic                                        plan_order_o,
+    output logic                                        plan_fallback_o,
     input  gbl_route_plan_t                             plan_i,
     output logic                                        commit_valid_o,
     output logic                  [     LevelWidth-1:0] commit_level_o,
@@ -86,6 +89,7 @@ module gbl_route_update
   logic                                 settle_q;
   logic                                 jobs_done;
   logic                                 gather_bad;
+  logic                                 alloc_end;
 
   gbl_status_e                          status_q;
   logic           [      FreeCount-1:0] free_mask_q;
@@ -136,11 +140,16 @@ module gbl_route_update
   assign plan_count_o = state_q == UpdPlan;
   assign plan_order_o = state_q == UpdCount;
 
+  // A removal asks for one block, its copy's. When the pool has none, the
+  // plan falls back and is counted again, so a delete never fails on a node
+  // bank.
+  assign alloc_end = state_q == UpdAlloc && alloc_need_q == '0 && order_count_q == '0;
+  assign plan_fallback_o = alloc_end && alloc_fail_q && plan_i.remove;
+
   always_ff @(posedge clk_i) begin
     if (state_q == UpdCount) begin
       status_q <= plan_i.status;
-    end else if (state_q == UpdAlloc && alloc_need_q == '0 && order_count_q == '0
-                 && alloc_fail_q) begin
+    end else if (alloc_end && alloc_fail_q && !plan_i.remove) begin
       // Status of a command that fails late
       status_q <= StNoSpace;
     end else if (state_q == UpdCommitRun && jobs_done && plan_i.modify && result_bad_i) begin
@@ -431,9 +440,8 @@ module gbl_route_update
           else state_q <= UpdAlloc;
         end
         UpdAlloc: begin
-          if (alloc_need_q == '0 && order_count_q == '0) begin
-            state_q <= alloc_fail_q ? UpdFreeNow : UpdBuild;
-          end
+          if (plan_fallback_o) state_q <= UpdCount;
+          else if (alloc_end) state_q <= alloc_fail_q ? UpdFreeNow : UpdBuild;
         end
         UpdFreeNow: begin
           if (alloc_ok_q == '0) state_q <= UpdCpl;
