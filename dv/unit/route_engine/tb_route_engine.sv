@@ -272,6 +272,7 @@ module tb_route_engine;
   int unsigned free_now_count = 0;
   int unsigned refusals = 0;
   int unsigned refusal_cycle = 0;
+  int unsigned node_refusals = 0;
 
   function automatic int unsigned pool_top_order(int unsigned pool);
     int unsigned order;
@@ -459,6 +460,7 @@ module tb_route_engine;
         end else if (!limbo_has(pool)) begin
           refusals++;
           refusal_cycle = cycle;
+          if (pool != PoolResult) node_refusals++;
           $display("ALLOC cycle %0d: pool %0d units %0d refused, %0d units free", cycle, pool,
                    unit_count, free_units[pool]);
           alloc_done     <= 1'b1;
@@ -951,6 +953,31 @@ module tb_route_engine;
     end
   endfunction
 
+  // Units of each pool held by live blocks, leaked subtrees left out
+  typedef int unsigned pool_units_t[PoolCount];
+
+  function automatic pool_units_t usage();
+    pool_units_t units;
+    for (int pool = 0; pool < PoolCount; pool++) begin
+      units[pool] = 0;
+      foreach (allocated[pool][base]) begin
+        if (!leaked[pool].exists(base)) units[pool] += held_units(allocated[pool][base]);
+      end
+    end
+    return units;
+  endfunction
+
+  function automatic void expect_usage(pool_units_t prior, string what);
+    pool_units_t now;
+    now = usage();
+    for (int pool = 0; pool < PoolCount; pool++) begin
+      if (now[pool] != prior[pool]) begin
+        $fatal(1, "%s: pool %0d holds %0d units, %0d before the adds", what, pool, now[pool],
+               prior[pool]);
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Commands
   // ---------------------------------------------------------------------------
@@ -971,6 +998,7 @@ module tb_route_engine;
 
   cmd_t        pending              [$];
   int unsigned completions = 0;
+  int unsigned fallbacks = 0;
   int unsigned cmd_cycles_total = 0;
   int unsigned leak_expect = 0;
   int unsigned cpl_percent = 100;
@@ -1014,8 +1042,9 @@ module tb_route_engine;
             doomed.push_back(other);
           end
         end
-        // Nodes left empty by deletes are detached like any other, so a prune
-        // that finds no route but detaches a child completes ok
+        // A node that a delete emptied in place, for want of a node block, is
+        // detached like any other, so a prune that finds no route but detaches
+        // a child completes ok
         if (doomed.size() == 0 && c.leak == 0) return StNotFound;
         foreach (doomed[idx]) ref_set(doomed[idx], 1'b0, '0);
       end
@@ -1200,6 +1229,7 @@ module tb_route_engine;
   end
 
   int unsigned refusals_seen = 0;
+  int unsigned node_refusals_seen = 0;
 
   // Takes back the reference changes of the last command issued
   function automatic void ref_undo(int unsigned seq);
@@ -1247,11 +1277,16 @@ module tb_route_engine;
       last_status = cpl.status;
       last_mark_valid = cpl.mark_valid;
       // A command whose allocation the allocator refused must fail with no
-      // space and change nothing, so the reference forgets it, unless it was
-      // planned again without turning an array into leaves
+      // space and change nothing, so the reference forgets it. A delete or
+      // prune refused a node block empties its node in place instead.
       if (refusals != refusals_seen) begin
+        bit fallback;
+        fallback = (c.op == OpRouteDelete || c.op == OpRoutePrune)
+            && refusals - refusals_seen == node_refusals - node_refusals_seen;
         refusals_seen = refusals;
-        if (c.expect_status == StOk) begin
+        node_refusals_seen = node_refusals;
+        if (fallback) fallbacks++;
+        if (c.expect_status == StOk && !fallback) begin
           if (pending.size() != 0) begin
             $fatal(1, "cycle %0d: command %0d ran out of space with later commands issued", cycle,
                    c.seq);
@@ -1877,35 +1912,18 @@ module tb_route_engine;
     end
   endtask
 
-  // Deletes rewrite the prefix part of their node in place and never take a
-  // node block: a leaf or node whose last prefix goes stays in its parent's
-  // array with an empty inline part, an array part left with three prefixes or
-  // fewer becomes inline, and a last-level node whose full-length prefix goes
-  // keeps its place. A prune still detaches children. A delete whose gather
-  // reads a bad result word changes nothing.
+  // A delete that leaves its node a prefix or a child rewrites the node's
+  // prefix part in place and takes no node block: an array part left with
+  // three prefixes or fewer becomes inline, and a last-level node whose
+  // full-length prefix goes keeps its place. A prune that leaves its node a
+  // prefix keeps it a full node. A delete whose gather reads a bad result word
+  // changes nothing.
   task automatic test_delete_in_place();
     for (int family = 0; family < 2; family++) begin
       int unsigned last;
       int unsigned node_allocs_before;
       addr_t       addr;
       last = family_levels(family) - 1;
-      node_allocs_before = node_allocs;
-
-      // A lone child of an ancestor that keeps a prefix
-      addr = random_addr();
-      run(OpRouteAdd, 12, family, length_at(family, last - 1, Stride - 2), addr, random_fwd());
-      run(OpRouteAdd, 12, family, length_at(family, last, Stride - 2), addr, random_fwd());
-      node_allocs_before = node_allocs;
-      run(OpRouteDelete, 12, family, length_at(family, last, Stride - 2), addr);
-      expect_form(12, family, addr, last - 1, 1'b0, "ancestor after its child's last prefix");
-      expect_form(12, family, addr, last, 1'b1, "leaf after its last prefix");
-      expect_inline(12, family, addr, last, InlineSlots > 0, "leaf after its last prefix");
-      run(OpRouteAdd, 12, family, length_at(family, last, Stride - 3), addr, random_fwd());
-      expect_inline(12, family, addr, last, InlineSlots > 0, "emptied leaf taking a prefix");
-      if (node_allocs != node_allocs_before) begin
-        $fatal(1, "a delete or an add into an emptied leaf took a node block");
-      end
-      chk_structure();
 
       // Five prefixes in a node with a child, deleted one by one
       addr = random_addr();
@@ -2005,24 +2023,28 @@ module tb_route_engine;
     end
   endtask
 
-  // A lone deep route and a shorter one, deleted: the path stays with empty
-  // prefix parts until a prune of /0 detaches it
+  // A lone deep route and a shorter one, deleted: the first delete removes the
+  // path below the shorter route's node, the second the rest of it, and the
+  // root entry is left with no child. A prune of /0 then finds nothing.
   task automatic test_collapse();
     for (int family = 0; family < 2; family++) begin
-      addr_t addr;
-      addr = random_addr();
+      addr_t       addr;
+      pool_units_t prior;
+      bit          [MntDataWidth-1:0] root;
+      prior = usage();
+      addr   = random_addr();
       run(OpRouteAdd, 5, family, family_width(family), addr, random_fwd());
       run(OpRouteAdd, 5, family, 9, addr, random_fwd());
       chk_structure();
       run(OpRouteDelete, 5, family, family_width(family), addr);
+      expect_gone(5, family, addr, level_of(family, 9) + 1, "path below the shorter route");
       chk_structure();
       run(OpRouteDelete, 5, family, 9, addr);
-      chk_structure();
-      if (allocated[PoolResult].num() != 0) begin
-        $fatal(1, "result pool still holds %0d blocks", allocated[PoolResult].num());
-      end
+      expect_usage(prior, "collapsed path");
+      root = mem_read(0, (family ? VrfCount : 0) + 5);
+      if (root != '0) $fatal(1, "root entry %0h not empty", root);
       run(OpRoutePrune, 5, family, 0, addr);
-      if (mem_read(0, (family ? VrfCount : 0) + 5) != '0) $fatal(1, "root entry not empty");
+      if (last_status != StNotFound) $fatal(1, "prune of an empty VRF gave %s", last_status.name());
       chk_structure();
     end
   endtask
@@ -2498,7 +2520,8 @@ module tb_route_engine;
   //     holds it is copied
   //   3 the first deletes one of five prefixes of a deep leaf, rebuilding its
   //     result array, and the second adds into that leaf
-  //   4 the first prunes the subtree in which the second modifies a route
+  //   4 the first prunes the subtree in which the second modifies a route,
+  //     copying the node's array of three other children
   // The levels are those of IPv4 in both families, so that the second walk
   // reaches the rewritten row before a short first command commits.
   function automatic void hazard_case(int unsigned kind, bit family, addr_t addr,
@@ -2550,6 +2573,14 @@ module tb_route_engine;
         setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, low, 2), addr, '0));
         setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, low + 1, 3), addr, '0));
         setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, last, 2), addr, '0));
+        // Children outside the pruned range, whose copy holds the commit back
+        for (int unsigned sib = 0; sib < 3; sib++) begin
+          beside = addr;
+          beside[127-length_at(family, low, 0)] = !addr[127-length_at(family, low, 0)];
+          beside[127-length_at(family, low, 1)-:2] = 2'(sib);
+          setup.push_back(make_cmd(OpRouteAdd, 2, family, length_at(family, low + 1, 2), beside,
+                                   '0));
+        end
         pair[0] = make_cmd(OpRoutePrune, 2, family, length_at(family, low, 4), addr, '0);
         pair[1] = make_cmd(OpRouteModify, 2, family, length_at(family, low + 1, 3), addr, '0);
       end
@@ -2839,6 +2870,210 @@ module tb_route_engine;
     if (walker_checks < 200) $fatal(1, "only %0d lookups were checked across commits", walker_checks);
   endtask
 
+  task automatic expect_gone(int unsigned vrf, bit family, addr_t addr, int unsigned level,
+                             string what);
+    bit          found;
+    int unsigned row;
+    bit          half;
+    bit          leaf;
+    find_node(vrf, family, addr, level, found, row, half, leaf);
+    if (found) $fatal(1, "%s: node on level %0d is still in the trie", what, level);
+  endtask
+
+  // Address whose chunk on a level differs from the given one in its top bit,
+  // so that its node there is a sibling
+  function automatic addr_t sibling_at(bit family, int unsigned level, addr_t addr);
+    addr_t other;
+    int unsigned bit_pos;
+    other   = addr;
+    bit_pos = (level == 0) ? 0 : length_at(family, level, 0);
+    other[127-bit_pos] = !other[127-bit_pos];
+    return other;
+  endfunction
+
+  // Node blocks the commands since a count took, and the figure expected
+  task automatic expect_node_allocs(int unsigned from, int unsigned want, string what);
+    if (node_allocs - from != want) begin
+      $fatal(1, "%s took %0d node blocks, expected %0d", what, node_allocs - from, want);
+    end
+  endtask
+
+  // Deletes and prunes remove the nodes they empty, with every ancestor left
+  // with no prefix and only the path's child, up to the keeper. The keeper's
+  // array is copied without the path's child, or dropped when that was its
+  // last child. Every case ends with the pools as they stood before its adds.
+  task automatic test_remove_nodes();
+    for (int family = 0; family < 2; family++) begin
+      int unsigned last;
+      int unsigned allocs_before;
+      int unsigned fallbacks_before;
+      addr_t       addr;
+      addr_t       other;
+      pool_units_t prior;
+      gbl_node_t   root;
+      last = family_levels(family) - 1;
+
+      // A leaf beside a sibling: the parent keeps the sibling
+      addr  = random_addr();
+      other = sibling_at(family, last - 1, addr);
+      run(OpRouteAdd, 23, family, length_at(family, last, 2), other, random_fwd());
+      prior = usage();
+      run(OpRouteAdd, 23, family, length_at(family, last, 2), addr, random_fwd());
+      allocs_before = node_allocs;
+      run(OpRouteDelete, 23, family, length_at(family, last, 2), addr);
+      expect_node_allocs(allocs_before, 1, "removal of a leaf beside a sibling");
+      expect_gone(23, family, addr, last, "leaf after its last prefix");
+      expect_form(23, family, other, last, 1'b1, "sibling of the removed leaf");
+      expect_usage(prior, "leaf removal");
+      chk_around(23, family, length_at(family, last, 2), other);
+      chk_structure();
+
+      // A chain under a keeper that holds a prefix: the keeper loses its last
+      // child, takes no block and stays a full node, so its array on level 2
+      // holds a half row more than when it was a leaf
+      addr = random_addr();
+      run(OpRouteAdd, 24, family, length_at(family, 2, 3), addr, random_fwd());
+      prior = usage();
+      run(OpRouteAdd, 24, family, family_width(family), addr, random_fwd());
+      expect_form(24, family, addr, 2, 1'b0, "keeper with a child");
+      allocs_before = node_allocs;
+      run(OpRouteDelete, 24, family, family_width(family), addr);
+      expect_node_allocs(allocs_before, 0, "a keeper losing its last child");
+      expect_gone(24, family, addr, 3, "chain below a keeper with a prefix");
+      expect_form(24, family, addr, 2, 1'b0, "keeper after its last child went");
+      prior[1] += 1;
+      expect_usage(prior, "chain removal up to a keeper with a prefix");
+      chk_around(24, family, length_at(family, 2, 3), addr);
+      chk_around(24, family, family_width(family), addr);
+      chk_structure();
+
+      // A chain under a keeper with another child
+      addr  = random_addr();
+      other = sibling_at(family, 1, addr);
+      run(OpRouteAdd, 25, family, family_width(family), other, random_fwd());
+      prior = usage();
+      run(OpRouteAdd, 25, family, family_width(family), addr, random_fwd());
+      allocs_before = node_allocs;
+      run(OpRouteDelete, 25, family, family_width(family), addr);
+      expect_node_allocs(allocs_before, 1, "removal of a chain under a keeper with a child");
+      expect_gone(25, family, addr, 2, "chain below a keeper with another child");
+      expect_usage(prior, "chain removal up to a keeper with a child");
+      chk_around(25, family, family_width(family), other);
+      chk_structure();
+
+      // Up to the root entry, first with another child there, then alone
+      addr  = random_addr();
+      other = sibling_at(family, 0, addr);
+      prior = usage();
+      run(OpRouteAdd, 26, family, family_width(family), other, random_fwd());
+      run(OpRouteAdd, 26, family, family_width(family), addr, random_fwd());
+      run(OpRouteAdd, 26, family, length_at(family, last, 1), addr, random_fwd());
+      run(OpRouteDelete, 26, family, family_width(family), addr);
+      expect_form(26, family, addr, last, InlineSlots > 0, "node that keeps a prefix");
+      allocs_before = node_allocs;
+      run(OpRouteDelete, 26, family, length_at(family, last, 1), addr);
+      expect_node_allocs(allocs_before, 1, "removal up to a root entry with another child");
+      expect_gone(26, family, addr, 1, "chain below the root entry");
+      allocs_before = node_allocs;
+      run(OpRouteDelete, 26, family, family_width(family), other);
+      expect_node_allocs(allocs_before, 0, "removal of the root entry's last child");
+      root = gbl_node_t'(mem_read(0, (family ? VrfCount : 0) + 26));
+      if (root.child_bitmap != '0 || root.child_base != '0) begin
+        $fatal(1, "root entry keeps child bitmap %0h base %0d", root.child_bitmap,
+               root.child_base);
+      end
+      expect_usage(prior, "removal up to the root entry");
+      chk_structure();
+
+      // Last level: a full-length prefix is a prefix of its node, alone in an
+      // inline leaf or in the child bitmap of a full node
+      addr = random_addr();
+      other = sibling_at(family, last - 1, addr);
+      run(OpRouteAdd, 27, family, length_at(family, last, 2), other, random_fwd());
+      prior = usage();
+      run(OpRouteAdd, 27, family, family_width(family), addr, random_fwd());
+      run(OpRouteAdd, 27, family, length_at(family, last, 2), addr, random_fwd());
+      run(OpRouteDelete, 27, family, length_at(family, last, 2), addr);
+      expect_form(27, family, addr, last, InlineSlots > 0, "node left its full-length prefix");
+      chk_around(27, family, family_width(family), addr);
+      run(OpRouteDelete, 27, family, family_width(family), addr);
+      expect_gone(27, family, addr, last, "node after its full-length prefix");
+      expect_usage(prior, "last-level removal of a lone full-length prefix");
+      run(OpRouteAdd, 27, family, family_width(family), addr, random_fwd());
+      for (int inner = 1; inner < Stride; inner += 2) begin
+        run(OpRouteAdd, 27, family, length_at(family, last, inner), addr, random_fwd());
+      end
+      expect_form(27, family, addr, last, 1'b0, "full-length prefix and three more");
+      for (int inner = 1; inner < Stride; inner += 2) begin
+        run(OpRouteDelete, 27, family, length_at(family, last, inner), addr);
+        expect_form(27, family, addr, last, 1'b0, "full node losing its shorter prefixes");
+        chk_around(27, family, family_width(family), addr);
+      end
+      allocs_before = node_allocs;
+      run(OpRouteDelete, 27, family, family_width(family), addr);
+      expect_node_allocs(allocs_before, 1, "removal of a last-level full node");
+      expect_gone(27, family, addr, last, "full node after its full-length prefix");
+      // The sibling became a full node with it and stays one
+      prior[last-1] += 1;
+      expect_usage(prior, "last-level removal of a full node");
+      chk_around(27, family, length_at(family, last, 2), other);
+      chk_structure();
+
+      // No node block for the copy: the leaf is emptied in place and the
+      // delete completes ok. It goes with its next delete once it has a prefix.
+      addr  = random_addr();
+      other = sibling_at(family, last - 1, addr);
+      run(OpRouteAdd, 28, family, length_at(family, last, 2), other, random_fwd());
+      prior = usage();
+      run(OpRouteAdd, 28, family, length_at(family, last, 2), addr, random_fwd());
+      // Limbo drains first, so that the parked pool has nothing to wait for
+      repeat (2 * RetireDelay) @(posedge clk);
+      begin
+        pool_units_t full;
+        pool_units_t after;
+        full = usage();
+        fallbacks_before = fallbacks;
+        pool_park(last - 1);
+        run(OpRouteDelete, 28, family, length_at(family, last, 2), addr);
+        pool_unpark(last - 1);
+        if (fallbacks != fallbacks_before + 1) $fatal(1, "the delete met no refusal");
+        if (last_status != StOk) $fatal(1, "delete on a full node pool gave %s", last_status.name());
+        expect_form(28, family, addr, last, 1'b1, "leaf emptied in place");
+        expect_inline(28, family, addr, last, InlineSlots > 0, "leaf emptied in place");
+        after = usage();
+        for (int pool = 0; pool < PoolResult; pool++) begin
+          if (after[pool] != full[pool]) $fatal(1, "fallback changed node pool %0d", pool);
+        end
+      end
+      chk_around(28, family, length_at(family, last, 2), addr);
+      chk_structure();
+      run(OpRouteAdd, 28, family, length_at(family, last, 3), addr, random_fwd());
+      run(OpRouteDelete, 28, family, length_at(family, last, 3), addr);
+      expect_gone(28, family, addr, last, "emptied leaf after its next delete");
+      expect_usage(prior, "removal after a fallback");
+      chk_structure();
+
+      // A prune that empties a leaf, and one that empties a node and detaches
+      // its child. What the detached child holds is leaked and left out.
+      addr  = random_addr();
+      other = sibling_at(family, last - 2, addr);
+      run(OpRouteAdd, 29, family, length_at(family, last, 2), other, random_fwd());
+      prior = usage();
+      run(OpRouteAdd, 29, family, length_at(family, last, 2), addr, random_fwd());
+      run(OpRouteAdd, 29, family, length_at(family, last, 4), addr, random_fwd());
+      run(OpRoutePrune, 29, family, length_at(family, last, 1), addr);
+      expect_gone(29, family, addr, last, "leaf after a prune of all its prefixes");
+      expect_usage(prior, "prune that empties a leaf");
+      run(OpRouteAdd, 29, family, length_at(family, last - 1, 1), addr, random_fwd());
+      run(OpRouteAdd, 29, family, length_at(family, last, 2), addr, random_fwd());
+      run(OpRoutePrune, 29, family, length_at(family, last - 1, 1), addr);
+      expect_gone(29, family, addr, last - 1, "node after a prune of its prefix and child");
+      expect_usage(prior, "prune that empties a node");
+      chk_around(29, family, length_at(family, last, 2), other);
+      chk_structure();
+    end
+  endtask
+
   // Every lookup across back-to-back commits sees the old or the new match
   task automatic test_atomic();
     random_commands(600, 2, 1'b0);
@@ -2864,6 +3099,7 @@ module tb_route_engine;
   `GBL_TB_TEST(leaf_convert)
   `GBL_TB_TEST(collapse)
   `GBL_TB_TEST(delete_in_place)
+  `GBL_TB_TEST(remove_nodes)
   `GBL_TB_TEST(modify)
   `GBL_TB_TEST(exhaust)
   `GBL_TB_TEST(parity)
@@ -2947,6 +3183,7 @@ module tb_route_engine;
       "leaf_convert": return 4_000;
       "collapse": return 1_000;
       "delete_in_place": return 9_000;
+      "remove_nodes": return 12_000;
       "modify": return 13_000;
       "exhaust": return 24_000;
       "parity": return 2_000;
@@ -2958,7 +3195,7 @@ module tb_route_engine;
       "atomic": return 68_000;
       "mark_wrap": return 74_000;
       "overlap": return 33_000;
-      "walk_hazard": return 455_000;
+      "walk_hazard": return 377_000;
       default: return 127_000;
     endcase
   endfunction
@@ -2973,7 +3210,7 @@ module tb_route_engine;
         "parity": return 2_000;
         "mark_wrap": return 74_000;
         "delete_in_place": return 9_000;
-        "walk_hazard": return 389_000;
+        "walk_hazard": return 377_000;
         default: longest = 126_000;
       endcase
     end else if (VrfCount < 64) begin
