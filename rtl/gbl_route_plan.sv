@@ -455,8 +455,9 @@ module gbl_route_plan
         end
       end
 
-      // A delete or prune rewrites the node's prefix part in place. Only a
-      // prune drops children, through a copy of the node's array.
+      // A delete or prune rewrites the node's prefix part in place, and a
+      // prune drops children through a copy of the node's array. One that
+      // empties the node removes it instead, below.
       if (walk_status_i == StOk && (op_delete || op_prune)) begin
         leak_bits_q    <= remove_children;
         commit_level_q <= walk_end_i;
