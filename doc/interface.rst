@@ -423,8 +423,13 @@ Route commands
 
 A route add installs a prefix (exists if it is already present, no space if a
 bank or the result memory is full). A route delete removes one (not found if
-absent). A delete takes no node block, and its node stays in the trie even
-when it holds no prefix any more. A result array that shrinks is built in free
+absent). A delete or prune that leaves its node with no prefix and no child
+removes the node, together with every ancestor left with no prefix and no
+other child, by copying the child array of the nearest ancestor that stays
+without it. That copy takes a node block, and when the node bank has none the
+delete writes an empty prefix part into the node in place instead and the
+node stays in the trie, so a delete never completes with no space because of
+a node bank. A result array that shrinks is built in free
 memory, so the result memory keeps a reserve for deletes: one free block of
 ``2^stride`` words (64 at stride 6), the size of the largest result array. An
 add whose result array would take or split the last free block of that size or
@@ -440,7 +445,8 @@ forwarding index of an existing prefix. A route prune detaches the subtree
 under a prefix and leaks its memory, which is how software recovers a range
 whose words have bad parity before adding its routes again. A prune completes
 with not found only when it finds neither a prefix nor a child to detach under
-its own, so a prune of a range that deletes have emptied completes ok. IPv4
+its own, so a prune of a range that holds only a node a delete emptied in
+place completes ok. IPv4
 lengths 0 to 32 and IPv6 lengths 0 to 64 go to the trie.
 IPv6 lengths 65 to 128 go to the long-prefix unit: 128 to the host table and 65
 to 127 to the ternary table. (The formal build's trie holds 16 address bits of

@@ -156,11 +156,20 @@ back-to-back commands on one path:       top route_dependent_convert,
 conversion, collapse, add and delete     route_dependent_collapse,
 flaps, modify, a random burst over a     route_dependent_flap, route_dependent_modify,
 few /16s                                 route_dependent_region
-a delete rewrites its node in place      route_engine delete_in_place
-without a node block, an emptied node
-stays, a prune leaves a childless full
-node, a gather of a bad result word
-changes nothing
+a delete that leaves its node a prefix   route_engine delete_in_place
+or a child rewrites it in place without
+a node block, a prune leaves a
+childless full node, a gather of a bad
+result word changes nothing
+a delete or prune that empties its node  route_engine remove_nodes, collapse
+removes it: a leaf beside a sibling,
+chains up to a keeper with a prefix or
+another child and up to the root entry,
+a keeper losing its last child,
+last-level full-length prefixes, the
+fallback on a full node pool, prunes;
+pools back to their figure before the
+adds
 inline prefix parts: one to five         route_engine inline
 prefixes and back, a leaf gaining a
 child beside inline siblings, last-level

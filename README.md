@@ -42,9 +42,13 @@ Software uses `include/gbl_regs.h`.
   A walk reports bad parity only once the back end takes it, so a pass that is
   repeated reports nothing (`route_engine small stale_parity`). The route
   engine writes prefix parts inline where they fit and moves them between the
-  inline and array forms with one commit write (`route_engine small inline`),
-  and a delete rewrites its node's prefix part in place without a node block
-  (`route_engine small delete_in_place`).
+  inline and array forms with one commit write (`route_engine small inline`).
+  A delete that leaves its node a prefix or a child rewrites the node's
+  prefix part in place without a node block (`route_engine small
+  delete_in_place`), and a delete or prune that empties its node removes it
+  with every ancestor it leaves empty, by one copy of the keeper's child
+  array, or writes the emptied node in place when the node bank has no block
+  for that copy (`route_engine small remove_nodes`).
   A buddy allocator per node bank and for the result memory that hands out
   blocks of up to 32 units at the exact size asked and gives the rest of each
   block back as aligned pieces, and a larger request its whole power-of-two
@@ -279,14 +283,15 @@ the group engine are not laid out.
   a fault (the counts stay exact). A bad record that is still linked in a
   live list and is met as a buddy or neighbour is reported again on every
   free that reads it.
-- A delete leaves its node in place, with an empty prefix part once its last
-  prefix goes, and a node that loses its children to a prune stays a full
-  node. No add drops empty slots when it copies an array, so the memory that
-  emptied nodes hold comes back only through a prune of their range. So on a
-  full node bank, deletes complete but free no node block, and adds of new
-  prefixes that need one still complete with no space
-  (`top small route_full_table` fails for this reason and is listed in
-  `dv/known_failures.txt`).
+- A node that loses its last child to a delete or prune stays a full node,
+  and an array of full nodes none of which has a child any more is not copied
+  back as leaves, so it holds twice the half rows it needs. The sibling
+  reconversion that the architecture describes for this is not built.
+- A delete that finds no node block for the copy that removes its node
+  writes the node empty in place. That node stays in its parent's array until
+  it takes a prefix again and a later delete empties it, or a prune covers it.
+  A delete that empties one of its siblings copies it along, where the
+  architecture says that delete removes it too.
 - The result pool keeps a reserve for deletes, so on a table that adds have
   filled a delete completes (`top small route_delete_full`). One sequence on
   a full result memory can still leave a delete without space: a delete that
