@@ -994,6 +994,7 @@ module tb_route_engine;
     int unsigned     start;
     longint unsigned admit_at;
     int unsigned     leak;
+    bit              removal;
   } cmd_t;
 
   cmd_t        pending              [$];
@@ -1133,6 +1134,89 @@ module tb_route_engine;
     end
   endfunction
 
+  // Whether a delete or prune leaves its node with no prefix and no child, so
+  // that the node is removed, read from the tables as they stand. The root
+  // entry is never removed.
+  function automatic bit empties_node(cmd_t c);
+    int unsigned levels;
+    int unsigned key_len;
+    int unsigned target;
+    int unsigned inner;
+    int unsigned at;
+    int unsigned row;
+    int unsigned chunk;
+    bit          half;
+    bit          leaf;
+    bit          last;
+    bit          [MntDataWidth-1:0] word;
+    gbl_node_t   node;
+    bit          [255:0] entries;
+    bit          [255:0] covered;
+    bit          [ChildBits-1:0] children;
+    bit          [ChildBits-1:0] covered_children;
+    levels  = family_levels(c.family);
+    key_len = c.len + family_pad(c.family);
+    if (key_len == levels * Stride) begin
+      target = levels - 1;
+      inner  = Stride;
+    end else begin
+      target = key_len / Stride;
+      inner  = key_len % Stride;
+    end
+    at = target;
+    if (c.op == OpRoutePrune && inner == 0 && target > 0) begin
+      at    = target - 1;
+      inner = Stride;
+    end
+    if (at == 0 || !locate(c.vrf, c.family, c.addr, at, row, half, leaf)) return 1'b0;
+    last  = at == levels - 1;
+    chunk = key_chunk(c.family, c.addr, at);
+    word  = mem_read(at, row);
+    if (leaf) begin
+      bit [HalfWidth-1:0] half_word;
+      half_word = half ? word[2*HalfWidth-1:HalfWidth] : word[HalfWidth-1:0];
+      node = '0;
+      {node.internal_bitmap, node.result_base} = half_word[LeafWidth-1:0];
+    end else begin
+      node = gbl_node_t'(word[NodeWidth-1:0]);
+    end
+    entries  = '0;
+    children = (last || leaf) ? '0 : node.child_bitmap;
+    if (half_inline({1'b0, node.internal_bitmap, node.result_base})) begin
+      gbl_leaf_inline_t part;
+      part = inline_of({1'b0, node.internal_bitmap, node.result_base});
+      for (int unsigned slot = 0; slot < InlineSlots && slot < part.count; slot++) begin
+        entries[part.entry[slot].pos] = 1'b1;
+      end
+    end else begin
+      entries[InternalBits-1:0] = node.internal_bitmap;
+      if (last && !leaf) entries[InternalBits+:ChildBits] = node.child_bitmap;
+    end
+    covered = '0;
+    covered_children = '0;
+    if (c.op == OpRoutePrune) begin
+      for (int unsigned len = inner; len < Stride; len++) begin
+        for (int unsigned value = 0; value < (1 << len); value++) begin
+          if ((value >> (len - inner)) == (chunk >> (Stride - inner))) begin
+            covered[(1 << len) - 1 + value] = 1'b1;
+          end
+        end
+      end
+      for (int unsigned child = 0; child < ChildBits; child++) begin
+        if ((child >> (Stride - inner)) == (chunk >> (Stride - inner))) begin
+          covered_children[child] = !last;
+          if (last) covered[InternalBits+child] = 1'b1;
+        end
+      end
+    end else if (key_len == levels * Stride) begin
+      covered[InternalBits+chunk] = 1'b1;
+    end else begin
+      covered[(1 << inner) - 1 + (chunk >> (Stride - inner))] = 1'b1;
+    end
+    if ((entries & covered) == '0 && (children & covered_children) == '0) return 1'b0;
+    return (entries & ~covered) == '0 && (children & ~covered_children) == '0;
+  endfunction
+
   cmd_t cmd_queue[$];
 
   // Reference update and expected status in issue order; the driver sends it
@@ -1140,6 +1224,7 @@ module tb_route_engine;
     c.seq  = issued_seq;
     c.leak = leak_expect;
     if (c.op == OpRoutePrune) note_prune_leak(c);
+    c.removal = (c.op == OpRouteDelete || c.op == OpRoutePrune) && empties_node(c);
     c.leak = leak_expect - c.leak;
     c.expect_status = expect_cmd(c);
     issued_seq++;
@@ -1281,8 +1366,7 @@ module tb_route_engine;
       // prune refused a node block empties its node in place instead.
       if (refusals != refusals_seen) begin
         bit fallback;
-        fallback = (c.op == OpRouteDelete || c.op == OpRoutePrune)
-            && refusals - refusals_seen == node_refusals - node_refusals_seen;
+        fallback = c.removal && refusals - refusals_seen == node_refusals - node_refusals_seen;
         refusals_seen = refusals;
         node_refusals_seen = node_refusals;
         if (fallback) fallbacks++;
@@ -2361,7 +2445,8 @@ module tb_route_engine;
         "ROUTE_UPDATES %0d commands, %0d routes, %0.1f clocks per update (budget %0d), busy %0d/16",
         updates, routes.num(), per_update, Budget, busy_on ? 15 : 0);
     $display("WALKERS %0d lookups across commits checked", walker_checks);
-    $display("NO_SPACE %0d allocations refused", refusals);
+    $display("NO_SPACE %0d allocations refused, %0d removals emptied their node in place instead",
+             refusals, fallbacks);
     if (measure && per_update > real'(Budget)) begin
       $fatal(1, "%0.1f clocks per update is over the %0d-clock budget", per_update, Budget);
     end
