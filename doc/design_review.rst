@@ -307,13 +307,14 @@ the README lists the gap.
        merge back because a small array holds its buddy, and a second such
        delete finds no space.
      - high
-     - A delete never allocates on a node bank. A node that loses its last
-       prefix gets an empty inline part in place and keeps its slot in the
-       parent's array. The result pool keeps a reserve, and its residual case
-       is a known issue.
-     - ``route_engine small delete_in_place``, ``top small
-       route_delete_full``; ``top small route_full_table`` fails,
-       because emptied nodes keep their blocks
+     - A delete first never allocated on a node bank and left emptied nodes
+       in place. It now removes them, and when its one-smaller copy finds no
+       node block it falls back to the empty node in place, so it still never
+       fails on a node bank. The result pool keeps a reserve, and its
+       residual case is a known issue.
+     - ``route_engine small remove_nodes``, ``route_engine small
+       delete_in_place``, ``top small route_delete_full``, ``top small
+       route_full_table``
    * - DR-15
      - On the last level, an inline leaf holding a /32 gets a fourth prefix
        and is committed as an array leaf, which cannot hold the /32, so a
@@ -494,8 +495,9 @@ who had no part in them.
      - medium-high
      - The reconversion is skipped on any bad sibling, the row is logged, and
        the command completes ok. Only errors before the first commit give
-       status parity.
-     - none yet
+       status parity. The reconversion itself is not built yet, so a keeper
+       that loses its last child stays a full node (a known issue).
+     - none, the reconversion is not built
    * - DR-36
      - A prune on a full node bank had no stated outcome, and the delete's
        fallback (an empty prefix part in place) would erase prefixes the prune
@@ -504,7 +506,8 @@ who had no part in them.
      - A prune that empties its node rewrites the whole word with no children
        in place and reclaims the old array. One that keeps a prefix or a child
        completes with no space and writes nothing.
-     - none yet
+     - ``route_engine small remove_nodes`` (prune falling back on a full
+       node pool)
    * - DR-37
      - The pruned node's old child array was freed both by the commit and by
        the reclaim walk, so two later allocations could share its units.
@@ -528,7 +531,8 @@ who had no part in them.
      - medium
      - Stated: it stays, reachable and counted, until an add fills it. It only
        arises on a full node bank.
-     - none yet
+     - ``route_engine small remove_nodes`` (fallback cases), ``route_engine
+       formal random``
    * - DR-40
      - The count walk under a bad word follows that word's own pointer fields,
        so a flip there makes the leak count wrong and can read an unrelated
