@@ -431,7 +431,8 @@ of its array without the detached children, and when no block is found it
 writes nothing and completes with no space.
 
 An array of full nodes in which no node has a child any more holds twice the
-memory it needs. When a commit leaves the keeper without children, the engine
+memory it needs. The reconversion below is planned but not built yet, so
+today such a keeper stays a full node. When a commit leaves the keeper without children, the engine
 reads the keeper's siblings afterwards. If none of them has a child, it copies
 the keeper's parent's array as leaves (each full node's low half is already
 laid out as a leaf) and commits at the keeper's parent with the leaf flag set.
