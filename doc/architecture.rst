@@ -55,7 +55,8 @@ gbl_ecmp_select     group table, bucket memory and activity memory of one
 gbl_nexthop         both next-hop copies
 gbl_port_arbiter    one per table, shares the port between the lookup and
                     maintenance
-gbl_sram_sp         single-port RAM wrapper, two-clock registered read
+gbl_sram_sp         single-port RAM wrapper, two-clock read from the access
+                    clock, per-group registers in tables of many tiles
 gbl_mem_init        writes the empty value into every table after reset
 gbl_scrubber        background parity reads
 gbl_cmd_dispatch    command framing, raw access, next-hop, seed and down-bit
@@ -636,6 +637,85 @@ the time. The node allocator builds its free lists only after
 ``gbl_mem_init`` is done, because a fill that came later would overwrite a
 list record. The key and command ports stay not ready until both have
 finished, while the register port works from the first cycle.
+
+RAM wrapper and tables of many tiles
+------------------------------------
+
+``gbl_sram_sp`` maps an array above 4,096 bits to 2,048-row by 39-bit macro
+tiles, with as many tile columns as the width needs and as many tile rows as
+the depth needs. A table of the large build can span many tiles. The next-hop
+table holds 64 (two copies of 32 rows), the result memory 128 and the level-4
+node bank about 320. In the first form of the wrapper every path of such a
+table crossed the whole macro field in one clock. The address, enable and write
+data ran from one register, through the port arbiter's choice, to every tile,
+and the read ran from every tile through one row select into one output
+register.
+
+We laid out the large build's next-hop table alone (``gbl_nexthop``, large
+build, ``make pnr`` flow, 4,131 synthesized cells on a die of 0.55 mm²). An
+earlier flow, with port delays from an ideal edge, missed setup at WC by
+4,893 ps and hold by 758 ps after the clock tree. With the port delays
+following the clock tree and the slew repair after the global route, the same
+RTL routes with no router DRC and is proved equivalent, but it meets only
+through long chains of buffers, and it still misses hold at BC. The table gives
+the worst paths of the routed unit, split into the delay of the design's own
+logic, of the repeaters that the flow adds for slew and distance, of the hold
+buffers and of the wires.
+
+==============  =====  ======  =====  =========  ====  =====  ======  =======
+Path            Check  Slack   Logic  Repeaters  Hold  Wires  Stages  Fan-out
+==============  =====  ======  =====  =========  ====  =====  ======  =======
+grant output    WC     +396    224    165        678   13     37      20
+far write data  WC     +429    328    436        809   174    48      13
+result output   BC     -7      302    126        71    150    29      4
+==============  =====  ======  =====  =========  ====  =====  ======  =======
+
+Times are in ps. The grant path runs from a maintenance request input to a
+grant output, the write-data path from a maintenance input to the write data
+of a macro in the far tile row, and the result path from the FIFO entry
+register to its output. Fan-out is the largest on the path.
+
+After the clock tree, before routing, the write-data path had +20 ps at WC
+with 690 ps of wire, one net of 591 ps and 1,396 ps of slew at the far macro's
+pin, a fan-out of 48 on one repeater and 24 pins over the slew limit. Two things
+cost the time. First, one register drives a pin on every tile, so the net
+spans the field and the flow builds a deep repeater tree on it. Second, the
+clock reaches the far macros 300 ps after the registers (328 ps and 634 ps at
+BC). An input, timed from the earliest arrival of the tree, must then be held
+past the latest one at the macro, which takes 680 to 810 ps of hold buffers in
+the setup path. An output, timed against the latest arrival, misses hold from
+a register that the tree reaches early. A larger table spreads both further.
+
+The wrapper therefore keeps every path inside one group of tile rows, and
+only registers cross the field.
+
+* The tile rows are cut into groups of ``SramGroupRows`` rows. Each group has
+  its own registers for the address, the enable of each tile row, the write
+  enable, the fill flag and the write data. They are loaded in the clock before
+  the access and marked to stay separate through synthesis, so that the layout
+  can place each copy beside its group.
+* The tile row's enable is decoded before these registers, from the address
+  that the client presents one clock early. A client that knows its next
+  address a clock ahead, as a trie level does in its compute clock, loses no
+  clock. A client whose address arrives at its input port takes one clock for
+  it.
+* The port arbiter decides in that early clock too. The lookup's request is
+  known a clock ahead and wins as before, and the maintenance grant leaves a
+  register in the access clock, so a grant still returns its word two clocks
+  later. A requester granted in one clock is not chosen again for the next,
+  because its next request is not yet known.
+* The read select is split. In the clock after the access each group selects
+  its tile row and ends the macros' clock in a group register beside the group.
+  The last select, between groups, moves into the clock that uses the word,
+  where it costs a few gates and one wire from the group registers.
+
+The read latency, from the access clock to the clock that uses the word, is
+``SramReadLatency`` in the main package, two clocks, and every client and the
+arbiter's response take it from there. The trie keeps its three clocks per
+level: the request moves into the previous level's compute clock and the last
+select into the compute clock. A table whose client cannot give its address a
+clock early adds one clock on the lookup path, within the latency budget of
+56 clocks.
 
 Builds
 ------
