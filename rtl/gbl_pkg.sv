@@ -284,6 +284,11 @@ package gbl_pkg;
   localparam int unsigned MntAddrWidth = 20;
   localparam int unsigned MntDataWidth = 192;
 
+  // RAM wrapper: clocks from the access to the clock that uses the word, and
+  // tile rows per group of registers in tables of many tiles
+  localparam int unsigned SramReadLatency = 2;
+  localparam int unsigned SramGroupRows = 4;
+
   // Requesters at every table's port arbiter, in priority order for initialization
   localparam int unsigned MntReqs = 4;
   localparam int unsigned MntInit = 0;

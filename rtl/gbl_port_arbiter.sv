@@ -2,14 +2,17 @@
 //
 // The lookup pipeline owns the port in every cycle it asks for it. In any other
 // cycle initialization wins, and the engine, raw access and the scrubber share
-// the port round-robin. A granted read returns its word two cycles later on the
-// requester's response. The fill flag reaches the RAM only with a granted
-// initialization request.
+// the port round-robin. A granted read returns its word SramReadLatency cycles
+// later on the requester's response. The fill flag reaches the RAM only with a
+// granted initialization request. With RequestEarly the lookup asks one cycle
+// ahead, the choice is made in that cycle and the RAM wrapper registers it, and
+// the grant leaves a register in the access cycle.
 module gbl_port_arbiter
   import gbl_pkg::*;
 #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 32,
+    parameter bit RequestEarly = 1'b0,
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                        clk_i,
@@ -31,15 +34,18 @@ module gbl_port_arbiter
 
   localparam int unsigned ReqIdxWidth = $clog2(MntReqs);
 
-  logic [    MntReqs-1:0] req_valid;
-  logic [    MntReqs-1:0] grant;
-  logic [ReqIdxWidth-1:0] grant_idx;
-  logic [ReqIdxWidth-1:0] rr_last_q;
-  logic [    MntReqs-1:0] read_grant_c1;
-  logic [    MntReqs-1:0] read_grant_c2;
+  localparam int unsigned ReadStages = SramReadLatency + (RequestEarly ? 1 : 0);
 
+  logic [    MntReqs-1:0]              req_valid;
+  logic [    MntReqs-1:0]              grant;
+  logic [    MntReqs-1:0]              grant_q;
+  logic [ReqIdxWidth-1:0]              grant_idx;
+  logic [ReqIdxWidth-1:0]              rr_last_q;
+  logic [ ReadStages-1:0][MntReqs-1:0] read_grant_q;
+
+  // A request granted in this cycle is used up, and its successor is not yet known
   for (genvar req = 0; req < MntReqs; req++) begin : g_valid
-    assign req_valid[req] = mnt_req_i[req].valid;
+    assign req_valid[req] = mnt_req_i[req].valid && !(RequestEarly && grant_q[req]);
   end
 
   // Initialization first, then round-robin after the last winner
@@ -73,7 +79,15 @@ module gbl_port_arbiter
     end
   end
 
-  assign mnt_gnt_o = grant;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q <= '0;
+    end else begin
+      grant_q <= grant;
+    end
+  end
+
+  assign mnt_gnt_o = RequestEarly ? grant_q : grant;
 
   // Port mux
   always_comb begin
@@ -92,19 +106,20 @@ module gbl_port_arbiter
     end
   end
 
-  // Read return, two cycles after the grant
+  // Read return, SramReadLatency cycles after the access
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_grant_c1 <= '0;
-      read_grant_c2 <= '0;
+      read_grant_q <= '0;
     end else begin
-      read_grant_c1 <= lk_req_i ? '0 : (grant & {MntReqs{!mnt_req_i[grant_idx].we}});
-      read_grant_c2 <= read_grant_c1;
+      read_grant_q[0] <= lk_req_i ? '0 : (grant & {MntReqs{!mnt_req_i[grant_idx].we}});
+      for (int stage = 1; stage < ReadStages; stage++) begin
+        read_grant_q[stage] <= read_grant_q[stage-1];
+      end
     end
   end
 
   for (genvar req = 0; req < MntReqs; req++) begin : g_rsp
-    assign mnt_rsp_o[req].rvalid = read_grant_c2[req];
+    assign mnt_rsp_o[req].rvalid = read_grant_q[ReadStages-1][req];
     assign mnt_rsp_o[req].rdata  = MntDataWidth'(sram_rdata_i);
   end
 

@@ -1,14 +1,22 @@
-// Single-port RAM wrapper with a two-clock registered read
+// Single-port RAM wrapper
 //
-// Data read in cycle t is on rdata_o in cycle t+2. Arrays above 4,096 bits map
-// to ASAP7 fakeram macro tiles in synthesis (SYNTHESIS defined); every other
-// case, and simulation, uses the behavioural array. No reset on the array:
-// every word is written by the initialization engine before first use. A fill
-// write puts wdata_i into row addr_i of every 2,048-row tile in one clock, so
-// initialization of a deep array takes 2,048 clocks at most.
-module gbl_sram_sp #(
+// A read in access clock t gives its word on rdata_o in clock t +
+// SramReadLatency. Arrays above 4,096 bits map to ASAP7 fakeram macro tiles in
+// synthesis (SYNTHESIS defined), cut into groups of SramGroupRows tile rows;
+// every other case, and simulation, uses the behavioural array. In the clock
+// after the access each group selects its tile row into a group register, and
+// the select between groups is left to the clock that uses the word. With
+// RequestEarly the request comes one clock before the access and is loaded into
+// registers kept apart for each group, with the tile row enables decoded ahead,
+// so no path crosses the macro field. No reset on the array: every word is
+// written by the initialization engine before first use. A fill write puts
+// wdata_i into row addr_i of every 2,048-row tile in one clock.
+module gbl_sram_sp
+  import gbl_pkg::*;
+#(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 32,
+    parameter bit RequestEarly = 1'b0,
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                clk_i,
@@ -21,9 +29,6 @@ module gbl_sram_sp #(
     output logic [   Width-1:0] rdata_o
 );
 
-  logic [Width-1:0] array_out_rdata_c1;
-  logic             read_out_en_c1;
-
   localparam int unsigned MacroDepth = 2048;
   localparam int unsigned MacroWidth = 39;
   localparam int unsigned FlopBitsMax = 4096;
@@ -33,120 +38,255 @@ module gbl_sram_sp #(
   localparam bit MacroMapping = 1'b0;
 `endif
   localparam bit UseMacro = MacroMapping && ((Depth * Width) > FlopBitsMax);
+  localparam int unsigned TileRows = (Depth + MacroDepth - 1) / MacroDepth;
+  localparam int unsigned RowBits = (TileRows > 1) ? $clog2(TileRows) : 1;
+  localparam int unsigned TileAddrBits = (AddrBits > $clog2(
+      MacroDepth
+  )) ? $clog2(
+      MacroDepth
+  ) : AddrBits;
+  localparam int unsigned GroupRows = (TileRows < SramGroupRows) ? TileRows : SramGroupRows;
+  localparam int unsigned Groups = (TileRows + GroupRows - 1) / GroupRows;
+  localparam int unsigned GroupBits = (Groups > 1) ? $clog2(Groups) : 1;
 
-  if (UseMacro) begin : g_macro
-    localparam int unsigned TileCols = (Width + MacroWidth - 1) / MacroWidth;
-    localparam int unsigned TileRows = (Depth + MacroDepth - 1) / MacroDepth;
-    localparam int unsigned RowBits = (TileRows > 1) ? $clog2(TileRows) : 1;
-    localparam int unsigned PadWidth = TileCols * MacroWidth;
+  if (SramReadLatency != 2) begin : g_latency
+    $error("the wrapper's pipeline is built for a read latency of two clocks");
+  end
 
-    localparam int unsigned MacroAddrBits = $clog2(MacroDepth);
-
-    logic [PadWidth-1:0] tile_wdata;
-    logic [TileRows-1:0][PadWidth-1:0] tile_rdata;
-    logic [RowBits-1:0] tile_row_sel;
-    logic [MacroAddrBits-1:0] tile_addr;
-
-    assign tile_wdata = PadWidth'(wdata_i);
-
-    if (AddrBits > MacroAddrBits) begin : g_deep
-      assign tile_addr    = addr_i[MacroAddrBits-1:0];
-      assign tile_row_sel = RowBits'(addr_i[AddrBits-1:MacroAddrBits]);
-    end else begin : g_shallow
-      assign tile_addr    = MacroAddrBits'(addr_i);
-      assign tile_row_sel = '0;
+  // Tile row of an address, and the enable of each tile row
+  function automatic logic [TileRows-1:0] row_enables(input logic req, input logic fill,
+                                                      input logic [AddrBits-1:0] addr);
+    logic [RowBits-1:0] row;
+    row = (AddrBits > TileAddrBits) ? RowBits'(addr >> TileAddrBits) : '0;
+    for (int tile_row = 0; tile_row < TileRows; tile_row++) begin
+      row_enables[tile_row] = req && (fill || (row == RowBits'(tile_row)));
     end
+  endfunction
 
-    for (genvar row = 0; row < TileRows; row++) begin : g_row
-      logic tile_ce;
-      assign tile_ce = req_i && (fill_i || (tile_row_sel == RowBits'(row)));
-      for (genvar col = 0; col < TileCols; col++) begin : g_col
-        fakeram7_2048x39 u_macro (
-            .clk    (clk_i),
-            .ce_in  (tile_ce),
-            .we_in  (we_i),
-            .addr_in(tile_addr),
-            .wd_in  (tile_wdata[col*MacroWidth+:MacroWidth]),
-            .rd_out (tile_rdata[row][col*MacroWidth+:MacroWidth])
-        );
-      end
-    end
+  // ---------------------------------------------------------------------------
+  // Access clock: each group's request
+  // ---------------------------------------------------------------------------
 
-    if (TileRows > 1) begin : g_row_sel
-      localparam int unsigned RowSlots = 1 << RowBits;
+  logic [Groups-1:0][GroupRows-1:0] group_row_en;
+  logic [Groups-1:0]                group_we;
+  logic [Groups-1:0]                group_fill;
+  logic [Groups-1:0][ AddrBits-1:0] group_addr;
+  logic [Groups-1:0][    Width-1:0] group_wdata;
 
-      logic [RowBits-1:0] tile_row_sel_c1;
-      logic [RowSlots-1:0][PadWidth-1:0] tile_rdata_all;
+  if (RequestEarly) begin : g_early
+    logic [TileRows-1:0] row_en_early;
 
-      // Rows padded to a power of two, so the select never reads past the tiles
-      assign tile_rdata_all = $bits(tile_rdata_all)'(tile_rdata);
+    assign row_en_early = row_enables(req_i, fill_i, addr_i);
+
+    for (genvar group = 0; group < Groups; group++) begin : g_group
+      // One copy per group, placed beside its tiles, so synthesis must not merge them
+      (* keep *)logic [GroupRows-1:0] row_en_q;
+      (* keep *)logic                 we_q;
+      (* keep *)logic                 fill_q;
+      (* keep *)logic [ AddrBits-1:0] addr_q;
+      (* keep *)logic [    Width-1:0] wdata_q;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          tile_row_sel_c1 <= '0;
-        end else if (req_i && !we_i) begin
-          tile_row_sel_c1 <= tile_row_sel;
+          row_en_q <= '0;
+        end else begin
+          for (int row = 0; row < GroupRows; row++) begin
+            row_en_q[row] <= (group * GroupRows + row < TileRows) &&
+                row_en_early[(group*GroupRows+row)%TileRows];
+          end
         end
       end
 
-      assign array_out_rdata_c1 = tile_rdata_all[tile_row_sel_c1][Width-1:0];
-    end else begin : g_one_row
-      assign array_out_rdata_c1 = tile_rdata[0][Width-1:0];
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          we_q    <= 1'b0;
+          fill_q  <= 1'b0;
+          addr_q  <= '0;
+          wdata_q <= '0;
+        end else if (req_i) begin
+          we_q    <= we_i;
+          fill_q  <= fill_i;
+          addr_q  <= addr_i;
+          wdata_q <= wdata_i;
+        end
+      end
+
+      assign group_row_en[group] = row_en_q;
+      assign group_we[group]     = we_q;
+      assign group_fill[group]   = fill_q;
+      assign group_addr[group]   = addr_q;
+      assign group_wdata[group]  = wdata_q;
+    end
+  end else begin : g_direct
+    logic [TileRows-1:0] row_en;
+
+    assign row_en = row_enables(req_i, fill_i, addr_i);
+
+    for (genvar group = 0; group < Groups; group++) begin : g_group
+      for (genvar row = 0; row < GroupRows; row++) begin : g_row
+        assign group_row_en[group][row] = (group * GroupRows + row < TileRows) &&
+            row_en[(group*GroupRows+row)%TileRows];
+      end
+      assign group_we[group]    = we_i;
+      assign group_fill[group]  = fill_i;
+      assign group_addr[group]  = addr_i;
+      assign group_wdata[group] = wdata_i;
+    end
+  end
+
+  // The macros take a fill through their row enables, and the behavioural
+  // array writes from group 0's copy alone
+  logic unused_group_copies;
+
+  assign unused_group_copies = ^{group_fill, group_wdata};
+
+  // ---------------------------------------------------------------------------
+  // Clock after the access: tile words
+  // ---------------------------------------------------------------------------
+
+  logic [Groups-1:0][GroupRows-1:0][Width-1:0] tile_rdata_c1;
+
+  if (UseMacro) begin : g_macro
+    localparam int unsigned TileCols = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned PadWidth = TileCols * MacroWidth;
+
+    for (genvar group = 0; group < Groups; group++) begin : g_group
+      logic [PadWidth-1:0] pad_wdata;
+
+      assign pad_wdata = PadWidth'(group_wdata[group]);
+
+      for (genvar row = 0; row < GroupRows; row++) begin : g_row
+        logic [PadWidth-1:0] pad_rdata;
+
+        if (group * GroupRows + row < TileRows) begin : g_tile
+          for (genvar col = 0; col < TileCols; col++) begin : g_col
+            fakeram7_2048x39 u_macro (
+                .clk    (clk_i),
+                .ce_in  (group_row_en[group][row]),
+                .we_in  (group_we[group]),
+                .addr_in(TileAddrBits'(group_addr[group])),
+                .wd_in  (pad_wdata[col*MacroWidth+:MacroWidth]),
+                .rd_out (pad_rdata[col*MacroWidth+:MacroWidth])
+            );
+          end
+        end else begin : g_none
+          assign pad_rdata = '0;
+        end
+
+        assign tile_rdata_c1[group][row] = pad_rdata[Width-1:0];
+      end
     end
   end else begin : g_flop
-    localparam int unsigned TileRows = (Depth + MacroDepth - 1) / MacroDepth;
-
     logic [Width-1:0] mem[Depth];
 
-    if (TileRows > 1) begin : g_fill
-      localparam int unsigned TileAddrBits = $clog2(MacroDepth);
-      localparam int unsigned RowBits = AddrBits - TileAddrBits;
+    // Every group carries the same request, so group 0's copy stands for the array
+    logic access_req;
 
+    assign access_req = group_row_en != '0;
+
+    if (TileRows > 1) begin : g_fill
       always_ff @(posedge clk_i) begin
-        if (req_i && we_i && fill_i) begin
+        if (access_req && group_we[0] && group_fill[0]) begin
           for (int row = 0; row < TileRows; row++) begin
-            if (32'({RowBits'(row), addr_i[TileAddrBits-1:0]}) < Depth) begin
-              mem[{RowBits'(row), addr_i[TileAddrBits-1:0]}] <= wdata_i;
+            if (32'({RowBits'(row), group_addr[0][TileAddrBits-1:0]}) < Depth) begin
+              mem[{RowBits'(row), group_addr[0][TileAddrBits-1:0]}] <= group_wdata[0];
             end
           end
-        end else if (req_i && we_i) begin
-          mem[addr_i] <= wdata_i;
+        end else if (access_req && group_we[0]) begin
+          mem[group_addr[0]] <= group_wdata[0];
         end
       end
     end else begin : g_single
-      logic unused_fill;
-
-      assign unused_fill = fill_i;
-
       always_ff @(posedge clk_i) begin
-        if (req_i && we_i) begin
-          mem[addr_i] <= wdata_i;
+        if (access_req && group_we[0]) begin
+          mem[group_addr[0]] <= group_wdata[0];
         end
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) begin
-        array_out_rdata_c1 <= mem[addr_i];
+    // The word is put where the macro of its tile row would show it
+    for (genvar group = 0; group < Groups; group++) begin : g_group
+      for (genvar row = 0; row < GroupRows; row++) begin : g_row
+        if (group * GroupRows + row < TileRows) begin : g_tile
+          logic [Width-1:0] word_c1;
+
+          always_ff @(posedge clk_i) begin
+            if (group_row_en[group][row] && !group_we[group]) begin
+              word_c1 <= mem[group_addr[group]];
+            end
+          end
+
+          assign tile_rdata_c1[group][row] = word_c1;
+        end else begin : g_none
+          assign tile_rdata_c1[group][row] = '0;
+        end
       end
     end
   end
 
-  // Output register
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_out_en_c1 <= 1'b0;
-    end else begin
-      read_out_en_c1 <= req_i && !we_i;
+  // ---------------------------------------------------------------------------
+  // Group registers, and the select between groups in the clock of use
+  // ---------------------------------------------------------------------------
+
+  logic [   Groups-1:0][GroupRows-1:0] read_row_c1;
+  logic [   Groups-1:0][    Width-1:0] group_rdata_c2;
+  logic [GroupBits-1:0]                read_group_c1;
+  logic [GroupBits-1:0]                read_group_c2;
+  logic                                read_c1;
+
+  always_comb begin
+    read_group_c1 = '0;
+    for (int group = 0; group < Groups; group++) begin
+      if (read_row_c1[group] != '0) begin
+        read_group_c1 = GroupBits'(group);
+      end
     end
+  end
+
+  assign read_c1 = read_row_c1 != '0;
+
+  for (genvar group = 0; group < Groups; group++) begin : g_read
+    logic [GroupRows-1:0] row_c1;
+    logic [    Width-1:0] row_word_c1;
+    logic [    Width-1:0] word_c2;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        row_c1 <= '0;
+      end else begin
+        row_c1 <= group_we[group] ? '0 : group_row_en[group];
+      end
+    end
+
+    assign read_row_c1[group] = row_c1;
+
+    // The fill flag never comes with a read, so at most one row is enabled
+    always_comb begin
+      row_word_c1 = '0;
+      for (int row = 0; row < GroupRows; row++) begin
+        row_word_c1 |= row_c1[row] ? tile_rdata_c1[group][row] : '0;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        word_c2 <= '0;
+      end else if (row_c1 != '0) begin
+        word_c2 <= row_word_c1;
+      end
+    end
+
+    assign group_rdata_c2[group] = word_c2;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rdata_o <= '0;
-    end else if (read_out_en_c1) begin
-      rdata_o <= array_out_rdata_c1;
+      read_group_c2 <= '0;
+    end else if (read_c1) begin
+      read_group_c2 <= read_group_c1;
     end
   end
+
+  assign rdata_o = group_rdata_c2[read_group_c2];
 
 endmodule

@@ -4,6 +4,7 @@ module gbl_port_arbiter_chk
 #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 32,
+    parameter bit RequestEarly = 1'b0,
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic                        clk_i,
@@ -31,10 +32,59 @@ module gbl_port_arbiter_chk
   localparam int unsigned TileRows = 2048;
   localparam int unsigned FillRows = (Depth < TileRows) ? Depth : TileRows;
 
-  logic [MntReqs-1:0] read_grant;
-  logic [MntReqs-1:0] read_grant_c1;
-  logic [MntReqs-1:0] read_grant_c2;
-  logic               shared_grant;
+  logic [ MntReqs-1:0] mnt_req_i_valid;
+  logic [ MntReqs-1:0] read_grant;
+  logic [ MntReqs-1:0] read_grant_c1;
+  logic [ MntReqs-1:0] read_grant_c2;
+  logic                shared_grant;
+
+  // Access-cycle views: with RequestEarly the lookup and the port carry the
+  // next cycle's access, so their registered copies are checked against the grant
+  logic                lk_req_a;
+  logic                lk_we_a;
+  logic [AddrBits-1:0] lk_addr_a;
+  logic [   Width-1:0] lk_wdata_a;
+  logic                sram_req_a;
+  logic                sram_we_a;
+  logic                sram_fill_a;
+  logic [AddrBits-1:0] sram_addr_a;
+  logic [   Width-1:0] sram_wdata_a;
+
+  if (RequestEarly) begin : g_early
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lk_req_a     <= 1'b0;
+        lk_we_a      <= 1'b0;
+        lk_addr_a    <= '0;
+        lk_wdata_a   <= '0;
+        sram_req_a   <= 1'b0;
+        sram_we_a    <= 1'b0;
+        sram_fill_a  <= 1'b0;
+        sram_addr_a  <= '0;
+        sram_wdata_a <= '0;
+      end else begin
+        lk_req_a     <= lk_req_i;
+        lk_we_a      <= lk_we_i;
+        lk_addr_a    <= lk_addr_i;
+        lk_wdata_a   <= lk_wdata_i;
+        sram_req_a   <= sram_req_o;
+        sram_we_a    <= sram_we_o;
+        sram_fill_a  <= sram_fill_o;
+        sram_addr_a  <= sram_addr_o;
+        sram_wdata_a <= sram_wdata_o;
+      end
+    end
+  end else begin : g_direct
+    assign lk_req_a     = lk_req_i;
+    assign lk_we_a      = lk_we_i;
+    assign lk_addr_a    = lk_addr_i;
+    assign lk_wdata_a   = lk_wdata_i;
+    assign sram_req_a   = sram_req_o;
+    assign sram_we_a    = sram_we_o;
+    assign sram_fill_a  = sram_fill_o;
+    assign sram_addr_a  = sram_addr_o;
+    assign sram_wdata_a = sram_wdata_o;
+  end
 
   function automatic logic any_request(input gbl_mnt_req_t [MntReqs-1:0] req);
     logic found;
@@ -46,6 +96,7 @@ module gbl_port_arbiter_chk
   // Properties read the ports and flops alone, because Verilator 5.052 can sample a
   // net derived in this module after the clock edge.
   for (genvar req = 0; req < MntReqs; req++) begin : g_read
+    assign mnt_req_i_valid[req] = mnt_req_i[req].valid;
     assign read_grant[req] = mnt_gnt_o[req] && !mnt_req_i[req].we;
   end
 
@@ -67,36 +118,52 @@ module gbl_port_arbiter_chk
   else $error("more than one maintenance grant");
 
   a_lookup_owns_port :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lk_req_i |-> mnt_gnt_o == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lk_req_a |-> mnt_gnt_o == '0)
   else $error("maintenance granted while the lookup uses the port");
 
-  a_free_cycle_used :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !lk_req_i && any_request(
-      mnt_req_i
-  ) |-> mnt_gnt_o != '0)
-  else $error("free cycle left unused with a request waiting");
+  if (RequestEarly) begin : g_early_use
+    // The request granted in this cycle is used up and not seen again
+    a_free_cycle_used :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !lk_req_i && any_request(
+        mnt_req_i
+    ) && ((mnt_gnt_o == '0) || !$onehot(
+        mnt_req_i_valid
+    )) |=> mnt_gnt_o != '0)
+    else $error("free cycle left unused with a request waiting");
 
-  a_init_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !lk_req_i && mnt_req_i[MntInit].valid |-> mnt_gnt_o[MntInit])
-  else $error("initialization not granted first");
+    a_init_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !lk_req_i && mnt_req_i[MntInit].valid && !mnt_gnt_o[MntInit] |=> mnt_gnt_o[MntInit])
+    else $error("initialization not granted first");
+  end else begin : g_direct_use
+    a_free_cycle_used :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !lk_req_i && any_request(
+        mnt_req_i
+    ) |-> mnt_gnt_o != '0)
+    else $error("free cycle left unused with a request waiting");
+
+    a_init_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !lk_req_i && mnt_req_i[MntInit].valid |-> mnt_gnt_o[MntInit])
+    else $error("initialization not granted first");
+  end
 
   // SRAM port
   a_sram_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sram_req_o == (lk_req_i || (mnt_gnt_o != '0)))
+      sram_req_a == (lk_req_a || (mnt_gnt_o != '0)))
   else $error("SRAM request does not match the grant");
 
   a_sram_lookup :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lk_req_i |-> (sram_we_o == lk_we_i) && !sram_fill_o && (sram_addr_o == lk_addr_i) &&
-      (sram_wdata_o == lk_wdata_i))
+      lk_req_a |-> (sram_we_a == lk_we_a) && !sram_fill_a && (sram_addr_a == lk_addr_a) &&
+      (sram_wdata_a == lk_wdata_a))
   else $error("SRAM port does not carry the lookup access");
 
   // Fills
   a_sram_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sram_fill_o == (mnt_gnt_o[MntInit] && mnt_req_i[MntInit].fill))
+      sram_fill_a == (mnt_gnt_o[MntInit] && mnt_req_i[MntInit].fill))
   else $error("SRAM fill does not match a granted initialization fill");
 
   a_fill_write :
@@ -117,9 +184,9 @@ module gbl_port_arbiter_chk
 
     a_sram_maintenance :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        mnt_gnt_o[req] |-> (sram_we_o == mnt_req_i[req].we) &&
-        (sram_addr_o == mnt_req_i[req].addr[AddrBits-1:0]) &&
-        (sram_wdata_o == mnt_req_i[req].wdata[Width-1:0]))
+        mnt_gnt_o[req] |-> (sram_we_a == mnt_req_i[req].we) &&
+        (sram_addr_a == mnt_req_i[req].addr[AddrBits-1:0]) &&
+        (sram_wdata_a == mnt_req_i[req].wdata[Width-1:0]))
     else $error("SRAM port does not carry the granted request %0d", req);
 
     if (req != MntInit) begin : g_no_fill
@@ -183,7 +250,9 @@ module gbl_port_arbiter_chk
   // clocks, so at most GrantWait - 1 clocks. A request during which lookups
   // took 16 clocks in a row or initialization asked is not held to the bound.
   localparam int unsigned BusyLimit = 15;
-  localparam int unsigned GrantWait = 3 * (BusyLimit + 1);
+  // With RequestEarly a request raised in a free clock misses it, because that
+  // clock's choice was made one clock before, so it may wait one free clock more
+  localparam int unsigned GrantWait = (RequestEarly ? 4 : 3) * (BusyLimit + 1);
   localparam int unsigned RunWidth = 8;
 
   logic [RunWidth-1:0] busy_q;
@@ -224,13 +293,18 @@ module gbl_port_arbiter_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         premise_q && !busy_over && !mnt_req_i[MntInit].valid && mnt_req_i[req].valid &&
         !mnt_gnt_o[req] |-> 32'(wait_q) < GrantWait - 1)
-    else $error("requester %0d waited %0d clocks for a grant with a free clock in every 16",
-                req, GrantWait);
+    else
+      $error(
+          "requester %0d waited %0d clocks for a grant with a free clock in every 16",
+          req,
+          GrantWait
+      );
   end
 
 endmodule
 
 bind gbl_port_arbiter gbl_port_arbiter_chk #(
     .Depth(Depth),
-    .Width(Width)
+    .Width(Width),
+    .RequestEarly(RequestEarly)
 ) u_chk (.*);

@@ -6,6 +6,7 @@
 module gbl_sram_sp #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 32,
+    parameter bit RequestEarly = 1'b0,
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk_i,
