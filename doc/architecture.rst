@@ -3,7 +3,7 @@ Gable-ECMP microarchitecture
 
 Gable-ECMP is one synchronous block on a single 333 MHz clock. A lookup enters
 as a packed key, walks a fixed-latency pipeline of single-port SRAM stages and
-leaves as a result 54 clocks later. The pipeline never stalls. Keys are only
+leaves as a result 55 clocks later. The pipeline never stalls. Keys are only
 admitted when a credit guarantees a place in the result FIFO, and one input
 slot in 16 is left empty, so every SRAM sees at least one free cycle in 16 for
 maintenance. Software changes tables through engines that use those free
@@ -91,9 +91,9 @@ Clocks    Step
 35 to 37  result memory read, merge and decode
 38 to 43  overlay group table, then overlay bucket
 44 to 49  underlay group table, then underlay bucket
-50 to 52  both next-hop copies
-53        written into the result FIFO
-54        visible at the output
+50 to 53  both next-hop copies, asked for in clock 50 and read in clock 51
+54        written into the result FIFO
+55        visible at the output
 ========  =======================================================
 
 IPv4 and IPv6 take the same path and the same latency, so results stay in
@@ -245,7 +245,7 @@ clocks, 312.2 M lookups per second.
 ``gbl_admit`` also counts lookups admitted and retired (written into the FIFO).
 When a command's last table write is granted, the dispatcher records the
 admission count as a drain mark. The mark has passed when the retirement count
-reaches it, at most 53 clocks later, and only then is the command's completion
+reaches it, at most 54 clocks later, and only then is the command's completion
 sent.
 
 Each table's ``gbl_port_arbiter`` gives the port to the lookup stage whenever

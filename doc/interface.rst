@@ -119,8 +119,8 @@ Lookup timing and flow control
 ------------------------------
 
 A key is accepted in clock 0. Its result is written into the result FIFO in
-clock 53 and is on ``res_valid_o`` in clock 54 when the FIFO is empty and the
-consumer is ready, so the latency is 54 clocks for both families. Results leave
+clock 54 and is on ``res_valid_o`` in clock 55 when the FIFO is empty and the
+consumer is ready, so the latency is 55 clocks for both families. Results leave
 in key order, one per accepted key.
 
 ``key_ready_o`` is low in one clock of every 16 (the reserved slot), before
@@ -850,16 +850,16 @@ A command that the dispatcher executes itself, arriving well formed when every
 earlier command's completion has been transferred, offers its completion
 header within the bound below after its last command beat, whatever the
 engines and the scrubber are doing. ``L`` is the clock in which a key's result
-is written into the result FIFO (53 in the large and small builds, 44 in the
+is written into the result FIFO (54 in the large and small builds, 45 in the
 formal build), which bounds every drain mark. The bound holds for every status
 of the command.
 
 ===================================  ===========  ============  ========
 Command                              Bound        large, small  formal
 ===================================  ===========  ============  ========
-no operation, group down             ``L + 5``    58            49
-raw read, raw write, seed write      ``L + 53``   106           97
-next-hop write                       ``L + 149``  202           193
+no operation, group down             ``L + 5``    59            50
+raw read, raw write, seed write      ``L + 53``   107           98
+next-hop write                       ``L + 149``  203           194
 ===================================  ===========  ============  ========
 
 =========================================  ====================================

@@ -85,7 +85,7 @@ Flow control, commands and registers
 =======================================  ============================================
 Case                                     Tests
 =======================================  ============================================
-15 keys in 16 clocks, latency 54         top rate, lookup_latency, admit full_rate,
+15 keys in 16 clocks, latency 55         top rate, lookup_latency, admit full_rate,
                                          admit latency
 output backpressure, no loss             top backpressure, lookup_random_backpressure,
                                          admit backpressure, admit credits
@@ -301,7 +301,7 @@ result, in order                         gbl_top with free table data and free
                                          gbl_admit_chk a_one_result_in_order,
                                          a_fifo_write_timing
 each key reaches the result FIFO         ``gbl_lookup_order`` pipe, unbounded;
-exactly 44 clocks (formal build) after   gbl_admit_chk a_fifo_write_timing,
+exactly 45 clocks (formal build) after   gbl_admit_chk a_fifo_write_timing,
 acceptance, which bounds every drain     gbl_top_chk alignment assertions
 lookups leave every table free at least  ``gbl_lookup_order`` pipe a_slot_free,
 one clock in 16                          unbounded; gbl_top_chk a_slot_free

@@ -3,8 +3,10 @@
 // The next-hop table is held in two copies so that a forward lookup can read
 // the primary's entry from copy A and the backup's from copy B in the same
 // clock. Both entries go into the result FIFO entry, and the liveness choice
-// between them is made as the result leaves. Every lookup reaches the FIFO
-// three clocks after it enters.
+// between them is made as the result leaves. The reads are asked for in the
+// clock the lookup enters and reach the macros a clock later from the RAM
+// wrapper's group registers, so every lookup reaches the FIFO
+// SramReadLatency + 2 clocks after it enters.
 module gbl_nexthop
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -47,7 +49,7 @@ module gbl_nexthop
   localparam int unsigned FrontWidth = Copies + CtxWidth;
 
   // ---------------------------------------------------------------------------
-  // Clock 0: index check and reads
+  // Clock 0: index check and early reads
   // ---------------------------------------------------------------------------
 
   logic                                       lk_act_c0;
@@ -100,8 +102,9 @@ module gbl_nexthop
 
   for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
     gbl_port_arbiter #(
-        .Depth(NexthopCount),
-        .Width(NexthopWidth)
+        .Depth       (NexthopCount),
+        .Width       (NexthopWidth),
+        .RequestEarly(1'b1)
     ) u_arbiter (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -121,8 +124,9 @@ module gbl_nexthop
     );
 
     gbl_sram_sp #(
-        .Depth(NexthopCount),
-        .Width(NexthopWidth)
+        .Depth       (NexthopCount),
+        .Width       (NexthopWidth),
+        .RequestEarly(1'b1)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -136,15 +140,15 @@ module gbl_nexthop
   end
 
   // ---------------------------------------------------------------------------
-  // Clocks 1 and 2: parity check and FIFO entry
+  // Clocks 1 to 3: access, parity check and FIFO entry
   // ---------------------------------------------------------------------------
 
   logic                     valid_c1;
   logic    [FrontWidth-1:0] front_c1;
-  logic                     valid_c2;
-  logic    [FrontWidth-1:0] front_c2;
-  logic    [    Copies-1:0] lk_nh_rd_c2;
-  nh_ctx_t                  ctx_c2;
+  logic                     valid_c3;
+  logic    [FrontWidth-1:0] front_c3;
+  logic    [    Copies-1:0] lk_nh_rd_c3;
+  nh_ctx_t                  ctx_c3;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -167,49 +171,49 @@ module gbl_nexthop
 
   gbl_delay #(
       .Width (FrontWidth),
-      .Stages(1)
+      .Stages(SramReadLatency)
   ) u_front_delay (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(valid_c1),
       .data_i (front_c1),
-      .valid_o(valid_c2),
-      .data_o (front_c2)
+      .valid_o(valid_c3),
+      .data_o (front_c3)
   );
 
-  assign lk_nh_rd_c2 = valid_c2 ? front_c2[CtxWidth+:Copies] : '0;
-  assign ctx_c2 = nh_ctx_t'(front_c2[CtxWidth-1:0]);
+  assign lk_nh_rd_c3 = valid_c3 ? front_c3[CtxWidth+:Copies] : '0;
+  assign ctx_c3 = nh_ctx_t'(front_c3[CtxWidth-1:0]);
 
-  logic            [Copies-1:0] nh_parity_bad_c2;
-  logic            [Copies-1:0] nh_perr_c2;
-  gbl_nexthop_t    [Copies-1:0] hop_c2;
-  gbl_fifo_entry_t              entry_next_c2;
+  logic            [Copies-1:0] nh_parity_bad_c3;
+  logic            [Copies-1:0] nh_perr_c3;
+  gbl_nexthop_t    [Copies-1:0] hop_c3;
+  gbl_fifo_entry_t              entry_next_c3;
 
   for (genvar copy = 0; copy < Copies; copy++) begin : g_check
-    assign nh_parity_bad_c2[copy] = ^nh_ram_rdata[copy];
-    assign nh_perr_c2[copy]       = lk_nh_rd_c2[copy] && nh_parity_bad_c2[copy];
-    assign hop_c2[copy]           = gbl_nexthop_t'(nh_ram_rdata[copy][NexthopWidth-2:0]);
+    assign nh_parity_bad_c3[copy] = ^nh_ram_rdata[copy];
+    assign nh_perr_c3[copy]       = lk_nh_rd_c3[copy] && nh_parity_bad_c3[copy];
+    assign hop_c3[copy]           = gbl_nexthop_t'(nh_ram_rdata[copy][NexthopWidth-2:0]);
   end
 
   always_comb begin
-    entry_next_c2           = '0;
-    entry_next_c2.key_id    = ctx_c2.key_id;
-    entry_next_c2.action    = ctx_c2.action;
-    entry_next_c2.reason    = ctx_c2.reason;
-    entry_next_c2.code      = ctx_c2.code;
-    entry_next_c2.match_src = ctx_c2.match_src;
-    entry_next_c2.match_len = ctx_c2.match_len;
-    if (nh_perr_c2 != '0) begin
-      entry_next_c2.action = ActTrap;
-      entry_next_c2.reason = RsnParity;
-    end else if (ctx_c2.action == ActForward) begin
-      entry_next_c2.direct       = ctx_c2.direct;
-      entry_next_c2.backup_valid = ctx_c2.backup_valid;
-      entry_next_c2.nh_primary   = ctx_c2.nh_primary;
-      entry_next_c2.nh_backup    = ctx_c2.nh_backup;
-      entry_next_c2.hop_primary  = hop_c2[CopyA];
-      if (lk_nh_rd_c2[CopyB]) begin
-        entry_next_c2.hop_backup = hop_c2[CopyB];
+    entry_next_c3           = '0;
+    entry_next_c3.key_id    = ctx_c3.key_id;
+    entry_next_c3.action    = ctx_c3.action;
+    entry_next_c3.reason    = ctx_c3.reason;
+    entry_next_c3.code      = ctx_c3.code;
+    entry_next_c3.match_src = ctx_c3.match_src;
+    entry_next_c3.match_len = ctx_c3.match_len;
+    if (nh_perr_c3 != '0) begin
+      entry_next_c3.action = ActTrap;
+      entry_next_c3.reason = RsnParity;
+    end else if (ctx_c3.action == ActForward) begin
+      entry_next_c3.direct       = ctx_c3.direct;
+      entry_next_c3.backup_valid = ctx_c3.backup_valid;
+      entry_next_c3.nh_primary   = ctx_c3.nh_primary;
+      entry_next_c3.nh_backup    = ctx_c3.nh_backup;
+      entry_next_c3.hop_primary  = hop_c3[CopyA];
+      if (lk_nh_rd_c3[CopyB]) begin
+        entry_next_c3.hop_backup = hop_c3[CopyB];
       end
     end
   end
@@ -219,34 +223,34 @@ module gbl_nexthop
 
   always_comb begin
     perr_next = '0;
-    if (nh_perr_c2[CopyA]) begin
+    if (nh_perr_c3[CopyA]) begin
       perr_next.valid    = 1'b1;
       perr_next.table_id = CopyTable[CopyA];
-      perr_next.addr     = MntAddrWidth'(ctx_c2.nh_primary);
-    end else if (nh_perr_c2[CopyB]) begin
+      perr_next.addr     = MntAddrWidth'(ctx_c3.nh_primary);
+    end else if (nh_perr_c3[CopyB]) begin
       perr_next.valid    = 1'b1;
       perr_next.table_id = CopyTable[CopyB];
-      perr_next.addr     = MntAddrWidth'(ctx_c2.nh_backup);
+      perr_next.addr     = MntAddrWidth'(ctx_c3.nh_backup);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Clock 3: FIFO write and parity report
+  // Clock 4: FIFO write and parity report
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fifo_valid_o <= 1'b0;
     end else begin
-      fifo_valid_o <= valid_c2;
+      fifo_valid_o <= valid_c3;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fifo_entry_o <= '0;
-    end else if (valid_c2) begin
-      fifo_entry_o <= entry_next_c2;
+    end else if (valid_c3) begin
+      fifo_entry_o <= entry_next_c3;
     end
   end
 

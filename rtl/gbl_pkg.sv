@@ -378,7 +378,7 @@ package gbl_pkg;
   localparam int unsigned ClkMergeOut = ClkWalkOut + 3;
   localparam int unsigned ClkOverlayOut = ClkMergeOut + 6;
   localparam int unsigned ClkUnderlayOut = ClkOverlayOut + 6;
-  localparam int unsigned ClkFifoWrite = ClkUnderlayOut + 3;
+  localparam int unsigned ClkFifoWrite = ClkUnderlayOut + SramReadLatency + 2;
   localparam int unsigned HashLatency = 6;
 
   typedef struct packed {
