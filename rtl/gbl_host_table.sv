@@ -1,10 +1,11 @@
 // Host table: two banks of four-way sets, one single-port table per way
 //
-// An IPv6 lookup reads its set in every way of both banks in clock 2, so all
-// eight tables are busy or free together. The words return in clock 4, where
-// the eight ways are compared with the key in one clock, and in clock 5 we pick
-// the lowest hitting way and the first way with bad parity. Clock numbers count
-// from the key handshake.
+// An IPv6 lookup asks for its set in every way of both banks in clock 1, and
+// the RAM wrappers' registers read it in clock 2, so all eight tables are busy
+// or free together and no maintenance input reaches a macro without a register
+// between. The words return in clock 4, where the eight ways are compared with
+// the key in one clock, and in clock 5 we pick the lowest hitting way and the
+// first way with bad parity. Clock numbers count from the key handshake.
 module gbl_host_table
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -14,6 +15,8 @@ module gbl_host_table
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
+    input  logic                                         lk_req_early_i,
+    input  logic         [            1:0][SetWidth-1:0] lk_set_early_i,
     input  logic                                         lk_req_i,
     input  logic         [            1:0][SetWidth-1:0] lk_set_i,
     input  logic         [   VrfWidth-1:0]               lk_vrf_i,
@@ -33,7 +36,7 @@ module gbl_host_table
   localparam int unsigned WaysPerBank = HostTables / 2;
 
   // ---------------------------------------------------------------------------
-  // Clock 2: read every way
+  // Clocks 1 and 2: read every way
   // ---------------------------------------------------------------------------
 
   logic [HostTables-1:0][WordWidth-1:0] ram_rdata;
@@ -46,14 +49,15 @@ module gbl_host_table
     logic [WordWidth-1:0] arb_sram_wdata;
 
     gbl_port_arbiter #(
-        .Depth(HostSets),
-        .Width(WordWidth)
+        .Depth       (HostSets),
+        .Width       (WordWidth),
+        .RequestEarly(1'b1)
     ) u_arbiter (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .lk_req_i    (lk_req_i),
+        .lk_req_i    (lk_req_early_i),
         .lk_we_i     (1'b0),
-        .lk_addr_i   (lk_set_i[way/WaysPerBank]),
+        .lk_addr_i   (lk_set_early_i[way/WaysPerBank]),
         .lk_wdata_i  ('0),
         .mnt_req_i   (mnt_req_i[way]),
         .mnt_gnt_o   (mnt_gnt_o[way]),
@@ -67,8 +71,9 @@ module gbl_host_table
     );
 
     gbl_sram_sp #(
-        .Depth(HostSets),
-        .Width(WordWidth)
+        .Depth       (HostSets),
+        .Width       (WordWidth),
+        .RequestEarly(1'b1)
     ) u_sram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),

@@ -60,13 +60,20 @@ module gbl_long_prefix
   logic [ VrfWidth-1:0]               vrf_c2;
   logic [AddrWidth-1:0]               addr_c2;
 
+  // The host table asks for its sets in this clock
+  logic                               v6_c1;
+  logic [          1:0][SetWidth-1:0] set_c1;
+
+  assign v6_c1  = lk_valid_i && (lk_family_i == FamilyV6);
+  assign set_c1 = {lk_set1_c1, lk_set0_c1};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_c2 <= 1'b0;
       v6_c2    <= 1'b0;
     end else begin
       valid_c2 <= lk_valid_i;
-      v6_c2    <= lk_valid_i && (lk_family_i == FamilyV6);
+      v6_c2    <= v6_c1;
     end
   end
 
@@ -76,7 +83,7 @@ module gbl_long_prefix
       vrf_c2  <= '0;
       addr_c2 <= '0;
     end else if (lk_valid_i) begin
-      set_c2  <= {lk_set1_c1, lk_set0_c1};
+      set_c2  <= set_c1;
       vrf_c2  <= lk_vrf_i;
       addr_c2 <= lk_dst_i;
     end
@@ -134,20 +141,22 @@ module gbl_long_prefix
   logic     [   SetWidth-1:0] host_perr_set_c6;
 
   gbl_host_table u_host (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .lk_req_i  (v6_c2),
-      .lk_set_i  (set_c2),
-      .lk_vrf_i  (vrf_c2),
-      .lk_addr_i (addr_c2),
-      .mnt_req_i (table_mnt_req[HostTables-1:0]),
-      .mnt_gnt_o (table_mnt_gnt[HostTables-1:0]),
-      .mnt_rsp_o (table_mnt_rsp[HostTables-1:0]),
-      .hit_o     (host_hit_c6),
-      .fwd_o     (host_fwd_c6),
-      .perr_o    (host_perr_c6),
-      .perr_way_o(host_perr_way_c6),
-      .perr_set_o(host_perr_set_c6)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .lk_req_early_i(v6_c1),
+      .lk_set_early_i(set_c1),
+      .lk_req_i      (v6_c2),
+      .lk_set_i      (set_c2),
+      .lk_vrf_i      (vrf_c2),
+      .lk_addr_i     (addr_c2),
+      .mnt_req_i     (table_mnt_req[HostTables-1:0]),
+      .mnt_gnt_o     (table_mnt_gnt[HostTables-1:0]),
+      .mnt_rsp_o     (table_mnt_rsp[HostTables-1:0]),
+      .hit_o         (host_hit_c6),
+      .fwd_o         (host_fwd_c6),
+      .perr_o        (host_perr_c6),
+      .perr_way_o    (host_perr_way_c6),
+      .perr_set_o    (host_perr_set_c6)
   );
 
   logic                           tern_long_hit_c6;
