@@ -49,6 +49,10 @@ module gbl_trie_level
     output logic               perr_valid_o,
     output logic [RowBits-1:0] perr_row_o,
 
+    // Next level's bank request, asked for one clock early
+    output logic                   lk_active_next_o,
+    output logic [NextRowBits-1:0] lk_row_next_o,
+
     // Lookup in the next level's request clock
     output logic                      lk_valid_o,
     output logic                      lk_active_o,
@@ -408,6 +412,9 @@ module gbl_trie_level
   // ---------------------------------------------------------------------------
   // Next level's request clock
   // ---------------------------------------------------------------------------
+
+  assign lk_active_next_o = descend_c2;
+  assign lk_row_next_o    = child_row_c2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

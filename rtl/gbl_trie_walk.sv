@@ -35,7 +35,6 @@ module gbl_trie_walk
   logic          [  TrieKeyWidth-1:0]                   trie_key_c1;
   logic                                                 unused_dst_bits;
 
-  logic          [        Levels-1:0]                   level_lk_req;
   logic          [        Levels-1:0]                   level_sram_req;
   logic          [        Levels-1:0]                   level_sram_we;
   logic          [        Levels-1:0]                   level_sram_fill;
@@ -94,6 +93,10 @@ module gbl_trie_walk
     logic [     MatchBits-1:0] best_bitmap_c0;
     logic [ResultPtrWidth-1:0] best_base_c0;
 
+    logic                      early_active;
+    logic [   NextRowBits-1:0] early_row;
+    logic                      bank_req;
+    logic [       RowBits-1:0] bank_row;
     logic                      next_valid;
     logic                      next_active;
     logic                      next_family;
@@ -147,18 +150,31 @@ module gbl_trie_walk
       assign best_base_c0   = g_level[level-1].next_best_base;
     end
 
-    assign level_lk_req[level] = lk_active_c0;
+
+    // A node level's bank is asked one clock early, in the previous level's
+    // compute clock, and reads from its RAM wrapper's group registers. The root
+    // table is one tile row and is asked in its own request clock.
+    localparam bit RequestEarly = (level > 0);
+
+    if (level == 0) begin : g_root_req
+      assign bank_req = lk_active_c0;
+      assign bank_row = lk_row_c0;
+    end else begin : g_early_req
+      assign bank_req = g_level[level-1].early_active;
+      assign bank_row = g_level[level-1].early_row;
+    end
 
     // Bank and its port
     gbl_port_arbiter #(
-        .Depth(Rows),
-        .Width(RowWidth)
+        .Depth       (Rows),
+        .Width       (RowWidth),
+        .RequestEarly(RequestEarly)
     ) u_arbiter (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .lk_req_i    (level_lk_req[level]),
+        .lk_req_i    (bank_req),
         .lk_we_i     (1'b0),
-        .lk_addr_i   (lk_row_c0),
+        .lk_addr_i   (bank_row),
         .lk_wdata_i  ('0),
         .mnt_req_i   (node_mnt_req_i[level]),
         .mnt_gnt_o   (node_mnt_gnt_o[level]),
@@ -172,8 +188,9 @@ module gbl_trie_walk
     );
 
     gbl_sram_sp #(
-        .Depth(Rows),
-        .Width(RowWidth)
+        .Depth       (Rows),
+        .Width       (RowWidth),
+        .RequestEarly(RequestEarly)
     ) u_sram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -188,39 +205,41 @@ module gbl_trie_walk
     gbl_trie_level #(
         .Level(level)
     ) u_level (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .lk_valid_i   (lk_valid_c0),
-        .lk_active_i  (lk_active_c0),
-        .lk_family_i  (lk_family_c0),
-        .lk_bad_vrf_i (lk_bad_vrf_c0),
-        .lk_perr_i    (lk_perr_c0),
-        .lk_leaf_i    (lk_leaf_c0),
-        .lk_half_i    (lk_half_c0),
-        .lk_row_i     (lk_row_c0),
-        .lk_key_i     (lk_key_c0),
-        .best_hit_i   (best_hit_c0),
-        .best_inline_i(best_inline_c0),
-        .best_len_i   (best_len_c0),
-        .best_bitmap_i(best_bitmap_c0),
-        .best_base_i  (best_base_c0),
-        .sram_rdata_i (sram_rdata),
-        .perr_valid_o (perr_valid),
-        .perr_row_o   (perr_row),
-        .lk_valid_o   (next_valid),
-        .lk_active_o  (next_active),
-        .lk_family_o  (next_family),
-        .lk_bad_vrf_o (next_bad_vrf),
-        .lk_perr_o    (next_perr),
-        .lk_leaf_o    (next_leaf),
-        .lk_half_o    (next_half),
-        .lk_row_o     (next_row),
-        .lk_key_o     (next_key),
-        .best_hit_o   (next_best_hit),
-        .best_inline_o(next_best_inline),
-        .best_len_o   (next_best_len),
-        .best_bitmap_o(next_best_bitmap),
-        .best_base_o  (next_best_base)
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .lk_valid_i      (lk_valid_c0),
+        .lk_active_i     (lk_active_c0),
+        .lk_family_i     (lk_family_c0),
+        .lk_bad_vrf_i    (lk_bad_vrf_c0),
+        .lk_perr_i       (lk_perr_c0),
+        .lk_leaf_i       (lk_leaf_c0),
+        .lk_half_i       (lk_half_c0),
+        .lk_row_i        (lk_row_c0),
+        .lk_key_i        (lk_key_c0),
+        .best_hit_i      (best_hit_c0),
+        .best_inline_i   (best_inline_c0),
+        .best_len_i      (best_len_c0),
+        .best_bitmap_i   (best_bitmap_c0),
+        .best_base_i     (best_base_c0),
+        .sram_rdata_i    (sram_rdata),
+        .perr_valid_o    (perr_valid),
+        .lk_active_next_o(early_active),
+        .lk_row_next_o   (early_row),
+        .perr_row_o      (perr_row),
+        .lk_valid_o      (next_valid),
+        .lk_active_o     (next_active),
+        .lk_family_o     (next_family),
+        .lk_bad_vrf_o    (next_bad_vrf),
+        .lk_perr_o       (next_perr),
+        .lk_leaf_o       (next_leaf),
+        .lk_half_o       (next_half),
+        .lk_row_o        (next_row),
+        .lk_key_o        (next_key),
+        .best_hit_o      (next_best_hit),
+        .best_inline_o   (next_best_inline),
+        .best_len_o      (next_best_len),
+        .best_bitmap_o   (next_best_bitmap),
+        .best_base_o     (next_best_base)
     );
 
     assign level_perr_valid[level] = perr_valid;
@@ -229,7 +248,9 @@ module gbl_trie_walk
     // The last level has no next row to address
     if (level == Levels - 1) begin : g_last
       logic unused_next_walk;
-      assign unused_next_walk = ^{next_active, next_family, next_leaf, next_half, next_row, next_key};
+      assign unused_next_walk = ^{
+        next_active, next_family, next_leaf, next_half, next_row, next_key, early_active, early_row
+      };
     end
   end
 
