@@ -287,6 +287,12 @@ module gbl_sram_sp
     end
   end
 
-  assign rdata_o = group_rdata_c2[read_group_c2];
+  // Groups padded to a power of two, so the select never reads past them
+  localparam int unsigned GroupSlots = 1 << GroupBits;
+
+  logic [GroupSlots-1:0][Width-1:0] group_rdata_all;
+
+  assign group_rdata_all = $bits(group_rdata_all)'(group_rdata_c2);
+  assign rdata_o = group_rdata_all[read_group_c2];
 
 endmodule
