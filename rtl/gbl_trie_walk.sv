@@ -35,6 +35,11 @@ module gbl_trie_walk
   logic          [  TrieKeyWidth-1:0]                   trie_key_c1;
   logic                                                 unused_dst_bits;
 
+  // Each level's lookup read in its request clock. The node levels asked for
+  // it a clock earlier, so only the testbench reads their bits.
+  logic          [        Levels-1:0]                   level_lk_req;
+  logic                                                 unused_level_lk_req;
+
   logic          [        Levels-1:0]                   level_sram_req;
   logic          [        Levels-1:0]                   level_sram_we;
   logic          [        Levels-1:0]                   level_sram_fill;
@@ -156,8 +161,10 @@ module gbl_trie_walk
     // table is one tile row and is asked in its own request clock.
     localparam bit RequestEarly = (level > 0);
 
+    assign level_lk_req[level] = lk_active_c0;
+
     if (level == 0) begin : g_root_req
-      assign bank_req = lk_active_c0;
+      assign bank_req = level_lk_req[level];
       assign bank_row = lk_row_c0;
     end else begin : g_early_req
       assign bank_req = g_level[level-1].early_active;
@@ -253,6 +260,8 @@ module gbl_trie_walk
       };
     end
   end
+
+  assign unused_level_lk_req = ^level_lk_req[Levels-1:1];
 
   // ---------------------------------------------------------------------------
   // Parity report
