@@ -75,7 +75,7 @@ synth:
 # CI; pnr_table.py writes the README's layout table and fails on any missing or
 # unreadable report.
 PNR_BUILD ?= large
-PNR_UNITS ?= gbl_port_arbiter gbl_admit gbl_key_hash gbl_nexthop:small gbl_cmd_dispatch gbl_regs \
+PNR_UNITS ?= gbl_port_arbiter gbl_admit gbl_key_hash gbl_nexthop gbl_cmd_dispatch gbl_regs \
              gbl_ecmp_select:small gbl_scrubber gbl_mem_init gbl_long_prefix_engine \
              gbl_ternary_table gbl_host_table:small gbl_result_merge:small
 PNR_CORES ?= 2
