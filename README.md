@@ -135,7 +135,7 @@ units cut away, which keeps both tasks short.
 
 | task | property | mode | wall, CPU |
 | --- | --- | --- | --- |
-| `gbl_lookup_order` pipe | each key reaches the result FIFO exactly 44 clocks after acceptance with its own key id, and lookups leave every table one clock in 16 | k-induction | 61 s, 48 s |
+| `gbl_lookup_order` pipe | each key reaches the result FIFO exactly 45 clocks after acceptance with its own key id, and lookups leave every table one clock in 16 | k-induction | 61 s, 48 s |
 | `gbl_lookup_order` order | every accepted key yields exactly one result, in order, through admission, credits, the FIFO and output backpressure | k-induction | 23 s, 20 s |
 | `gbl_admit_order` prove | the same on `gbl_admit` alone with any in-order pipeline | k-induction | 20 s, 18 s |
 | `gbl_port_grant` prove | a held maintenance request is granted within 48 clocks, 96 through the next-hop share | property-directed reachability | 24 s, 22 s |
@@ -156,13 +156,13 @@ share wait of 95 clocks, a next-hop write's completion and a moved bucket.
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | lookup rate, IPv4 and IPv6, output always ready | 312 M/s | 0.9375 per clock = 312.2 M/s at 333 MHz | `make test` (`top small rate`) |
-| latency, both families | at most 56 clocks | 54 clocks | `make test` (`top small rate`, `top large lookup_latency`) |
+| latency, both families | at most 56 clocks | 55 clocks (54 before the next-hop table's reads went through the RAM wrapper's group registers) | `make test` (`top small rate`, `top large lookup_latency`) |
 | failover after a liveness fall | within 16 clocks | 3 to 4 clocks (4 in the last CI run) | `make test` (`top small lookup_failover`) |
 | route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 101 to 104 clocks per update, inline writing on | `make test` (`route_engine small rate`, `route_engine large rate`) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
 | worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +12 ps by the layout estimate, +59 ps by ideal-clock timing (512,722 cells, no failing path); the worst path runs from a route node copier's request into the allocator's tail-piece base | `make synth` |
 | worst setup slack of each unit alone, large build, slow corner | at least 0 at 3.0 ns | see the table below | `make synth-units` |
-| unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | 12 of 13 unit tops meet every figure; the host table misses hold by 23 ps (see Layout and the known issues) | `make pnr` |
+| unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | the large build's next-hop table (64 RAM macros) and the host table meet every figure on this tree; the other 11 unit tops met every figure on an earlier tree and were not laid out again (see Layout); no trie level stage has been laid out | `make pnr` |
 | small build's synthesized top in one top-level test, from unknown register values | passes, control outputs known | `top small lookup_one_group` passes, control outputs known in every clock out of reset | `make pnr` |
 | member remove in a 4,096-bucket group of 512 members under full lookup load | within the specification's bound (427,008 clocks) | 136,385 clocks | `make test-long` (`top large group_remove_bound`) |
 | initialization after reset | none set | 2,089 clocks (large), 2,083 (small) | `make test` (every top-level log) |
@@ -180,22 +180,27 @@ Each unit top is synthesized alone at the slow corner with the clock of
 3.0 ns, and every port takes a fifth of the period for the neighbouring
 unit's register and the wire (`syn/gbl.sdc`). The first slack is the
 synthesis tool's estimate of the layout and the second is ideal-clock timing
-of the netlist. Figures from `make synth-units`, large build, taken before the inline prefix parts and the exact-size allocator landed, except the trie walk, the route unit and the group engine, taken after.
+of the netlist. Figures from `make synth-units`, large build. The trie walk,
+the result merge, the ECMP selector, the next-hop table, the port arbiter, the
+long-prefix unit and the key unit were taken on this tree, after the RAM
+wrapper's group registers. The route unit and the group engine were taken
+after the inline prefix parts and the exact-size allocator, and the rest
+before them.
 
 | unit | cells | estimate ps | ideal clock ps | worst path |
 | --- | ---: | ---: | ---: | --- |
 | `gbl_admit` | 32,727 | +348 | +770 | result store read pointer to result data |
 | `gbl_key_hash` | 8,372 | +323 | +992 | lookup valid input to seed port grant output |
-| `gbl_trie_walk` | 70,353 | +584 | +647 | a level's compute clock, after the inline prefix parts (before them: 67,914 cells, +31 and -153 on the last level into the walk result) |
-| `gbl_result_merge` | 5,587 | +618 | +784 | walk valid input to result port grant output |
-| `gbl_ecmp_select` | 8,612 | +934 | +1,038 | group word to the context register |
-| `gbl_nexthop` | 4,131 | +1,076 | +1,049 | context valid input to the RAM row select |
+| `gbl_trie_walk` | 123,116 | +202 | +123 | a level's group select through the child row into the next level's early row enable, after the node banks moved to early requests and per-group registers (before them: 70,353 cells, +584 and +647) |
+| `gbl_result_merge` | 9,170 | +551 | +718 | walk valid input to a read row register of the result memory's group (before the group registers: 5,587 cells, +618 and +784) |
+| `gbl_ecmp_select` | 11,883 | +893 | +774 | context input to the group table's grant output (before the group registers: 8,612 cells, +934 and +1,038) |
+| `gbl_nexthop` | 8,499 | +1,204 | +875 | context valid input to a group's write-data register (before the early requests: 4,131 cells, +1,076 and +1,049) |
 | `gbl_cmd_dispatch` | 28,533 | +503 | +996 | slot word to the raw request output |
 | `gbl_regs` | 5,009 | +1,028 | +1,121 | write strobe to a counter |
 | `gbl_scrubber` | 10,390 | +996 | +1,164 | response input to the parity report |
 | `gbl_mem_init` | 8,110 | +1,939 | +1,899 | grant input to a row counter |
-| `gbl_port_arbiter` | 896 | +1,057 | +1,016 | lookup request input to the RAM write enable |
-| `gbl_long_prefix` | 79,126 | +284 | +760 | engine's way word to its write data |
+| `gbl_port_arbiter` | 894 | +878 | +783 | lookup request input to the RAM write enable |
+| `gbl_long_prefix` | 81,973 | +194 | +212 | engine's way word to its write data (before the host table's early requests: 79,126 cells, +284 and +760) |
 | `gbl_route_unit` | 223,249 | +178 | +286 | a node pool's operation order to its port check, after the leak counter and the prune decode were pipelined (before them: 222,458 cells, +92 and +95, with the leak counter at +167 by ideal-clock timing) |
 | `gbl_group_engine` | 55,090 | +174 | +140 | the unbalanced walk's step to its group count, after the dividers' subtract was narrowed (before it: 56,205 cells, +147 and +110 on the quota divider's remainder) |
 
@@ -229,8 +234,11 @@ once a reset has been seen. `make pnr` runs outside CI, and
 `tools/pnr_table.py` writes the table below from its reports.
 
 Each unit is laid out alone. The large build is used where a unit fits, and
-the units with many RAM macros (the next-hop table, the ECMP selector, the
-host table and the result merge) use the small build's sizes. The long-prefix
+so is the next-hop table, whose 64 RAM macros take a die of about 0.55 mm².
+The ECMP selector, the host table and the result merge use the small build's
+sizes. The next-hop and host table rows were laid out on this tree, after the
+RAM wrapper's group registers, and the other rows on an earlier tree; those
+units were not laid out again. The long-prefix
 unit, 79,126 cells whole, is laid out as its engine, its ternary table and its
 host table. A unit whose maintenance buses give it far more pins than cells
 gets a die as large as its pins need, so the dispatcher's 26,827 pins take a
@@ -243,7 +251,7 @@ the group engine are not laid out.
 | `gbl_port_arbiter` | large | 896 | 1335 | 39 | 1570 | 29 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_admit` | large | 32,727 | 1362 | 32 | 1555 | 29 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_key_hash` | large | 8,372 | 1311 | 37 | 1522 | 26 | 0 | 0 | 0 | 0 / 0 | equivalent |
-| `gbl_nexthop` | small | 3,004 | 688 | 37 | 1187 | 25 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_nexthop` | large | 8,499 | 611 | 20 | 1195 | 15 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_cmd_dispatch` | large | 28,533 | 509 | 17 | 1382 | 3 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_regs` | large | 5,009 | 1502 | 40 | 1634 | 27 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_ecmp_select` | small | 6,103 | 499 | 46 | 1084 | 23 | 0 | 0 | 0 | 0 / 0 | equivalent |
@@ -251,7 +259,7 @@ the group engine are not laid out.
 | `gbl_mem_init` | large | 8,110 | 1959 | 37 | 2140 | 23 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_long_prefix_engine` | large | 21,809 | 1475 | 22 | 1897 | 27 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_ternary_table` | large | 38,891 | 1169 | 57 | 1448 | 30 | 0 | 0 | 0 | 0 / 0 | equivalent |
-| `gbl_host_table` | small | 15,604 | 325 | -23 | 894 | -14 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_host_table` | small | 18,467 | 461 | 31 | 1225 | 19 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_result_merge` | small | 3,002 | 908 | 60 | 1300 | 27 | 0 | 0 | 0 | 0 / 0 | equivalent |
 
 | gate-level run | size | test |
@@ -412,24 +420,40 @@ the group engine are not laid out.
 - Verilator records no hit for a branch of the form `if (...) return ...;`,
   so seven such lines are left out of the coverage figures with that reason.
 - The trie walk, the route unit and the group engine have not been laid
-  out. Neither has the whole top, nor any unit at the large
-  build's sizes where it holds many RAM macros.
-- The large build's next-hop table, 64 RAM macros, was laid out alone once
-  and missed by far: after the clock tree and repair, setup at WC was
-  -4,893 ps and hold -758 ps, because the address and the read select reach
-  macros spread over a die of about 0.5 mm² in one clock. The run was stopped
-  before routing. A layout of this size needs the RAM wrapper's address and
-  read select pipelined, which changes every table's read latency. The small
-  build's next-hop table meets every figure (see Layout).
+  out, nor the whole top. No trie level stage with its bank has been laid out
+  at the large build's size: the level-4 bank holds about 320 RAM macros, and
+  no layout top for one level stage exists yet. Neither have the result
+  memory (128 macros) or the ECMP selector at the large build's sizes.
+- The large build's next-hop table, 64 RAM macros, meets every figure laid
+  out alone (`make pnr`: setup +611 ps at WC, hold +20 ps at WC and +15 ps at
+  BC). Before its reads went through the RAM wrapper's group registers the
+  same flow gave setup +396 ps and hold -7 ps at BC, with 680 to 810 ps of hold
+  buffers on the maintenance inputs into the macros (see the architecture
+  document's section on the RAM wrapper). It now asks its reads in the clock
+  the lookup enters, which made the latency 55 clocks.
+- Tables whose arbiter chooses one clock early (the next-hop copies, the host
+  table ways and the trie's node banks) grant a requester at most every other
+  clock, because a request granted in one clock is not known to be followed by
+  another. A requester alone on such a table, such as initialization, runs at
+  half rate there, so initialization of these tables takes up to twice as
+  long. A request raised in a free clock also misses it, so the bound that
+  the arbiter's checker asserts on these tables is 64 clocks where the
+  interface specification states 48 (96 through the next-hop share). The
+  grant proof covers the arbiter without the early choice only, and no proof
+  or test measures the wait on these tables against the stated 48.
+- The result memory, the ECMP selector's tables, the key unit's seed table,
+  the ternary table and the group engine's tables still take their request in
+  the access clock. Their reads end in the group registers, but their
+  address, enable and write data still run from one point to every tile.
 - The layout reads the RAM macro's only Liberty view, at the typical corner,
   for both the slow and the fast corner.
-- `make pnr` fails on the host table (small build, 40 RAM macros) after two
-  attempts, on hold alone. The clock tree over its macro die reaches the
-  registers and macros between 327 ps and 578 ps, and the ports are timed
-  against the earliest arrival for inputs and the latest for outputs. So a
-  maintenance input into a macro's write data misses hold by 23 ps at WC, and
-  a response output by 14 ps at BC. The first attempt, with port delays from
-  an ideal edge, missed hold by 147 ps at WC and 120 ps at BC.
+- The host table (small build, 40 RAM macros) missed hold after two earlier
+  attempts, by 23 ps at WC and 14 ps at BC, on a maintenance input into a
+  macro's write data and on a response output. Its sets are now asked a clock
+  early, so every maintenance input reaches the macros through the RAM
+  wrapper's registers, and it meets every figure (`make pnr`: hold +31 ps at
+  WC and +19 ps at BC). Its responses still leave from the wrapper's group
+  registers, as before, with no register of their own before the ports.
 - The synthesis library for the RAM macros exists only at the typical corner,
   so macro timing is not at the slow corner.
 - The gate-level run covers one top-level test, `top small lookup_one_group`
