@@ -26,7 +26,7 @@ module gbl_nexthop_chk
     input logic            [1:0][    NexthopWidth-1:0] nh_ram_rdata
 );
 
-  localparam int unsigned Latency = 3;
+  localparam int unsigned Latency = SramReadLatency + 2;
   localparam int unsigned CopyA = 0;
   localparam int unsigned CopyB = 1;
 
@@ -126,11 +126,22 @@ module gbl_nexthop_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lk_nh_req_c0[CopyB] |-> 32'(lk_nh_addr_c0[CopyB]) == 32'(ctx_i.nh_backup));
 
-  // One access per table and clock, and the lookup's goes to the RAM
+  // One access per table and clock, and the lookup's goes to the RAM. The
+  // lookup asks a clock ahead of its access, and a grant comes in the access.
+  logic [1:0] lk_nh_req_c1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lk_nh_req_c1 <= '0;
+    end else begin
+      lk_nh_req_c1 <= lk_nh_req_c0;
+    end
+  end
+
   for (genvar copy = 0; copy < 2; copy++) begin : g_copy
     a_port :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-        {lk_nh_req_c0[copy], nh_mnt_gnt_o[copy]}
+        {lk_nh_req_c1[copy], nh_mnt_gnt_o[copy]}
     ));
 
     a_ram :

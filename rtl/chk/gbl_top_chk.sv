@@ -41,7 +41,7 @@ module gbl_top_chk
 
   a_fifo_follows_underlay :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-                   und_nh_valid_c50 |-> ##3 nh_admit_valid_c53);
+                   und_nh_valid_c50 |-> ##(ClkFifoWrite - ClkUnderlayOut) nh_admit_valid_c53);
 
   // Every table that lookups use is left free at least one clock in 16
   localparam int unsigned BusyLimit = 15;
@@ -70,17 +70,17 @@ endmodule
 bind gbl_top gbl_top_chk #(
     .LookupPorts(1 + gbl_cfg_pkg::Levels + 1 + 3 + 3 + 2 + gbl_pkg::HostTables)
 ) u_top_chk (
-    .clk_i               (clk_i),
-    .rst_n               (rst_n),
-    .admit_lk_valid_c1   (admit_lk_valid_c1),
-    .key_dly_valid_c35   (key_dly_valid_c35),
-    .hash_dly_valid_c35  (hash_dly_valid_c35),
+    .clk_i(clk_i),
+    .rst_n(rst_n),
+    .admit_lk_valid_c1(admit_lk_valid_c1),
+    .key_dly_valid_c35(key_dly_valid_c35),
+    .hash_dly_valid_c35(hash_dly_valid_c35),
     .walk_merge_valid_c35(walk_merge_valid_c35),
-    .merge_ovl_valid_c38 (merge_ovl_valid_c38),
-    .ovl_und_valid_c44   (ovl_und_valid_c44),
-    .und_nh_valid_c50    (und_nh_valid_c50),
-    .nh_admit_valid_c53  (nh_admit_valid_c53),
-    .lookup_req          ({
+    .merge_ovl_valid_c38(merge_ovl_valid_c38),
+    .ovl_und_valid_c44(ovl_und_valid_c44),
+    .und_nh_valid_c50(und_nh_valid_c50),
+    .nh_admit_valid_c53(nh_admit_valid_c53),
+    .lookup_req({
       u_key_hash.key_arb_req_c1,
       u_trie_walk.level_lk_req,
       u_result_merge.walk_arb_req_c35,

@@ -24,7 +24,7 @@ module gbl_trie_walk_chk
 );
 
   localparam int unsigned WalkLatency = ClkWalkOut - ClkWalkIn;
-  localparam int unsigned ReadLatency = 2;
+  localparam int unsigned ReadLatency = SramReadLatency;
   localparam int unsigned MaxLen = (V4AddrWidth > V6AddrWidth) ? V4AddrWidth : V6AddrWidth;
 
   logic                   vrf_ok;
@@ -99,9 +99,17 @@ module gbl_trie_walk_chk
                    (32'(perr_o.table_id) < 32'(TblNode0) + Levels));
 
   for (genvar level = 0; level < Levels; level++) begin : g_level
-    // The lookup reads, owns the port and never writes
-    a_lk_read_only :
-    assert property (level_lk_req[level] |-> level_sram_req[level] && !level_sram_we[level]);
+    // The lookup reads, owns the port and never writes. A node level's port
+    // carries the access a clock early, into its RAM wrapper's registers.
+    if (level == 0) begin : g_root_port
+      a_lk_read_only :
+      assert property (level_lk_req[level] |-> level_sram_req[level] && !level_sram_we[level]);
+    end else begin : g_early_port
+      a_lk_read_only :
+      assert property (level_lk_req[level] |-> $past(
+          level_sram_req[level] && !level_sram_we[level]
+      ));
+    end
 
     a_lk_owns_port :
     assert property (level_lk_req[level] |-> node_mnt_gnt_o[level] == '0);
