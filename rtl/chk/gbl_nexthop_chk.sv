@@ -40,12 +40,12 @@ module gbl_nexthop_chk
   // History of inputs and reads
   // Index k holds the value of k clocks ago. It is reset with the unit, so a
   // lookup lost to a reset is never looked for at the output.
-  logic        [Latency:1]      valid_hist_q;
-  logic        [Latency:1]      act_hist_q;
-  logic        [Latency:1]      bad_index_hist_q;
-  gbl_lk_ctx_t [Latency:1]      ctx_hist_q;
-  logic        [      1:0][3:1] req_hist_q;
-  logic        [      1:0]      bad_word_q;
+  logic        [Latency:1]            valid_hist_q;
+  logic        [Latency:1]            act_hist_q;
+  logic        [Latency:1]            bad_index_hist_q;
+  gbl_lk_ctx_t [Latency:1]            ctx_hist_q;
+  logic        [      1:0][Latency:1] req_hist_q;
+  logic        [      1:0]            bad_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -61,7 +61,7 @@ module gbl_nexthop_chk
       bad_index_hist_q <= {bad_index_hist_q[Latency-1:1], act_c0 && !index_ok_c0};
       ctx_hist_q       <= {ctx_hist_q[Latency-1:1], ctx_i};
       for (int copy = 0; copy < 2; copy++) begin
-        req_hist_q[copy] <= {req_hist_q[copy][2:1], lk_nh_req_c0[copy]};
+        req_hist_q[copy] <= {req_hist_q[copy][Latency-1:1], lk_nh_req_c0[copy]};
         bad_word_q[copy] <= ^nh_ram_rdata[copy];
       end
     end
@@ -74,8 +74,8 @@ module gbl_nexthop_chk
   logic [1:0] perr_due;
 
   assign ctx_in = ctx_hist_q[Latency];
-  assign perr_due[CopyA] = req_hist_q[CopyA][3] && bad_word_q[CopyA];
-  assign perr_due[CopyB] = req_hist_q[CopyB][3] && bad_word_q[CopyB];
+  assign perr_due[CopyA] = req_hist_q[CopyA][Latency] && bad_word_q[CopyA];
+  assign perr_due[CopyB] = req_hist_q[CopyB][Latency] && bad_word_q[CopyB];
 
   // Latency, one output per input
   a_latency :
