@@ -474,10 +474,13 @@ The node allocator keeps one binary buddy pool for each node bank of levels 1
 and up and one for the result memory. Each pool runs on its own table port, so
 different pools work at once. A node pool counts half rows and the result pool
 counts result words. The last unit of every pool is never handed out (the last
-row, where a record takes two units, as below). Each free block's first unit
-holds a tagged record with its order and the links of its order's free list,
-and the list heads and block counts are kept in flops. The tag is a pattern
-that no live word can hold: the low result-base bits all ones in a node pool (a
+row, where a record takes two units, as below). A node pool is divided into
+four zones by the top two bits of its unit address, and each zone keeps one
+free list per order. The result pool is one zone. A free block sits on the
+list of its order in the zone that holds its first unit. Its first unit holds
+a tagged record with its order and the links of that list, and the list heads
+and block counts are kept in flops. The tag is a pattern that no live word can
+hold: the low result-base bits all ones in a node pool (a
 live array leaf's result base is even, and an inline leaf has bit 1 clear), or
 an entry's reserved bit in the result pool. A link is as wide as the pool's
 unit address, so it names every unit of the pool. Each pool checks at
@@ -485,10 +488,11 @@ elaboration that its record fits its unit. A result record keeps its links in
 the two forwarding fields of a word, so a result pool of more than 262,144
 words needs a record of two words first.
 
-Blocks are handed out at their exact size. A request for ``n`` units takes the
-head of the smallest list whose order ``k`` has ``2^k >= n`` and splits it as
-far as order ``m = ceil(log2 n)``, putting the upper halves on the smaller
-lists as before. It then hands out the first ``n`` units of the block of order
+Blocks are handed out at their exact size. A request for ``n`` units picks a
+zone and takes the head of that zone's smallest list whose order ``k`` has
+``2^k >= n``, as the next paragraphs explain, and splits it as far as order
+``m = ceil(log2 n)``, putting the upper halves on the smaller lists of their
+zones. It then hands out the first ``n`` units of the block of order
 ``m`` and gives its tail of ``2^m - n`` units back as aligned power-of-two
 pieces. For example a request for five units from a block of eight hands out
 units 0 to 4 and gives back unit 5 at order 0 and units 6 and 7 at order 1. The
@@ -511,6 +515,58 @@ so no 128-unit block was left (``top small measure_capacity`` refused 1,240 of
 22,528 routes with the level-2 bank 38 % allocated). Arrays of 32 units or
 fewer, which are most of them, keep their exact size.
 
+Small and large blocks are kept in different parts of a node pool. A request
+of up to 32 units takes its block from the lowest zone that holds a free block
+of its order or above, and a larger request from the highest such zone. In
+each case the zone's smallest such list gives the block. Without the zones a
+random-order load of 256K IPv4 prefixes still refused 692 adds with no space,
+all of them in the level-3 bank with 57 % of it allocated, and all of them
+requests for 18 to 102 units. The small arrays' blocks lay all over the bank,
+so no free block of 32 units or more was left. With the zones, small
+arrays fill the bank from its low end and large arrays from its high end, and
+the block a large array leaves behind when it grows goes to the next large
+array.
+
+We chose the rule by replaying the allocation trace of that load under each
+candidate. The trace is written by the testbench's allocation monitor
+(``make alloc-replay`` runs the loads with it and then
+``dv/scripts/alloc_replay.py``). The replay model keeps the design's lists and
+reproduces every block the design handed out under today's rule. Bits per
+prefix count the units held after the load, and the last column replays the
+same trace with every node bank cut to 70 % of its units, as a measure of
+margin. A request that the design refused and a rule places is given back at
+once, so that the rest of the trace still applies. Figures of a rule that
+refuses requests are therefore approximate and are left out.
+
+=========================================  ========  ===========  ===========
+Rule                                       Refused   Bits per     Refused at
+                                                     prefix       70 %
+=========================================  ========  ===========  ===========
+Exact up to 32 units, one zone (before)    692       87.7         2,738
+Exact up to 16 units                       0         92.0         758
+Exact up to 8 units                        0         96.4         0
+Every request a power of two               0         102.3        0
+Exact up to 64 units                       2,803     n/a          5,892
+Oldest block of a list first               0         87.4         628
+Lowest address first                       0         87.4         723
+Small from the lowest address, large from  0         87.4         723
+the highest
+Two zones                                  0         87.4         1,813
+Four zones                                 0         87.4         0
+Eight zones                                0         87.4         0
+=========================================  ========  ===========  ===========
+
+A smaller rounding threshold also places the whole load, but it costs 4 to 15
+bits per prefix, and the 96 of the requirements leave little room for that in
+the small build. The four zones place it at the memory of exact sizes and keep
+doing so with 30 % less node memory, where every other rule without a cost in
+bits refuses hundreds of adds, even address order, which hardware could not
+keep without searching its lists. Eight zones did no better than four on this
+load. The small build's loads (``top small measure_capacity`` and ``top small
+measure_bits``) refuse nothing under any of these rules at full size.
+Compaction by the engine's copy-on-write would also free large blocks, but it
+needs the route engine, and the zones meet the figure in the allocator alone.
+
 A node block of an odd number of units ends in the lower half of a row whose
 upper half is a tail piece or another block. Until the engine writes that last
 unit it holds whatever was there before, such as the low half of an old full
@@ -518,12 +574,19 @@ node, whose parity is that of the whole old row. So the allocator writes an
 order-0 tail piece's record together with a zero lower half, and only then
 answers the request, while the unit is still its own. The route engine writes
 the last leaf of an odd array by a read-modify-write under the table lock, as
-it writes a lone leaf.
+it writes a lone leaf. A block held whole for an odd array of more than 32
+units ends the same way, but the upper half of its last row belongs to the
+block and nothing else ever writes it. So the allocator writes that whole row
+as zero before it answers. Every half row that a node block holds then has
+good parity from the moment it is handed out, and the scrubber, which checks
+whole rows, never reports a row that the engine wrote correctly.
 
 A free reads its buddy's first unit. While the buddy is free with the same
-order, we unlink it, clear its first unit and merge one order up, then put the
-block on its list. A buddy that lies past the end of the pool, or holds its
-last unit, is never free, and this is decided by address without a read. The
+order, we unlink it from its list, clear its first unit and merge one order
+up, then put the block on its list. A buddy smaller than a zone lies in the
+block's own zone and on the same list, and a larger one may be on another
+zone's list. A buddy that lies past the end of the pool, or holds its last
+unit, is never free, and this is decided by address without a read. The
 clear is needed because of exact sizes. A buddy can now lie inside a live block
 that does not start there (a tail piece's buddy always does), and a block is
 written by the engine only after it is handed out, or never when its command is
@@ -535,12 +598,13 @@ Every record the allocator reads is parity-checked. A bad record read through a
 list head abandons that list, counts the list's units as leaked and reports the
 row. A buddy, or a buddy's neighbour, that is bad or does not link back is left
 alone: nothing is written around it and the block is freed at its own order
-without merging, so one bad record never costs a list twice. Once an order's
-list has been abandoned, a free at that order merges only with the list head
-until reset, so blocks left behind by the abandoned list are never unlinked or
-merged into service. The allocator acts on a record's checks one clock after
-its last word arrives, and the usage counters (free, allocated and leaked
-units) take their step one clock after the decision, to meet the clock.
+without merging, so one bad record never costs a list twice. Once a list of an
+order has been abandoned in any zone, a free at that order merges only with
+the head of its buddy's list until reset, so blocks left behind by the
+abandoned list are never unlinked or merged into service. The allocator acts
+on a record's checks one clock after its last word arrives, and the usage
+counters (free, allocated and leaked units) take their step one clock after
+the decision, to meet the clock.
 
 A pool may be any whole number of units. After reset it is built as the binary
 decomposition of its units below the last one (units 0 to ``N - 2`` of ``N``,
