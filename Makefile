@@ -6,7 +6,7 @@ JOBS        ?= $(shell nproc)
 VERILATOR   ?= verilator
 SLANG       ?= slang
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top test-long measure coverage elab mutants mutant-proofs formal clean
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top test-long measure alloc-replay coverage elab mutants mutant-proofs formal clean
 
 all: lint test elab
 
@@ -44,6 +44,17 @@ test-long:
 measure:
 	python3 dv/run_tests.py --jobs $(JOBS) --bench top --lists 'measure*.list' --out build/measure \
 	  --timeout 10800
+
+# Allocation traces of the measure loads, replayed under the placement rules
+# of dv/scripts/alloc_replay.py at full size and with node banks at 70 %. A
+# load that refuses adds fails its run, and the replay still runs on its trace.
+alloc-replay:
+	-python3 dv/run_tests.py --jobs $(JOBS) --bench top --lists 'trace.list' --out build/trace \
+	  --timeout 10800
+	python3 dv/scripts/alloc_replay.py build/trace/large_measure_bits \
+	  --log build/trace/logs/top_large_measure_bits.log
+	python3 dv/scripts/alloc_replay.py build/trace/large_measure_bits \
+	  --log build/trace/logs/top_large_measure_bits.log --scale 0.7
 
 # The test stage measures and checks coverage itself
 coverage: test

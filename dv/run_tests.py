@@ -44,7 +44,8 @@ def benches(lists):
     top_dir = os.path.join(ROOT, "dv/top")
     packages = sorted(glob.glob(os.path.join(top_dir, "gbl_*_pkg.sv")),
                       key=lambda path: (not path.endswith("gbl_ref_pkg.sv"), path))
-    top_sources = packages + [os.path.join(top_dir, "tb_top.sv")]
+    top_sources = packages + [os.path.join(top_dir, "tb_alloc_trace.sv"),
+                              os.path.join(top_dir, "tb_top.sv")]
     for path in sorted(glob.glob(os.path.join(top_dir, lists))):
         found.append(("top", "tb_top", top_sources, read_list(path, "top")))
     merged = {}
