@@ -17,7 +17,8 @@ package gbl_node_alloc_pkg;
     SeqInsertRead,
     SeqInsertCheck,
     SeqInsertWrite,
-    SeqTailStep
+    SeqTailStep,
+    SeqPadWrite
   } gbl_alloc_seq_e;
 
   typedef enum logic [1:0] {
@@ -68,6 +69,15 @@ package gbl_node_alloc_pkg;
 
   // Largest request handed out at its exact size
   localparam int unsigned ExactUnitsMax = 32;
+
+  // A node pool's zones, split by the top bits of its unit address: blocks
+  // held at their exact size come from the low end, larger ones from the high
+  // end. The result pool is one zone, which keeps its reserve simple.
+  localparam int unsigned NodeZoneBits = 2;
+
+  function automatic int unsigned gbl_alloc_zone_bits(input int unsigned pool);
+    return (pool == PoolResult) ? 0 : NodeZoneBits;
+  endfunction
 
   // Smallest order whose block holds the units
   function automatic logic [OrderWidth-1:0] gbl_alloc_order(input logic [UnitsWidth:0] unit_count);

@@ -55,11 +55,17 @@ module gbl_node_alloc_pool
   localparam int unsigned LargestOrder = (LargestWanted < TopOrder) ? LargestWanted : TopOrder;
   localparam int unsigned StepWidth = 2;
   localparam int unsigned OrderIdxWidth = (UnitBits > 1) ? $clog2(UnitBits) : 1;
+  localparam int unsigned ZoneBits = gbl_alloc_zone_bits(Pool);
+  localparam int unsigned Zones = 1 << ZoneBits;
+  localparam int unsigned ZoneShift = UnitBits - ZoneBits;
+  localparam int unsigned ZoneIdxWidth = (ZoneBits > 0) ? ZoneBits : 1;
 
   typedef logic [MntDataWidth-1:0] word_t;
   typedef logic [UnitBits-1:0] unit_t;
   typedef logic [OrderWidth-1:0] order_t;
   typedef logic [LinkWidth-1:0] link_t;
+  typedef logic [ZoneIdxWidth-1:0] zone_t;
+  typedef logic [Zones-1:0][UnitBits-1:0] lists_t;
   typedef gbl_alloc_stat_step_t stat_step_t;
 
   localparam link_t NullLink = '1;
@@ -68,10 +74,8 @@ module gbl_node_alloc_pool
   if (Units < 4 || Units > 2 ** PoolAddrWidth) begin : g_units_check
     $error("pool %0d holds %0d units, outside 4 to %0d", Pool, Units, 2 ** PoolAddrWidth);
   end
-  if (IsResult && LinkWidth > FwdWidth) begin : g_result_record_check
-    $error(
-        "result pool of %0d words: its free record holds links of at most %0d bits", Units, FwdWidth
-    );
+  if (IsResult && (Zones != 1)) begin : g_reserve_zone_check
+    $error("pool %0d keeps a reserve across zones", Pool);
   end
   if (Pair && ((InternalBits + LeafWidth < OrderWidth + 2 * (LinkWidth - 1)) || (Units % 2 != 0)))
       begin : g_node_record_check
@@ -92,6 +96,11 @@ module gbl_node_alloc_pool
     return IsResult ? MntAddrWidth'(unit) : MntAddrWidth'(unit >> 1);
   endfunction
 
+  // A block's lists are those of the zone that holds its first unit
+  function automatic zone_t zone_of(input unit_t unit);
+    return (ZoneBits > 0) ? zone_t'(unit >> ZoneShift) : '0;
+  endfunction
+
   // Orders above the top list never reach here. The clamp only keeps the list
   // reads inside their arrays, whose length is not a power of two.
   function automatic logic [OrderIdxWidth-1:0] order_idx(input order_t order);
@@ -102,126 +111,117 @@ module gbl_node_alloc_pool
   // State
   // ---------------------------------------------------------------------------
 
-  gbl_alloc_seq_e                    state_q;
-  gbl_alloc_seq_e                    state_d;
-  logic                              built_q;
-  logic                              built_d;
-  unit_t                             head_q            [UnitBits];
-  unit_t                             head_d            [UnitBits];
-  unit_t                             count_q           [UnitBits];
-  unit_t                             count_d           [UnitBits];
-  logic           [    UnitBits-1:0] list_valid_q;
-  logic           [    UnitBits-1:0] list_valid_d;
-  logic           [    UnitBits-1:0] stray_q;
-  unit_t                             op_base_q;
-  unit_t                             op_base_d;
-  order_t                            op_order_q;
-  order_t                            op_order_d;
-  order_t                            op_target_q;
-  order_t                            op_target_d;
-  order_t                            split_order_q;
-  order_t                            split_order_d;
-  logic                              split_clear_q;
-  logic                              split_clear_d;
-  logic           [   StepWidth-1:0] step_q;
-  logic           [   StepWidth-1:0] step_d;
-  logic           [             1:0] rd_issued_q;
-  logic           [             1:0] rd_issued_d;
-  logic                              keep_row_load;
-  logic                              keep_row_read;
-  unit_t                             prev_q;
-  unit_t                             prev_d;
-  logic                              next_valid_q;
-  logic                              next_valid_d;
-  unit_t                             next_q;
-  unit_t                             next_d;
-  logic                              lock_q;
-  logic                              lock_d;
-  logic                              prefer_free_q;
-  logic                              prefer_free_d;
+  gbl_alloc_seq_e                      state_q;
+  gbl_alloc_seq_e                      state_d;
+  logic                                built_q;
+  logic                                built_d;
+  unit_t                               head_q            [Zones][UnitBits];
+  unit_t                               head_d            [Zones][UnitBits];
+  unit_t                               count_q           [Zones][UnitBits];
+  unit_t                               count_d           [Zones][UnitBits];
+  lists_t                              list_valid_q;
+  lists_t                              list_valid_d;
+  logic             [    UnitBits-1:0] stray_q;
+  unit_t                               op_base_q;
+  unit_t                               op_base_d;
+  order_t                              op_order_q;
+  order_t                              op_order_d;
+  order_t                              op_target_q;
+  order_t                              op_target_d;
+  order_t                              split_order_q;
+  order_t                              split_order_d;
+  logic                                split_clear_q;
+  logic                                split_clear_d;
+  logic             [   StepWidth-1:0] step_q;
+  logic             [   StepWidth-1:0] step_d;
+  logic             [             1:0] rd_issued_q;
+  logic             [             1:0] rd_issued_d;
+  logic                                keep_row_load;
+  logic                                keep_row_read;
+  unit_t                               prev_q;
+  unit_t                               prev_d;
+  logic                                next_valid_q;
+  logic                                next_valid_d;
+  unit_t                               next_q;
+  unit_t                               next_d;
+  logic                                lock_q;
+  logic                                lock_d;
+  logic                                prefer_free_q;
+  logic                                prefer_free_d;
 
-  logic           [    UnitsWidth:0] alloc_units;
-  logic                              alloc_bad;
-  logic                              rsp_grant;
-  logic                              rsp_late_q;
-  logic                              rsp_late_d;
-  unit_t                             block_base;
-  logic                              rsp_refuse;
+  logic             [    UnitsWidth:0] alloc_units;
+  logic                                alloc_bad;
+  logic                                rsp_grant;
+  logic                                rsp_late_q;
+  logic                                rsp_late_d;
+  unit_t                               block_base;
+  logic                                rsp_refuse;
+  logic                                alloc_pad;
+  unit_t                               pad_unit;
 
-  logic                              free_valid;
-  logic                              free_take;
-  unit_t                             free_base;
-  order_t                            free_order;
-  logic           [    UnitsWidth:0] free_return_units;
+  logic                                free_valid;
+  logic                                free_take;
+  unit_t                               free_base;
+  order_t                              free_order;
+  logic             [    UnitsWidth:0] free_return_units;
 
-  logic                              tail_q;
-  logic                              tail_d;
-  logic                              tail_load;
-  logic                              tail_take;
-  logic                              tail_left;
-  unit_t                             tail_base;
-  order_t                            tail_order;
+  logic                                tail_q;
+  logic                                tail_d;
+  logic                                tail_take;
+  logic                                tail_left;
+  unit_t                               tail_base;
+  order_t                              tail_order;
 
-  logic                              perr_valid;
-  logic                              perr_raise;
-  logic           [MntAddrWidth-1:0] perr_row;
-  stat_step_t                        stat_step_d;
-  stat_step_t                        stat_step_idle;
+  logic                                perr_valid;
+  logic                                perr_raise;
+  logic             [MntAddrWidth-1:0] perr_row;
+  stat_step_t                          stat_step_d;
+  stat_step_t                          stat_step_idle;
 
   // ---------------------------------------------------------------------------
   // Operation values
   // ---------------------------------------------------------------------------
 
-  unit_t                             order_bit;
-  unit_t                             buddy;
-  logic                              buddy_off_end;
-  unit_t                             build_base;
-  logic                              build_more;
-  order_t                            build_next;
-  unit_t                             split_unit;
-  order_t                            split_lowest;
-  unit_t                             head_of_order;
-  logic                              list_of_order;
-  unit_t                             count_of_order;
-  logic                              rd_done;
-  logic                              check_go;
-  logic                              check_settled;
-  logic                              search_found;
-  order_t                            alloc_order;
-  order_t                            search_order;
-  logic                              alloc_live;
-  logic                              reserve_short;
-  logic           [    UnitBits-1:0] list_single;
-
-  assign order_bit = order_mask(op_order_q) + unit_t'(1);
-  assign buddy = op_base_q ^ order_bit;
-  assign buddy_off_end = (UnitBits + 1)'(buddy | order_mask(op_order_q)) >= (UnitBits + 1)'(Usable);
-  assign split_unit = op_base_q | (order_mask(split_order_q) + unit_t'(1));
-  assign split_lowest = (!IsResult && !Pair && (op_target_q == '0)) ? order_t'(1) : op_target_q;
-  assign head_of_order = head_q[order_idx(op_order_q)];
-  assign list_of_order = list_valid_q[order_idx(op_order_q)];
-  assign count_of_order = count_q[order_idx(op_order_q)];
-  assign check_go = rd_done && check_settled && !perr_valid;
-
-  always_comb begin
-    for (int order = 0; order < UnitBits; order++) begin
-      list_single[order] = list_valid_q[order] && (count_q[order] == unit_t'(1));
-    end
-  end
+  unit_t                               order_bit;
+  unit_t                               buddy;
+  logic                                buddy_off_end;
+  unit_t                               build_base;
+  logic                                build_more;
+  order_t                              build_next;
+  unit_t                               split_unit;
+  order_t                              split_lowest;
+  zone_t                               op_zone;
+  zone_t                               buddy_zone;
+  zone_t                               search_zone;
+  unit_t                               head_of_order;
+  logic                                list_of_order;
+  unit_t                               count_of_order;
+  unit_t                               buddy_head;
+  logic                                buddy_listed;
+  unit_t                               buddy_count;
+  logic                                rd_done;
+  logic                                check_go;
+  logic                                check_settled;
+  logic                                search_found;
+  order_t                              alloc_order;
+  order_t                              search_order;
+  logic                                alloc_live;
+  logic                                reserve_short;
+  logic             [    UnitBits-1:0] list_single;
 
 
   // ---------------------------------------------------------------------------
   // Table requests and record checks
   // ---------------------------------------------------------------------------
 
-  gbl_mnt_req_t     req;
-  logic             req_lock;
-  logic             req_last;
-  logic             req_grant;
-  logic             req_we;
-  unit_t            first_prev;
-  link_t            first_next;
-  gbl_alloc_check_t check;
+  gbl_mnt_req_t                        req;
+  logic                                req_lock;
+  logic                                req_last;
+  logic                                req_grant;
+  logic                                req_we;
+  unit_t                               first_prev;
+  link_t                               first_next;
+  gbl_alloc_check_t                    check;
 
   gbl_node_alloc_port #(
       .Pool (Pool),
@@ -244,13 +244,15 @@ module gbl_node_alloc_pool
       .split_unit_i    (split_unit),
       .split_order_i   (split_order_q),
       .split_clear_i   (split_clear_q),
+      .pad_unit_i      (pad_unit),
       .prev_i          (prev_q),
       .next_valid_i    (next_valid_q),
       .next_i          (next_q),
       .head_i          (head_of_order),
-      .list_i          (list_of_order),
+      .buddy_head_i    (buddy_head),
+      .list_i          (buddy_listed),
       .stray_i         (stray_q[order_idx(op_order_q)]),
-      .count_i         (count_of_order),
+      .count_i         (buddy_count),
       .keep_row_load_i (keep_row_load),
       .keep_row_read_i (keep_row_read),
       .mnt_rsp_i       (mnt_rsp_i),
@@ -320,7 +322,6 @@ module gbl_node_alloc_pool
     stat_step_d   = stat_step_idle;
     free_take     = 1'b0;
     tail_d        = tail_q;
-    tail_load     = 1'b0;
     tail_take     = 1'b0;
     perr_raise    = 1'b0;
     perr_row      = '0;
@@ -334,12 +335,12 @@ module gbl_node_alloc_pool
     unique case (state_q)
       SeqBuild: begin
         if (req_grant && req_last) begin
-          head_d[order_idx(split_order_q)]       = build_base;
-          count_d[order_idx(split_order_q)]      = unit_t'(1);
-          list_valid_d[order_idx(split_order_q)] = 1'b1;
-          stat_step_d.kind                       = StatFreeUp;
-          stat_step_d.order                      = split_order_q;
-          step_d                                 = '0;
+          head_d[zone_of(build_base)][order_idx(split_order_q)]       = build_base;
+          count_d[zone_of(build_base)][order_idx(split_order_q)]      = unit_t'(1);
+          list_valid_d[zone_of(build_base)][order_idx(split_order_q)] = 1'b1;
+          stat_step_d.kind                                            = StatFreeUp;
+          stat_step_d.order                                           = split_order_q;
+          step_d                                                      = '0;
           if (!build_more) begin
             built_d = 1'b1;
             state_d = SeqIdle;
@@ -356,7 +357,7 @@ module gbl_node_alloc_pool
           rsp_refuse = 1'b1;
         end else if (alloc_live && search_found && !reserve_short
             && !(free_valid && prefer_free_q)) begin
-          op_base_d     = head_q[order_idx(search_order)];
+          op_base_d     = head_q[search_zone][order_idx(search_order)];
           op_order_d    = search_order;
           op_target_d   = alloc_order;
           prefer_free_d = 1'b1;
@@ -381,17 +382,17 @@ module gbl_node_alloc_pool
         if (check_go) begin
           step_d = '0;
           if (check.pop_ok) begin
-            head_d[order_idx(op_order_q)] = unit_t'(first_next);
-            list_valid_d[order_idx(op_order_q)] = first_next != NullLink;
-            count_d[order_idx(op_order_q)] = (count_of_order == '0) ? '0 :
+            head_d[op_zone][order_idx(op_order_q)] = unit_t'(first_next);
+            list_valid_d[op_zone][order_idx(op_order_q)] = first_next != NullLink;
+            count_d[op_zone][order_idx(op_order_q)] = (count_of_order == '0) ? '0 :
                 count_of_order - unit_t'(1);
             stat_step_d.kind = StatFreeDown;
             split_order_d = op_order_q - order_t'(1);
             split_clear_d = op_order_q <= split_lowest;
             state_d = SeqSplit;
           end else begin
-            list_valid_d[order_idx(op_order_q)] = 1'b0;
-            count_d[order_idx(op_order_q)] = '0;
+            list_valid_d[op_zone][order_idx(op_order_q)] = 1'b0;
+            count_d[op_zone][order_idx(op_order_q)] = '0;
             stat_step_d.kind = StatLeak;
             stat_step_d.blocks = PoolAddrWidth'(count_of_order);
             perr_raise = 1'b1;
@@ -406,28 +407,27 @@ module gbl_node_alloc_pool
         if (req_grant && req_last) begin
           step_d = '0;
           if (!split_clear_q) begin
-            head_d[order_idx(split_order_q)]       = split_unit;
-            count_d[order_idx(split_order_q)]      = unit_t'(1);
-            list_valid_d[order_idx(split_order_q)] = 1'b1;
-            stat_step_d.kind                       = StatFreeUp;
-            stat_step_d.order                      = split_order_q;
+            head_d[zone_of(split_unit)][order_idx(split_order_q)]       = split_unit;
+            count_d[zone_of(split_unit)][order_idx(split_order_q)]      = unit_t'(1);
+            list_valid_d[zone_of(split_unit)][order_idx(split_order_q)] = 1'b1;
+            stat_step_d.kind                                            = StatFreeUp;
+            stat_step_d.order                                           = split_order_q;
             if (split_order_q == split_lowest) split_clear_d = 1'b1;
             else split_order_d = split_order_q - order_t'(1);
           end else begin
             if (!IsResult && !Pair && (op_target_q == '0) && (op_order_q != '0)) begin
-              head_d[0]         = op_base_q | unit_t'(1);
-              count_d[0]        = unit_t'(1);
-              list_valid_d[0]   = 1'b1;
-              stat_step_d.kind  = StatFreeUp;
-              stat_step_d.order = '0;
+              head_d[op_zone][0]       = op_base_q | unit_t'(1);
+              count_d[op_zone][0]      = unit_t'(1);
+              list_valid_d[op_zone][0] = 1'b1;
+              stat_step_d.kind         = StatFreeUp;
+              stat_step_d.order        = '0;
             end
             stat_step_d.granted = 1'b1;
             lock_d              = 1'b0;
-            tail_load           = 1'b1;
             tail_d              = 32'(alloc_units) != (32'(1) << op_target_q);
-            rsp_late_d          = !IsResult && !Pair && tail_d && alloc_units[0];
+            rsp_late_d          = (!IsResult && !Pair && tail_d && alloc_units[0]) || alloc_pad;
             rsp_grant           = !rsp_late_d;
-            state_d             = tail_d ? SeqTailStep : SeqIdle;
+            state_d             = tail_d ? SeqTailStep : (alloc_pad ? SeqPadWrite : SeqIdle);
           end
         end
       end
@@ -463,11 +463,11 @@ module gbl_node_alloc_pool
               next_valid_d = 1'b0;
               step_d       = 2'd1;
             end
-          end else if (check.buddy_links_ok && list_of_order && check.head_is_buddy) begin
-            head_d[order_idx(op_order_q)]       = unit_t'(first_next);
-            list_valid_d[order_idx(op_order_q)] = first_next != NullLink;
-            step_d                              = 2'd2;
-            state_d                             = SeqUnlinkWrite;
+          end else if (check.buddy_links_ok && buddy_listed && check.head_is_buddy) begin
+            head_d[buddy_zone][order_idx(op_order_q)]       = unit_t'(first_next);
+            list_valid_d[buddy_zone][order_idx(op_order_q)] = first_next != NullLink;
+            step_d                                          = 2'd2;
+            state_d                                         = SeqUnlinkWrite;
           end else if (check.buddy_links_ok && check.buddy_shape_ok) begin
             prev_d       = first_prev;
             next_valid_d = first_next != NullLink;
@@ -475,15 +475,15 @@ module gbl_node_alloc_pool
             state_d      = SeqUnlinkRead;
           end else if (check.head_is_buddy) begin
             // The head comes from the flops, so its bad links mean the list itself is damaged
-            list_valid_d[order_idx(op_order_q)] = 1'b0;
-            count_d[order_idx(op_order_q)] = '0;
+            list_valid_d[buddy_zone][order_idx(op_order_q)] = 1'b0;
+            count_d[buddy_zone][order_idx(op_order_q)] = '0;
             stat_step_d.kind = StatLeak;
-            stat_step_d.blocks = PoolAddrWidth'(count_of_order);
+            stat_step_d.blocks = PoolAddrWidth'(buddy_count);
             perr_raise = 1'b1;
             perr_row = row_of(buddy);
             next_valid_d = 1'b0;
             step_d = 2'd1;
-            state_d = SeqInsertWrite;
+            state_d = ((buddy_zone == op_zone) || !list_of_order) ? SeqInsertWrite : SeqInsertRead;
           end else begin
             // A buddy that does not fit the list may be left from an abandoned
             // one. We leave it and its list alone and free the block by itself.
@@ -521,8 +521,8 @@ module gbl_node_alloc_pool
       SeqUnlinkWrite: begin
         if (req_grant && (step_q == '0) && !next_valid_q) step_d = 2'd2;
         if (req_grant && req_last) begin
-          count_d[order_idx(op_order_q)] = (count_of_order == '0) ? '0 :
-              count_of_order - unit_t'(1);
+          count_d[buddy_zone][order_idx(op_order_q)] = (buddy_count == '0) ? '0 :
+              buddy_count - unit_t'(1);
           stat_step_d.kind = StatFreeDown;
           op_base_d = op_base_q & ~order_bit;
           op_order_d = op_order_q + order_t'(1);
@@ -544,8 +544,8 @@ module gbl_node_alloc_pool
           if (check.head_record_ok) begin
             step_d = '0;
           end else begin
-            list_valid_d[order_idx(op_order_q)] = 1'b0;
-            count_d[order_idx(op_order_q)] = '0;
+            list_valid_d[op_zone][order_idx(op_order_q)] = 1'b0;
+            count_d[op_zone][order_idx(op_order_q)] = '0;
             stat_step_d.kind = StatLeak;
             stat_step_d.blocks = PoolAddrWidth'(count_of_order);
             perr_raise = 1'b1;
@@ -559,9 +559,10 @@ module gbl_node_alloc_pool
 
       SeqInsertWrite: begin
         if (req_grant && req_last) begin
-          head_d[order_idx(op_order_q)] = op_base_q;
-          list_valid_d[order_idx(op_order_q)] = 1'b1;
-          count_d[order_idx(op_order_q)] = list_of_order ? count_of_order + unit_t'(1) : unit_t'(1);
+          head_d[op_zone][order_idx(op_order_q)] = op_base_q;
+          list_valid_d[op_zone][order_idx(op_order_q)] = 1'b1;
+          count_d[op_zone][order_idx(op_order_q)] = list_of_order ? count_of_order + unit_t'(1) :
+              unit_t'(1);
           stat_step_d.kind = StatFreeUp;
           lock_d = 1'b0;
           rsp_grant = rsp_late_q;
@@ -582,7 +583,7 @@ module gbl_node_alloc_pool
         keep_row_load = 1'b1;
         op_base_d     = tail_base;
         op_order_d    = tail_order;
-        if (list_valid_q[order_idx(tail_order)]) begin
+        if (list_valid_q[zone_of(tail_base)][order_idx(tail_order)]) begin
           state_d = SeqInsertRead;
         end else begin
           next_valid_d = 1'b0;
@@ -591,9 +592,53 @@ module gbl_node_alloc_pool
         end
       end
 
+      SeqPadWrite: begin
+        if (req_grant) begin
+          rsp_grant  = rsp_late_q;
+          rsp_late_d = 1'b0;
+          state_d    = SeqIdle;
+        end
+      end
+
       default: state_d = SeqIdle;
     endcase
   end
+
+  // Current block, its buddy and their lists
+  assign order_bit = order_mask(op_order_q) + unit_t'(1);
+  assign buddy = op_base_q ^ order_bit;
+  assign buddy_off_end = (UnitBits + 1)'(buddy | order_mask(op_order_q)) >= (UnitBits + 1)'(Usable);
+  assign split_unit = op_base_q | (order_mask(split_order_q) + unit_t'(1));
+  assign split_lowest = (!IsResult && !Pair && (op_target_q == '0)) ? order_t'(1) : op_target_q;
+  assign op_zone = zone_of(op_base_q);
+  assign buddy_zone = zone_of(buddy);
+  assign head_of_order = head_q[op_zone][order_idx(op_order_q)];
+  assign list_of_order = list_valid_q[op_zone][order_idx(op_order_q)];
+  assign count_of_order = count_q[op_zone][order_idx(op_order_q)];
+  assign buddy_head = head_q[buddy_zone][order_idx(op_order_q)];
+  assign buddy_listed = list_valid_q[buddy_zone][order_idx(op_order_q)];
+  assign buddy_count = count_q[buddy_zone][order_idx(op_order_q)];
+  assign check_go = rd_done && check_settled && !perr_valid;
+
+  always_comb begin
+    for (int order = 0; order < UnitBits; order++) begin
+      list_single[order] = list_valid_q[0][order] && (count_q[0][order] == unit_t'(1));
+    end
+  end
+
+  // Result records keep their links in the forwarding fields
+  if (IsResult && LinkWidth > FwdWidth) begin : g_result_record_check
+    $error(
+        "result pool of %0d words: its free record holds links of at most %0d bits", Units, FwdWidth
+    );
+  end
+
+  // The slot takes the block's tail while the clear waits for its grant. The
+  // values it uses hold still there, and the tail flops then stay off the
+  // path from the table grant.
+  logic tail_load;
+
+  assign tail_load = (state_q == SeqSplit) && split_clear_q;
 
   // ---------------------------------------------------------------------------
   // Flops
@@ -653,9 +698,11 @@ module gbl_node_alloc_pool
   // List heads and counts, qualified by list_valid_q
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int order = 0; order < UnitBits; order++) begin
-        head_q[order]  <= '0;
-        count_q[order] <= '0;
+      for (int zone = 0; zone < Zones; zone++) begin
+        for (int order = 0; order < UnitBits; order++) begin
+          head_q[zone][order]  <= '0;
+          count_q[zone][order] <= '0;
+        end
       end
     end else begin
       head_q  <= head_d;
@@ -666,9 +713,11 @@ module gbl_node_alloc_pool
 
   gbl_node_alloc_slot #(
       .UnitBits    (UnitBits),
+      .Zones       (Zones),
       .Pair        (Pair),
       .LargestOrder(LargestOrder),
-      .Reserve     (IsResult)
+      .Reserve     (IsResult),
+      .Halves      (!IsResult && !Pair)
   ) u_slot (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -677,6 +726,7 @@ module gbl_node_alloc_pool
       .list_single_i      (list_single),
       .search_found_o     (search_found),
       .search_order_o     (search_order),
+      .search_zone_o      (search_zone),
       .reserve_short_o    (reserve_short),
       .alloc_valid_i      (alloc_valid_i),
       .alloc_ready_o      (alloc_ready_o),
@@ -693,6 +743,8 @@ module gbl_node_alloc_pool
       .alloc_units_o      (alloc_units),
       .alloc_order_o      (alloc_order),
       .alloc_bad_o        (alloc_bad),
+      .alloc_pad_o        (alloc_pad),
+      .pad_unit_o         (pad_unit),
       .free_valid_i       (free_valid_i),
       .free_ready_o       (free_ready_o),
       .free_base_i        (free_base_i),

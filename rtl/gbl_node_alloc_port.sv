@@ -34,10 +34,12 @@ module gbl_node_alloc_port
     input  logic             [  UnitBits-1:0] split_unit_i,
     input  logic             [OrderWidth-1:0] split_order_i,
     input  logic                              split_clear_i,
+    input  logic             [  UnitBits-1:0] pad_unit_i,
     input  logic             [  UnitBits-1:0] prev_i,
     input  logic                              next_valid_i,
     input  logic             [  UnitBits-1:0] next_i,
     input  logic             [  UnitBits-1:0] head_i,
+    input  logic             [  UnitBits-1:0] buddy_head_i,
     input  logic                              list_i,
     input  logic                              stray_i,
     input  logic             [  UnitBits-1:0] count_i,
@@ -337,7 +339,7 @@ module gbl_node_alloc_port
       req_valid_q <= 1'b0;
     end else begin
       req_valid_q <= (state_next_i inside {SeqPopRead, SeqSplit, SeqBuddyRead, SeqUnlinkRead,
-          SeqUnlinkWrite, SeqInsertRead, SeqInsertWrite})
+          SeqUnlinkWrite, SeqInsertRead, SeqInsertWrite, SeqPadWrite})
           || ((state_next_i == SeqBuild) && init_done_i);
     end
   end
@@ -413,7 +415,7 @@ module gbl_node_alloc_port
   // Once an order has had its list abandoned, a tagged buddy off the head may
   // be a block left behind, so only the head is then taken as a member
   assign off_head_member = !stray_i && (count_i != unit_t'(1));
-  assign buddy_member = buddy_free && list_i && ((head_i == buddy_i) || off_head_member);
+  assign buddy_member = buddy_free && list_i && ((buddy_head_i == buddy_i) || off_head_member);
 
   // A head's next may not lead back into the pair being merged
   assign next_apart = (first_next == NullLink) || ((unit_t'(first_next) != buddy_i)
@@ -471,7 +473,7 @@ module gbl_node_alloc_port
           buddy_member: buddy_member,
           buddy_links_ok: buddy_links_ok,
           buddy_shape_ok: buddy_shape_ok,
-          head_is_buddy: head_i == buddy_i,
+          head_is_buddy: buddy_head_i == buddy_i,
           pop_ok: pop_ok,
           prev_record_ok: prev_record_ok,
           next_record_ok: next_record_ok,
@@ -623,6 +625,13 @@ module gbl_node_alloc_port
             req_last_o      = 1'b1;
           end
         endcase
+      end
+
+      // Last row of an odd array in a whole block, both halves cleared
+      SeqPadWrite: begin
+        mnt_req_o.we   = 1'b1;
+        mnt_req_o.addr = row_of(pad_unit_i);
+        req_last_o     = 1'b1;
       end
 
       default: ;

@@ -12,18 +12,22 @@ module gbl_node_alloc_slot
   import gbl_pkg::*;
   import gbl_node_alloc_pkg::*;
 #(
-    parameter int unsigned UnitBits     = 8,
-    parameter bit          Pair         = 1'b0,
-    parameter int unsigned LargestOrder = 7,
-    parameter bit          Reserve      = 1'b0
+    parameter  int unsigned UnitBits     = 8,
+    parameter  int unsigned Zones        = 1,
+    parameter  bit          Pair         = 1'b0,
+    parameter  int unsigned LargestOrder = 7,
+    parameter  bit          Reserve      = 1'b0,
+    parameter  bit          Halves       = 1'b0,
+    localparam int unsigned ZoneIdxWidth = (Zones > 1) ? $clog2(Zones) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic built_i,
-    input logic [UnitBits-1:0] list_valid_i,
+    input logic [Zones-1:0][UnitBits-1:0] list_valid_i,
     input logic [UnitBits-1:0] list_single_i,
     output logic search_found_o,
     output logic [OrderWidth-1:0] search_order_o,
+    output logic [ZoneIdxWidth-1:0] search_zone_o,
     output logic reserve_short_o,
     input logic alloc_valid_i,
     output logic alloc_ready_o,
@@ -39,6 +43,8 @@ module gbl_node_alloc_slot
     output logic [UnitsWidth:0] alloc_units_o,
     output logic [OrderWidth-1:0] alloc_order_o,
     output logic alloc_bad_o,
+    output logic alloc_pad_o,
+    output logic [UnitBits-1:0] pad_unit_o,
     input logic free_valid_i,
     output logic free_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -97,6 +103,8 @@ module gbl_node_alloc_slot
   count_t alloc_units_q;
   order_t alloc_order_q;
   logic   alloc_reserve_q;
+  logic   alloc_pad_q;
+  count_t alloc_last_q;
   count_t alloc_rounded;
   order_t alloc_order;
 
@@ -110,17 +118,22 @@ module gbl_node_alloc_slot
       alloc_units_q   <= '0;
       alloc_order_q   <= '0;
       alloc_reserve_q <= 1'b0;
+      alloc_pad_q     <= 1'b0;
+      alloc_last_q    <= '0;
     end else if (alloc_valid_i && alloc_ready_o) begin
       alloc_busy_q    <= 1'b1;
       alloc_units_q   <= alloc_rounded;
       alloc_order_q   <= alloc_order;
       alloc_reserve_q <= alloc_reserve_i;
+      alloc_pad_q     <= Halves && alloc_units_i[0] && (alloc_rounded != count_t'(alloc_units_i));
+      alloc_last_q    <= count_t'(alloc_units_i) - count_t'(1);
     end else if (rsp_ack_i) begin
       alloc_busy_q <= 1'b0;
     end
   end
 
   assign alloc_units_o = alloc_units_q;
+  assign alloc_pad_o   = alloc_pad_q;
   assign alloc_order_o = alloc_order_q;
 
   // No unit, or more than the largest array of the pool, is refused
@@ -150,29 +163,56 @@ module gbl_node_alloc_slot
   assign rsp_o.ok     = rsp_ok_q;
   assign rsp_o.base   = PoolAddrWidth'(rsp_base_q);
 
-  // Smallest listed order at or above the request
-  logic [UnitBits-1:0] search_hits;
-  logic [UnitBits-1:0] last_block;
+  // Zone and list to take from. A request held at its exact size takes the
+  // lowest zone with a block of its order or above, a larger one the highest,
+  // and within the zone the smallest such list.
+  logic   [   Zones-1:0][UnitBits-1:0] search_hits;
+  logic   [   Zones-1:0]               zone_hit;
+  order_t [   Zones-1:0]               zone_order;
+  logic                                alloc_large;
+  logic   [UnitBits-1:0]               last_block;
+  logic   [UnitBits-1:0]               listed_any;
+
+  assign alloc_large = 32'(alloc_units_q) > ExactUnitsMax;
 
   always_comb begin
-    search_order_o = '0;
-    for (int order = 0; order < UnitBits; order++) begin
-      search_hits[order] = list_valid_i[order] && (order_t'(order) >= alloc_order_q);
-    end
-    for (int order = UnitBits - 1; order >= 0; order--) begin
-      if (search_hits[order]) search_order_o = order_t'(order);
+    for (int zone = 0; zone < Zones; zone++) begin
+      zone_order[zone] = '0;
+      for (int order = 0; order < UnitBits; order++) begin
+        search_hits[zone][order] = list_valid_i[zone][order] && (order_t'(order) >= alloc_order_q);
+      end
+      for (int order = UnitBits - 1; order >= 0; order--) begin
+        if (search_hits[zone][order]) zone_order[zone] = order_t'(order);
+      end
+      zone_hit[zone] = search_hits[zone] != '0;
     end
   end
 
-  assign search_found_o = search_hits != '0;
-
-  // The lists below the order found are empty down to the request's order, so
-  // a block found at the reserve order or above is the last one there when its
-  // list holds it alone and nothing is listed above it. The reserve is the
-  // largest array's order.
   always_comb begin
+    search_zone_o = '0;
+    if (alloc_large) begin
+      for (int zone = 0; zone < Zones; zone++) begin
+        if (zone_hit[zone]) search_zone_o = ZoneIdxWidth'(zone);
+      end
+    end else begin
+      for (int zone = Zones - 1; zone >= 0; zone--) begin
+        if (zone_hit[zone]) search_zone_o = ZoneIdxWidth'(zone);
+      end
+    end
+  end
+
+  assign search_order_o = zone_order[search_zone_o];
+  assign search_found_o = zone_hit != '0;
+
+  // The reserve is kept in a pool of one zone. The lists below the order
+  // found are empty down to the request's order, so a block found at the
+  // reserve order or above is the last one there when its list holds it alone
+  // and nothing is listed above it. The reserve is the largest array's order.
+  always_comb begin
+    listed_any = '0;
+    for (int zone = 0; zone < Zones; zone++) listed_any |= list_valid_i[zone];
     for (int order = 0; order < UnitBits; order++) begin
-      last_block[order] = list_single_i[order] && ((list_valid_i >> (order + 1)) == '0);
+      last_block[order] = list_single_i[order] && ((listed_any >> (order + 1)) == '0);
     end
   end
 
@@ -225,6 +265,10 @@ module gbl_node_alloc_slot
   assign tail_piece_base_o  = tail_base_q;
   assign tail_left_o        = tail_left_q != '0;
   assign block_base_o       = block_base_q;
+
+  // An odd array in a block held whole ends in a lower half whose upper half
+  // nothing else writes, so that row is cleared before the response
+  assign pad_unit_o         = block_base_q + unit_t'(alloc_last_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

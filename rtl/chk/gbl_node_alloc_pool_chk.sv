@@ -6,22 +6,23 @@ module gbl_node_alloc_pool_chk
 #(
     parameter  int unsigned Pool     = 0,
     parameter  int unsigned Units    = gbl_pool_units(Pool),
-    localparam int unsigned UnitBits = $clog2(Units)
+    localparam int unsigned UnitBits = $clog2(Units),
+    localparam int unsigned Zones    = 1 << gbl_alloc_zone_bits(Pool)
 ) (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input gbl_alloc_seq_e                        state_q,
-    input logic                 [OrderWidth-1:0] op_order_q,
-    input logic                 [OrderWidth-1:0] split_order_q,
-    input logic                                  split_clear_q,
-    input logic                 [  UnitBits-1:0] buddy,
-    input logic                 [  UnitBits-1:0] head_of_order,
-    input logic                 [  UnitBits-1:0] list_valid_q,
-    input logic                 [  UnitBits-1:0] list_valid_d,
-    input logic                 [  UnitBits-1:0] stray_q,
-    input gbl_alloc_stat_step_t                  stat_step_d,
-    input logic                                  init_done_i,
-    input gbl_mnt_req_t                          req
+    input logic                                                clk_i,
+    input logic                                                rst_ni,
+    input gbl_alloc_seq_e                                      state_q,
+    input logic                 [OrderWidth-1:0]               op_order_q,
+    input logic                 [OrderWidth-1:0]               split_order_q,
+    input logic                                                split_clear_q,
+    input logic                 [  UnitBits-1:0]               buddy,
+    input logic                 [  UnitBits-1:0]               buddy_head,
+    input logic                 [     Zones-1:0][UnitBits-1:0] list_valid_q,
+    input logic                 [     Zones-1:0][UnitBits-1:0] list_valid_d,
+    input logic                 [  UnitBits-1:0]               stray_q,
+    input gbl_alloc_stat_step_t                                stat_step_d,
+    input logic                                                init_done_i,
+    input gbl_mnt_req_t                                        req
 );
 
   logic abandon;
@@ -43,7 +44,7 @@ module gbl_node_alloc_pool_chk
   a_abandon_from_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       abandon |-> (state_q == SeqPopCheck) || (state_q == SeqInsertCheck)
-      || ((state_q == SeqBuddyCheck) && (head_of_order == buddy)))
+      || ((state_q == SeqBuddyCheck) && (buddy_head == buddy)))
   else $error("pool %0d abandoned a list for a record off its head", Pool);
 
   a_unlink_keeps_lists :
@@ -55,7 +56,7 @@ module gbl_node_alloc_pool_chk
   a_request_valid_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q != SeqBuild |-> req.valid == (state_q inside {SeqPopRead, SeqSplit, SeqBuddyRead,
-      SeqUnlinkRead, SeqUnlinkWrite, SeqInsertRead, SeqInsertWrite}))
+      SeqUnlinkRead, SeqUnlinkWrite, SeqInsertRead, SeqInsertWrite, SeqPadWrite}))
   else $error("pool %0d request valid disagrees with its state", Pool);
 
   a_build_after_init :
