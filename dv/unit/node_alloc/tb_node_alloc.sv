@@ -524,6 +524,41 @@ module tb_node_alloc;
     return -1;
   endfunction
 
+  // A node pool has four zones by the top two bits of its unit address. A
+  // request held at its exact size takes the lowest zone with a free block of
+  // its order or above, a larger one the highest, and the zone's smallest such
+  // block. Returns that order and sets the zone, or -1.
+  function automatic int unsigned zone_count(int unsigned pool);
+    return pool_is_result(pool) ? 1 : 4;
+  endfunction
+
+  function automatic int unsigned zone_of(int unsigned pool, int unsigned unit);
+    return (zone_count(pool) == 1) ? 0 : unit >> (pool_bits(pool) - 2);
+  endfunction
+
+  function automatic int expected_pick(int unsigned pool, int unsigned order, bit held_whole,
+                                       output int unsigned zone);
+    build_prefix(pool);
+    for (int unsigned step = 0; step < zone_count(pool); step++) begin
+      zone = held_whole ? zone_count(pool) - 1 - step : step;
+      for (int unsigned k = order; k < pool_bits(pool); k++) begin
+        for (int unsigned base = 0; base < pool_units(pool); base += (1 << k)) begin
+          if (zone_of(pool, base) == zone && block_maximal(pool, base, k)) return k;
+        end
+      end
+    end
+    return -1;
+  endfunction
+
+  // Base of the block that a pool fresh from reset hands out first for a
+  // request of the order, and the order of the initial block it comes from
+  function automatic int unsigned initial_pick(int unsigned pool, int unsigned order,
+                                               output int unsigned block_order);
+    int unsigned zone;
+    block_order = expected_pick(pool, order, (1 << order) > ExactLimit, zone);
+    return initial_block(pool, block_order);
+  endfunction
+
   function automatic int unsigned blocks_from(int unsigned pool, int unsigned order);
     int unsigned total = 0;
     build_prefix(pool);
@@ -642,16 +677,20 @@ module tb_node_alloc;
       fail($sformatf("pool %0d granted %0d units past its reserve", pool, unit_count));
     end
     if ((request.strict || strict_all) && settled) begin
-      int expect_order = expected_order(pool, order);
+      int unsigned expect_zone;
+      int expect_order = expected_pick(pool, order, unit_count > ExactLimit, expect_zone);
       if (expect_order < 0 || (base & ((1 << expect_order) - 1)) != 0 || !block_maximal(
               pool, base, expect_order
-          )) begin
+          ) || zone_of(
+              pool, base
+          ) != expect_zone) begin
         fail($sformatf(
-             "pool %0d units %0d: block %0d is not the base of a free block of order %0d",
+             "pool %0d units %0d: block %0d is not the base of a free block of order %0d in zone %0d",
              pool,
              unit_count,
              base,
-             expect_order
+             expect_order,
+             expect_zone
              ));
       end
     end
@@ -868,7 +907,8 @@ module tb_node_alloc;
   task automatic test_bad_link();
     int unsigned pool = random_pool(!pool_usable(0));
     int unsigned order = (pool_bits(pool) > 3) ? 2 : 0;
-    int unsigned victim = initial_block(pool, order);
+    int unsigned victim_order;
+    int unsigned victim = initial_pick(pool, order, victim_order);
     int unsigned row = unit_row(pool, victim);
     int unsigned bit_index;
     word_t rdata;
@@ -892,7 +932,7 @@ module tb_node_alloc;
            row
            ));
     end
-    for (int unsigned unit = victim; unit < victim + (1 << order); unit++) begin
+    for (int unsigned unit = victim; unit < victim + (1 << victim_order); unit++) begin
       if (unit_state[pool][unit] == UnitLive) fail("the block with the bad record was handed out");
       unit_state[pool][unit] = UnitLeaked;
     end
@@ -974,13 +1014,30 @@ module tb_node_alloc;
 
   // An unlink that meets a bad neighbour of the buddy frees the block alone
   // and keeps the list in service.
+  // A block whose buddy stays live, then buddy pairs, each lower block first.
+  // A pool fresh from reset gives the lone block first where its first small
+  // block is an initial one, and otherwise pairs from the split of a larger
+  // block, whose last lower block is then taken as the lone one.
+  task automatic alloc_lone_pairs(int unsigned pool, int unsigned order, int unsigned pairs,
+                                  ref int unsigned bases[$]);
+    int unsigned spare[$];
+    alloc_bases(pool, 1 << order, 2 * pairs + 1, bases);
+    if ((bases[0] ^ bases[1]) == (1 << order)) begin
+      // The lone block's buddy stays live to the end of the test, so no free
+      // reads the lone block's record, which the tests corrupt
+      alloc_bases(pool, 1 << order, 1, spare);
+      live[pool].delete(find_live(pool, spare[0]));
+      bases.push_front(bases.pop_back());
+    end
+  endtask
+
   task automatic test_bad_neighbour();
     int unsigned pool = random_pool(!pool_usable(0));
     int unsigned order = (pool_bits(pool) > 5) ? 1 : 0;
     int unsigned bases[$];
     int unsigned victim;
-    // The initial block of the order, then three buddy pairs
-    alloc_bases(pool, 1 << order, 7, bases);
+    // A lone block of the order, then three buddy pairs
+    alloc_lone_pairs(pool, order, 3, bases);
     check_buddies(order, bases[1], bases[2]);
     check_buddies(order, bases[3], bases[4]);
     check_buddies(order, bases[5], bases[6]);
@@ -1004,7 +1061,7 @@ module tb_node_alloc;
   // larger block, leaving one block listed
   task automatic drop_list_with_leftovers(input int unsigned pool, input int unsigned order,
                                           ref int unsigned bases[$]);
-    alloc_bases(pool, 1 << order, 9, bases);
+    alloc_lone_pairs(pool, order, 4, bases);
     for (int pair = 0; pair < 4; pair++) check_buddies(order, bases[2*pair+1], bases[2*pair+2]);
     foreach (UpperFirst[idx]) engine_free(pool, bases[UpperFirst[idx]], 1'b1);
     wait_quiet();
@@ -1060,6 +1117,14 @@ module tb_node_alloc;
     free_all(1'b1);
     wait_quiet();
     check_stats("after frees");
+    // Where the lone block lies inside a larger free block, a later merge
+    // reads it as a buddy and reports its row again
+    if (perr_count > 1) begin
+      perr_count = 1;
+      foreach (perr_seen[idx]) begin
+        if (perr_seen[idx].addr != unit_row(pool, bases[0])) perr_count++;
+      end
+    end
     check_reports(1, pool, unit_row(pool, bases[0]));
   endtask
 
@@ -1099,6 +1164,8 @@ module tb_node_alloc;
   // flight, and requests held across the reset
   task automatic test_reset();
     int unsigned pool = random_pool(!pool_usable(0));
+    int unsigned first_order;
+    int unsigned first_base;
     random_mix(300, !pool_usable(0));
     retire_hold = 1'b1;
     for (int idx = 0; idx < 4 && live[pool].size() > 2; idx++) begin
@@ -1160,12 +1227,15 @@ module tb_node_alloc;
       @(negedge clk);
       #1;
     end
+    first_base = initial_pick(pool, 0, first_order);
     pending.push_back('{pool: pool, unit_count: 1, reserve: 1'b1, accepted: cycle, strict: 1'b1
                       });
     @(negedge clk);
     alloc_valid = 1'b0;
     wait_done();
-    if (!last_ok || last_base != smallest_initial(pool)) fail("first allocation after reset");
+    if (!last_ok || last_base != first_base) begin
+      fail("first allocation after reset");
+    end
     random_mix(300, !pool_usable(0));
     free_all(1'b1);
     wait_quiet();
@@ -1406,7 +1476,8 @@ module tb_node_alloc;
   // list.
   task automatic test_stale_last_row();
     int unsigned pool = 0;
-    int unsigned base = initial_block(pool, 2);
+    int unsigned block_order;
+    int unsigned base = initial_pick(pool, 2, block_order);
     word_t row;
     word_t rdata;
     strict_all = 1'b1;
@@ -1435,19 +1506,90 @@ module tb_node_alloc;
     check_initial_lists(pool);
   endtask
 
+  // A block of full nodes is freed and taken whole again for an odd leaf
+  // array. The engine writes the leaves, the last one by a read-modify-write,
+  // and a scrub of every row of the block then finds good parity. An old full
+  // node's upper half has no parity of its own, so the allocator must clear
+  // the row of the last leaf when it hands out such a block.
+  task automatic test_odd_whole_block();
+    int unsigned pool = 0;
+    int unsigned sizes[$] = '{33, 63, 35};
+    strict_all = 1'b1;
+    foreach (sizes[size_idx]) begin
+      int unsigned leaves = sizes[size_idx];
+      int unsigned block_units = 1 << order_of(leaves);
+      int unsigned base;
+      int unsigned perr_before;
+      word_t row;
+      word_t rdata;
+      alloc_send(pool, block_units, 1'b1);
+      wait_done();
+      if (!last_ok) begin
+        fail($sformatf("pool %0d refused %0d units", pool, block_units));
+        continue;
+      end
+      base = last_base;
+      // Full nodes: parity over the whole row, upper half of odd parity alone
+      for (int unsigned index = 0; index < block_units / 2; index++) begin
+        row = '0;
+        row[RowWidth-2:0] = {$urandom, $urandom, $urandom, $urandom, $urandom};
+        if (!(^row[HalfWidth+:HalfWidth])) row[HalfWidth] = !row[HalfWidth];
+        row[RowWidth-1] = ^row[RowWidth-2:0];
+        eng_access(pool, 1'b1, unit_row(pool, base) + index, row, 1'b0, 1'b0, rdata);
+      end
+      live[pool].delete(find_live(pool, base));
+      free_send(pool, base, block_units, 1'b1);
+      wait_quiet();
+      expect_alloc(pool, leaves, base);
+      wait_quiet();
+      // Leaves: whole rows, then the last leaf alone
+      for (int unsigned index = 0; index < leaves / 2; index++) begin
+        eng_access(pool, 1'b1, unit_row(pool, base) + index, live_pattern(pool), 1'b0, 1'b0, rdata);
+      end
+      helpers::write_half(pool, base + leaves - 1, live_pattern(pool));
+      live[pool][find_live(pool, base)].filled = 1'b0;
+      // Scrub of the block
+      perr_before = perr_count;
+      for (int unsigned index = 0; index < block_units / 2; index++) begin
+        raw_access(pool, 1'b0, unit_row(pool, base) + index, '0, rdata);
+        if (^rdata[RowWidth-1:0]) begin
+          fail($sformatf(
+               "pool %0d: %0d leaves in a block of %0d, row %0d of the block has bad parity",
+               pool,
+               leaves,
+               block_units,
+               index
+               ));
+        end
+      end
+      if (perr_count != perr_before) fail("parity report while the block was reused");
+      live[pool].delete(find_live(pool, base));
+      free_send(pool, base, leaves, 1'b1);
+      wait_quiet();
+    end
+    check_stats("after the reuses");
+    check_reports(0, pool, 0);
+    check_initial_lists(pool);
+  endtask
+
   // A request for five units when the smallest block that holds them is of
   // order four: the split puts the upper eight units on their list, the five
   // units come from the lower eight, and the tail given back is three units,
   // not eleven. Two requests for eight units then get disjoint blocks.
   task automatic test_tail_after_split();
     int unsigned pool = 0;
+    int unsigned first_order;
+    int unsigned first;
     int unsigned lower;
     strict_all = 1'b1;
-    lower = initial_block(pool, 4);
-    expect_alloc(pool, 8, initial_block(pool, 3));
+    // Sixteen units from the front of the low zone's first block leave its
+    // next sixteen as the smallest block there that holds five
+    first = initial_pick(pool, 4, first_order);
+    expect_alloc(pool, 16, first);
+    lower = first + 16;
     expect_alloc(pool, 5, lower);
     expect_alloc(pool, 8, lower + 8);
-    expect_alloc(pool, 8, initial_block(pool, 5));
+    expect_alloc(pool, 8, first + 32);
     expect_alloc(pool, 1, lower + 5);
     expect_alloc(pool, 2, lower + 6);
     check_stats("after the split");
@@ -1513,6 +1655,7 @@ module tb_node_alloc;
   `GBL_TB_TEST(tail_after_split)
   `GBL_TB_TEST(reserve_wait)
   `GBL_TB_TEST(stale_last_row)
+  `GBL_TB_TEST(odd_whole_block)
 `ifdef GBL_TB_ONLY
   `include "tb_only.svh"
 `endif
