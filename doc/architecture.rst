@@ -638,6 +638,23 @@ one child array, one node smaller than the one it frees, and when a node pool
 has no block for it the delete falls back to an empty prefix part written in
 place, as the Route engine section describes.
 
+We plan to close that case with a rule that holds for any sequence. It is not
+built yet, because it needs the route engine. A request with the reserve bit
+that can only be met from the last free block of the reserve order takes that
+block whole, and its response says so. The delete commits as usual, and frees
+its old result block with a keep bit. A delete never grows an array, so that
+block holds the new array too. After its drain mark the kept block goes to a
+one-entry hold in the pool instead of onto the lists. The engine then takes
+the held block back, copies the array into it, commits a second time and frees
+the reserve block through limbo, and only then completes the command. While
+the reserve block is out, a request with the reserve bit that finds nothing
+waits, as a request waits on limbo. So every delete finds the reserve block
+free or on its way back, whatever adds ran in between, and one hold per pool
+is enough because one command holds the reserve at a time. The engine needs
+the whole-reserve flag in the allocation response, the keep bit on a free, a
+request that takes the held block, and a second copy and commit in its delete
+and prune sequences.
+
 Group engine
 ------------
 
