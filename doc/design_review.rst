@@ -453,8 +453,10 @@ bank. The new rule was reviewed the same way.
        parity covered the whole old row, so a scrub of that row can report a
        false parity error.
      - medium
-     - Not fixed. Listed in the README's known issues.
-     - none
+     - The allocator writes the last row of an odd array in a whole block as
+       zero before it answers, so every half row a node block holds has good
+       parity.
+     - ``node_alloc small odd_whole_block``
    * - DR-33
      - The architecture's example of exact sizes used a 40-leaf array, which
        the rule now rounds to 64.
