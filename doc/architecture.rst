@@ -567,6 +567,10 @@ measure_bits``) refuse nothing under any of these rules at full size.
 Compaction by the engine's copy-on-write would also free large blocks, but it
 needs the route engine, and the zones meet the figure in the allocator alone.
 
+With the zones built, ``top large measure_bits`` places all 262,144 prefixes
+at 88.1 bits per prefix, and the replay of its own trace under the four-zone
+rule hands out every block the design handed out.
+
 A node block of an odd number of units ends in the lower half of a row whose
 upper half is a tail piece or another block. Until the engine writes that last
 unit it holds whatever was there before, such as the low half of an old full
