@@ -48,8 +48,9 @@ Software uses `include/gbl_regs.h`.
   A buddy allocator per node bank and for the result memory that hands out
   blocks of up to 32 units at the exact size asked and gives the rest of each
   block back as aligned pieces, and a larger request its whole power-of-two
-  block, with pools of any whole number of units, a reserve in the
-  result memory for deletes, and limbo until the drain mark.
+  block, with pools of any whole number of units, node pools in four zones
+  (small blocks from the low end, large ones from the high end), a reserve in
+  the result memory for deletes, and limbo until the drain mark.
 - Host routes placed by one move where one will do, otherwise by cuckoo moves
   (at most eight), with overflow into the ternary table.
 - Forwarding to a next hop, an underlay group or an overlay group, and drop or
@@ -160,14 +161,14 @@ share wait of 95 clocks, a next-hop write's completion and a moved bucket.
 | failover after a liveness fall | within 16 clocks | 3 to 4 clocks (4 in the last CI run) | `make test` (`top small lookup_failover`) |
 | route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 101 to 104 clocks per update, inline writing on | `make test` (`route_engine small rate`, `route_engine large rate`) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
-| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +12 ps by the layout estimate, +59 ps by ideal-clock timing (512,722 cells, no failing path); the worst path runs from a route node copier's request into the allocator's tail-piece base | `make synth` |
+| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +12 ps by the layout estimate, +59 ps by ideal-clock timing (512,722 cells, no failing path); the worst path runs from a route node copier's request into the allocator's tail-piece base, measured before the tail flops were loaded off the table grant and not run again since | `make synth` |
 | worst setup slack of each unit alone, large build, slow corner | at least 0 at 3.0 ns | see the table below | `make synth-units` |
 | unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | 12 of 13 unit tops meet every figure; the host table misses hold by 23 ps (see Layout and the known issues) | `make pnr` |
 | small build's synthesized top in one top-level test, from unknown register values | passes, control outputs known | `top small lookup_one_group` passes, control outputs known in every clock out of reset | `make pnr` |
 | member remove in a 4,096-bucket group of 512 members under full lookup load | within the specification's bound (427,008 clocks) | 136,385 clocks | `make test-long` (`top large group_remove_bound`) |
 | initialization after reset | none set | 2,089 clocks (large), 2,083 (small) | `make test` (every top-level log) |
 | line and branch coverage of `rtl/` with the listed exclusions, checkers' cover points | 90 %, 90 %, every point | 99.3 % of lines, 97.6 % of branches, 17 of 17 points, on commit 61c9c51 | `make test` |
-| bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 87.7 on this tree, but 692 of the 262,144 adds are refused with no space, so the run fails (see the known issues); 122.2 with all placed before the inline prefix parts and the exact-size allocator; the small build's 16K load places all 16,384 at 91.3 on this tree | `make measure` (`top large measure_bits`, `top small measure_bits`) |
+| bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 88.1 on this tree with all 262,144 placed; 87.7 with 692 adds refused before the node pools were split into zones; 122.2 with all placed before the inline prefix parts and the exact-size allocator; the small build's 16K load places all 16,384 at 91.3 on this tree | `make measure` (`top large measure_bits`, `top small measure_bits`) |
 | stated load of the small build (16K IPv4, 4K IPv6, 2K host), random order, then a lookup of every route | all placed and found | 22,528 of 22,528 placed, every lookup matching the model, fullest pool 61 % (level 6, 2,482 of 4,096 half rows) | `make measure` (`top small measure_capacity`) |
 | stated load of the large build (256K IPv4, 64K IPv6, 16K host), random order, then a lookup of every route | all placed and found | 344,064 of 344,064 placed, every lookup matching the model, result memory 95 % used, measured before the inline prefix parts and the exact-size allocator and not run again since | `make measure` (`top large measure_capacity`) |
 | route updates per second on the full small table under full lookup load | at least 500K | 4.46 M (74.7 clocks per update, 4,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile, measured on commit 9a9a26e and not repeated since | `make measure` (`top small measure_update_rate`) |
@@ -196,7 +197,7 @@ of the netlist. Figures from `make synth-units`, large build, taken before the i
 | `gbl_mem_init` | 8,110 | +1,939 | +1,899 | grant input to a row counter |
 | `gbl_port_arbiter` | 896 | +1,057 | +1,016 | lookup request input to the RAM write enable |
 | `gbl_long_prefix` | 79,126 | +284 | +760 | engine's way word to its write data |
-| `gbl_route_unit` | 223,249 | +178 | +286 | a node pool's operation order to its port check, after the leak counter and the prune decode were pipelined (before them: 222,458 cells, +92 and +95, with the leak counter at +167 by ideal-clock timing) |
+| `gbl_route_unit` | 309,873 | +45 | +71 | a node pool's next link to its table request (estimate), its operation order to its parity report (ideal clocks), with the node pools in four zones; the same run on the tree before them gave 224,102 cells, +78 and +29, on a pool's state to its tail-piece base |
 | `gbl_group_engine` | 55,090 | +174 | +140 | the unbalanced walk's step to its group count, after the dividers' subtract was narrowed (before it: 56,205 cells, +147 and +110 on the quota divider's remainder) |
 
 ## Layout
@@ -292,14 +293,13 @@ the group engine are not laid out.
   a full result memory can still leave a delete without space: a delete that
   splits the reserve block for a small array, an add that takes one of the
   split-off pieces, then a delete that needs a whole 64-word block. No test
-  sets up that case.
-- A node array of an odd number of half rows above 32 takes a rounded
-  power-of-two block, and the upper half of its last row belongs to that
-  block but is never written. The engine's read-modify-write of the last leaf
-  keeps whatever that half held, such as half of an old full node whose parity
-  covered the whole old row, so the scrubber can report a parity error on a
-  row whose live leaf is good. Lookups check a leaf's own half and are not
-  affected. This was found by reasoning in review and has no test.
+  sets up that case. The Node allocator section of the architecture proposes
+  a fix, which needs the route engine and is not built.
+- A node array of an odd number of half rows above 32 takes a whole
+  power-of-two block, and the allocator clears the row of its last leaf before
+  it answers, so a scrub never reports that row. Only the allocator's unit
+  bench sets this case up (`node_alloc small odd_whole_block`); no top-level
+  test reuses a block of full nodes for such an array.
 - The formal build keeps array leaves only and its node records span two
   units, so the proofs see neither inline leaves nor one-unit node records and
   their tag rule, which the large and small builds ship.
@@ -307,12 +307,9 @@ the group engine are not laid out.
   random path of at most eight moves, so a /128 can overflow to the ternary
   table while a longer path of moves exists.
 - The large build's 256K IPv4 load (`make measure`, `top large measure_bits`)
-  takes 87.7 bits per prefix on this tree, within the requirements' 96, but
-  692 of its 262,144 adds complete with no space while the fullest bank
-  (level 4) is 52 % allocated, so the run fails and is listed in
-  `dv/known_failures.txt`. The refusals come in the last 5 % of the load.
-  Before the inline prefix parts and the exact-size allocator the same load
-  placed every prefix at 122.2 bits. The small build's 16K load places every
+  places all 262,144 prefixes at 88.1 bits per prefix on this tree. Before the
+  node pools were split into zones, 692 adds completed with no space, all in
+  the level-3 bank at 57 % allocated. The small build's 16K load places every
   prefix at 91.3 bits (`top small measure_bits`). The large build's stated
   load (`top large measure_capacity`) and update-rate load have not been run
   on this tree, and the bank depths have not been re-sized.
@@ -325,10 +322,16 @@ the group engine are not laid out.
   adds, all requests of 34 to 112 units, with the pool 38 % allocated, and
   `top small measure_bits` refused 120. With large requests rounded up, both
   runs place every route (fullest pool 61 %, 91.3 bits per prefix). Small
-  arrays still leave tail pieces, so a pool can still fragment under a load
-  of other shape, and no test measures how close the stated load comes to it.
+  arrays still leave tail pieces. Each node pool is now split into four zones,
+  small blocks taken from the low end and large ones from the high end, which
+  a replay of the large load's allocation trace chose over other rules
+  (`make alloc-replay`, the Node allocator section of the architecture). In
+  that replay the load still places every prefix with every node bank cut to
+  70 %, but a load of other shape can still fragment a pool, and only the
+  generated loads have been replayed. The zones quadruple the list heads and
+  counts of each node pool, which costs the route unit about 86,000 cells.
   The formal build's pools hand out at most 15 units, so the proofs never see
-  a rounded request.
+  a rounded request or a large request's choice of zone.
 - The large build's result memory is 95 % used at its stated load. Free-list
   links are now as wide as each pool's unit address, but a result record
   holds its links in a word's two 18-bit forwarding fields and the large
