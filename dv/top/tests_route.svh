@@ -2567,6 +2567,80 @@ endtask
 // Test list
 // ---------------------------------------------------------------------------
 
+// ---------------------------------------------------------------------------
+// An odd leaf array in a whole block that held full nodes
+// ---------------------------------------------------------------------------
+
+// The high zone of the level-4 bank, where a block of 33 or more units comes
+// from, is filled with rows laid out as old full nodes: good parity over the
+// row, odd parity in each half and no free-record tag. A /14 then gets 33
+// /20 children, which are leaves, so its array takes a whole 64-unit block
+// and ends in the lower half of a row. The scrubber must find no bad row.
+task automatic body_route_odd_whole_block();
+  localparam int unsigned TableId = int'(TblNode0) + 4;
+  word_t               word;
+  logic        [ 31:0] value;
+  int unsigned         rows;
+  int unsigned         filled;
+  longint              total;
+  longint              start;
+  bit          [127:0] addr;
+  rt_setup();
+  rows   = tb_table_rows(TableId);
+  filled = 0;
+  for (int unsigned row = rows - rows / 4; row < rows; row++) begin
+    rt_raw_read(TableId, row, word);
+    if (word != '0) continue;
+    word = '0;
+    for (int half = 0; half < 2; half++) begin
+      logic [HalfWidth-1:0] part;
+      part = {$urandom, $urandom, $urandom};
+      part[0] = 1'b0;
+      if (!(^part)) part[1] = !part[1];
+      word[half*HalfWidth+:HalfWidth] = part;
+    end
+    lk_queue_raw(TableId, row, word, RawParityVerbatim);
+    filled++;
+  end
+  lk_run_cmds("old full nodes in the level-4 bank's high zone");
+  tb_info($sformatf("odd whole block: %0d rows of level 4 written as old full nodes", filled));
+  rt_clear_log();
+  rt_stream_start();
+  for (int unsigned child = 0; child < 33; child++) begin
+    addr = 128'h0A00_0000 | (128'(child) << 12);
+    void'(rt_op(OpRouteAdd, 0, FamilyV4, 24, addr, lk_fwd(FwdNexthop, 1 + child)));
+    rt_pool_add(0, FamilyV4, 24, addr);
+  end
+  rt_run("33 leaves under one /14");
+  repeat (500) @(posedge clk_i);
+  rt_stream_stop();
+  lk_check(rt_status_count(StOk) >= 33, $sformatf(
+           "odd whole block: %0d commands completed ok", rt_status_count(StOk)));
+  rt_sweep("33 leaves under one /14");
+
+  // One scrub of every table
+  total = 0;
+  for (int t = 0; t < TableCount; t++) if (tb_table_built(t)) total += tb_table_rows(t);
+  lk_reg_write(RegScrubInterval, 32'd1);
+  start = cycle;
+  while (cycle - start < 2 * total + 10000) @(posedge clk_i);
+  lk_reg_write(RegScrubInterval, 32'd0);
+  lk_reg_read(RegPerrCount, value);
+  if (value != 0) begin
+    logic [31:0] log_value;
+    logic [31:0] log_addr;
+    lk_reg_read(RegPerrLog, log_value);
+    lk_reg_read(RegPerrAddr, log_addr);
+    lk_check(1'b0, $sformatf(
+             "odd whole block: the scrubber reported %0d parity errors, the first in table %0d row %0d",
+             value,
+             log_value[4:0],
+             log_addr
+             ));
+  end
+  vsb_report("odd whole block");
+endtask
+
 task automatic rt_finish();
   lk_outcomes();
   lk_flush_errors();
@@ -2581,6 +2655,7 @@ endtask
   `GBL_TB_TEST(NAME)
 
 `GBL_RT_TEST(route_mix)
+`GBL_RT_TEST(route_odd_whole_block)
 `GBL_RT_TEST(route_mix_v4)
 `GBL_RT_TEST(route_mix_v6)
 `GBL_RT_TEST(route_status)
