@@ -456,7 +456,8 @@ bank. The new rule was reviewed the same way.
      - The allocator writes the last row of an odd array in a whole block as
        zero before it answers, so every half row a node block holds has good
        parity.
-     - ``node_alloc small odd_whole_block``
+     - ``node_alloc small odd_whole_block``, ``top small
+       route_odd_whole_block``
    * - DR-33
      - The architecture's example of exact sizes used a 40-leaf array, which
        the rule now rounds to 64.

@@ -297,9 +297,9 @@ the group engine are not laid out.
   a fix, which needs the route engine and is not built.
 - A node array of an odd number of half rows above 32 takes a whole
   power-of-two block, and the allocator clears the row of its last leaf before
-  it answers, so a scrub never reports that row. Only the allocator's unit
-  bench sets this case up (`node_alloc small odd_whole_block`); no top-level
-  test reuses a block of full nodes for such an array.
+  it answers, so a scrub never reports that row (`node_alloc small
+  odd_whole_block`, and `top small route_odd_whole_block`, which fails on
+  the tree before the fix with the scrubber reporting that row).
 - The formal build keeps array leaves only and its node records span two
   units, so the proofs see neither inline leaves nor one-unit node records and
   their tag rule, which the large and small builds ship.
