@@ -569,7 +569,11 @@ needs the route engine, and the zones meet the figure in the allocator alone.
 
 With the zones built, ``top large measure_bits`` places all 262,144 prefixes
 at 88.1 bits per prefix, and the replay of its own trace under the four-zone
-rule hands out every block the design handed out.
+rule hands out every block the design handed out. The margin depends on the
+trace. Replayed on this new trace with every node bank at 70 %, the four zones
+refuse 9 requests and eight zones none, while the rules without a cost in bits
+and without zones refuse 194 or more. Eight zones would double the list flops
+again, so we keep four.
 
 A node block of an odd number of units ends in the lower half of a row whose
 upper half is a tail piece or another block. Until the engine writes that last

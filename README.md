@@ -326,9 +326,11 @@ the group engine are not laid out.
   small blocks taken from the low end and large ones from the high end, which
   a replay of the large load's allocation trace chose over other rules
   (`make alloc-replay`, the Node allocator section of the architecture). In
-  that replay the load still places every prefix with every node bank cut to
-  70 %, but a load of other shape can still fragment a pool, and only the
-  generated loads have been replayed. The zones quadruple the list heads and
+  that replay, with every node bank cut to 70 %, the load refuses no request
+  on the trace of the design before the zones and 9 on the trace of the
+  design with them, so the margin depends on the trace. A load of other shape
+  can still fragment a pool, and only the generated loads have been
+  replayed. The zones quadruple the list heads and
   counts of each node pool, which costs the route unit about 86,000 cells.
   The formal build's pools hand out at most 15 units, so the proofs never see
   a rounded request or a large request's choice of zone.
