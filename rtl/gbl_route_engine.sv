@@ -92,8 +92,26 @@ module gbl_route_engine
   logic                  [ MntAddrWidth-1:0]               result_bad_addr;
 
   gbl_perr_t                                               update_perr;
+  gbl_perr_t                                               back_perr;
   gbl_perr_t                                               perr_held_q;
   gbl_perr_t                                               perr_q;
+
+  gbl_mnt_req_t          [       Levels-1:0]               copy_mnt_req;
+  logic                  [       Levels-1:0]               copy_mnt_lock;
+  logic                  [       Levels-1:0]               copy_mnt_gnt;
+  gbl_mnt_rsp_t          [       Levels-1:0]               copy_mnt_rsp;
+
+  logic                                                    reclaim_start;
+  logic                                                    reclaim_release;
+  logic                                                    reclaim_busy;
+  gbl_mnt_req_t          [       Levels-1:0]               reclaim_mnt_req;
+  logic                  [       Levels-1:0]               reclaim_mnt_gnt;
+  gbl_mnt_rsp_t          [       Levels-1:0]               reclaim_mnt_rsp;
+  logic                                                    update_free_valid;
+  gbl_free_t                                               update_free;
+  logic                                                    reclaim_free_valid;
+  gbl_free_t                                               reclaim_free;
+  gbl_perr_t                                               reclaim_perr;
 
   gbl_route_walk u_walk (
       .clk_i         (clk_i),
@@ -164,6 +182,7 @@ module gbl_route_engine
       .commit_valid_o    (commit_valid),
       .commit_level_o    (commit_level),
       .commit_row_o      (commit_row),
+      .reclaim_busy_i    (reclaim_busy),
       .node_job_valid_o  (node_job_valid),
       .node_job_o        (node_job),
       .node_busy_i       (node_busy),
@@ -185,12 +204,44 @@ module gbl_route_engine
       .alloc_req_o       (alloc_req_o),
       .alloc_done_i      (alloc_done_i),
       .alloc_rsp_i       (alloc_rsp_i),
-      .free_valid_o      (free_valid_o),
+      .free_valid_o      (update_free_valid),
       .free_ready_i      (free_ready_i),
-      .free_o            (free_o),
-      .perr_o            (update_perr),
-      .leak_count_o      (leak_count_o)
+      .free_o            (update_free),
+      .perr_o            (update_perr)
   );
+
+  // Reclaim walk of a prune's detached subtrees, after its completion
+  assign reclaim_start = commit_valid && plan.prune && plan.detach_bits != '0;
+  assign reclaim_release = cpl_valid_o && cpl_ready_i;
+
+  gbl_route_reclaim u_reclaim (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (reclaim_start),
+      .start_level_i   (plan.detach_level),
+      .start_last_i    (plan.last),
+      .start_base_i    (plan.detach_base),
+      .start_leaf_i    (plan.detach_leaf),
+      .start_old_bits_i(plan.detach_old_bits),
+      .start_bits_i    (plan.detach_bits),
+      .release_i       (reclaim_release),
+      .admit_count_i   (admit_count_i),
+      .retire_count_i  (retire_count_i),
+      .busy_o          (reclaim_busy),
+      .mnt_req_o       (reclaim_mnt_req),
+      .mnt_gnt_i       (reclaim_mnt_gnt),
+      .mnt_rsp_i       (reclaim_mnt_rsp),
+      .free_valid_o    (reclaim_free_valid),
+      .free_ready_i    (free_ready_i),
+      .free_o          (reclaim_free),
+      .perr_o          (reclaim_perr),
+      .leak_count_o    (leak_count_o)
+  );
+
+  // The back end sits idle while the walk frees, so the two never offer a
+  // free in the same clock
+  assign free_valid_o = update_free_valid || reclaim_free_valid;
+  assign free_o = reclaim_free_valid ? reclaim_free : update_free;
 
   // Node banks
   for (genvar level = 0; level < Levels; level++) begin : g_node
@@ -206,11 +257,38 @@ module gbl_route_engine
         .job_i        (node_job[level]),
         .job_busy_o   (node_busy[level]),
         .write_gnt_o  (node_write_gnt[level]),
-        .mnt_req_o    (mnt_req_o[level]),
-        .mnt_lock_o   (mnt_lock_o[level]),
-        .mnt_gnt_i    (mnt_gnt_i[level]),
-        .mnt_rsp_i    (mnt_rsp_i[level])
+        .mnt_req_o    (copy_mnt_req[level]),
+        .mnt_lock_o   (copy_mnt_lock[level]),
+        .mnt_gnt_i    (copy_mnt_gnt[level]),
+        .mnt_rsp_i    (copy_mnt_rsp[level])
     );
+  end
+
+  // The root table is never detached, so its copier has the port alone. The
+  // reclaim walk shares every other bank's port with the copier.
+  assign mnt_req_o[0]    = copy_mnt_req[0];
+  assign mnt_lock_o[0]   = copy_mnt_lock[0];
+  assign copy_mnt_gnt[0] = mnt_gnt_i[0];
+  assign copy_mnt_rsp[0] = mnt_rsp_i[0];
+
+  logic unused_root_reclaim;
+  assign unused_root_reclaim = ^reclaim_mnt_req[0];
+  assign reclaim_mnt_gnt[0] = 1'b0;
+  assign reclaim_mnt_rsp[0] = '0;
+
+  for (genvar level = 1; level < Levels; level++) begin : g_share
+    gbl_mnt_share u_share (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .req_i ({reclaim_mnt_req[level], copy_mnt_req[level]}),
+        .lock_i({1'b0, copy_mnt_lock[level]}),
+        .gnt_o ({reclaim_mnt_gnt[level], copy_mnt_gnt[level]}),
+        .rsp_o ({reclaim_mnt_rsp[level], copy_mnt_rsp[level]}),
+        .req_o (mnt_req_o[level]),
+        .gnt_i (mnt_gnt_i[level]),
+        .rsp_i (mnt_rsp_i[level])
+    );
+    assign mnt_lock_o[level] = copy_mnt_lock[level];
   end
 
   gbl_route_result_copy u_result (
@@ -229,7 +307,10 @@ module gbl_route_engine
       .mnt_rsp_i  (mnt_rsp_i[Levels])
   );
 
-  // Parity reports: the walk's first, a modify's one clock later if they meet
+  // Parity reports: the walk's first, the back end's one clock later if they
+  // meet. The reclaim walk reports only while the back end is idle.
+  assign back_perr = update_perr.valid ? update_perr : reclaim_perr;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       perr_q      <= '0;
@@ -237,12 +318,12 @@ module gbl_route_engine
     end else begin
       if (walk_perr.valid) begin
         perr_q      <= walk_perr;
-        perr_held_q <= update_perr.valid ? update_perr : perr_held_q;
+        perr_held_q <= back_perr.valid ? back_perr : perr_held_q;
       end else if (perr_held_q.valid) begin
         perr_q      <= perr_held_q;
-        perr_held_q <= update_perr;
+        perr_held_q <= back_perr;
       end else begin
-        perr_q      <= update_perr;
+        perr_q      <= back_perr;
         perr_held_q <= '0;
       end
     end

@@ -131,6 +131,12 @@ package gbl_route_pkg;
     logic [FreeCount-1:0]                    free_mask;
     logic [FreeCount-1:0][PoolAddrWidth-1:0] free_base;
     gbl_route_units_t [FreeCount-1:0]         free_units;
+    // Children a prune detaches, for the reclaim walk
+    logic [LevelWidth-1:0]                   detach_level;
+    logic [NodePtrWidth-1:0]                 detach_base;
+    logic                                    detach_leaf;
+    logic [ChildBits-1:0]                    detach_old_bits;
+    logic [ChildBits-1:0]                    detach_bits;
   } gbl_route_plan_t;
 
   // Units of a block: result words of an entry array, half rows of a child array

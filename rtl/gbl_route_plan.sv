@@ -441,6 +441,29 @@ module gbl_route_plan
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Detached children
+  // ---------------------------------------------------------------------------
+
+  logic [  LevelWidth-1:0] detach_level_q;
+  logic [NodePtrWidth-1:0] detach_base_q;
+  logic                    detach_leaf_q;
+  logic [   ChildBits-1:0] detach_old_bits_q;
+  logic [   ChildBits-1:0] detach_bits_q;
+
+  // Children a prune detaches at the node where its prefix ends, whatever the
+  // commit. The reclaim walk frees them and the node's old child array.
+  always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      detach_level_q <= walk_end_i;
+      detach_base_q <= path_x.word.child_base;
+      detach_leaf_q <= path_x.word.child_leaf;
+      detach_old_bits_q <= path_x.word.child_bitmap;
+      detach_bits_q     <= (walk_status_i == StOk && op_prune && walk_depth_i == walk_end_i)
+          ? remove_children : '0;
+    end
+  end
+
   // Commit word and location
   always_ff @(posedge clk_i) begin
     if (count_i) begin
@@ -535,6 +558,11 @@ module gbl_route_plan
   assign plan_o.leak_bits = leak_bits_q;
   assign plan_o.mod_entry = mod_entry_q;
   assign plan_o.free_mask = {free_result_q, free_child_q};
+  assign plan_o.detach_level = detach_level_q;
+  assign plan_o.detach_base = detach_base_q;
+  assign plan_o.detach_leaf = detach_leaf_q;
+  assign plan_o.detach_old_bits = detach_old_bits_q;
+  assign plan_o.detach_bits = detach_bits_q;
   for (genvar slot = 0; slot < FreeCount; slot++) begin : g_free
     assign plan_o.free_base[slot]  = free_base_q[slot];
     assign plan_o.free_units[slot] = free_units_q[slot];

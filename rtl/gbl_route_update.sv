@@ -7,7 +7,8 @@
 // visible, and the blocks it unlinked are freed with that write's mark. A
 // command that fails before its commit frees what it took, and so does one
 // whose gather into an inline prefix part read a bad result word. The walk is
-// let go as the plan is counted, so that the next command walks meanwhile.
+// let go as the plan is counted, so that the next command walks meanwhile,
+// and no plan is taken while the reclaim walk of a prune still frees.
 module gbl_route_update
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -24,6 +25,7 @@ module gbl_route_update
     output logic                                        commit_valid_o,
     output logic                  [     LevelWidth-1:0] commit_level_o,
     output logic                  [   MntAddrWidth-1:0] commit_row_o,
+    input  logic                                        reclaim_busy_i,
     output logic                  [         Levels-1:0] node_job_valid_o,
     output gbl_route_node_job_t   [         Levels-1:0] node_job_o,
     input  logic                  [         Levels-1:0] node_busy_i,
@@ -48,8 +50,7 @@ module gbl_route_update
     output logic                                        free_valid_o,
     input  logic                                        free_ready_i,
     output gbl_free_t                                   free_o,
-    output gbl_perr_t                                   perr_o,
-    output logic                  [               31:0] leak_count_o
+    output gbl_perr_t                                   perr_o
 );
 
   // Allocation slots: result array, child array, then one per chain level
@@ -115,10 +116,8 @@ module gbl_route_update
   logic                                 free_late;
   logic                                 commit_gnt;
   logic                                 commit_ready_q;
-  logic           [               31:0] leak_count_q;
-  logic                                 leak_add_q;
-  logic           [ChildCountWidth-1:0] leak_units_q;
   gbl_perr_t                            perr_q;
+  logic           [      FreeCount-1:0] reclaim_mask;
 
   // Build
   logic           [Levels-1:0][PoolAddrWidth-1:0] chain_base;
@@ -132,7 +131,7 @@ module gbl_route_update
   // Plan strobes and status
   // ---------------------------------------------------------------------------
 
-  assign plan_load_o = state_q == UpdIdle && walk_ready_i;
+  assign plan_load_o = state_q == UpdIdle && walk_ready_i && !reclaim_busy_i;
   assign plan_count_o = state_q == UpdPlan;
   assign plan_order_o = state_q == UpdCount;
 
@@ -152,7 +151,7 @@ module gbl_route_update
 
   always_ff @(posedge clk_i) begin
     if (state_q == UpdCount) begin
-      free_mask_q <= plan_i.free_mask;
+      free_mask_q <= plan_i.free_mask & ~reclaim_mask;
     end else if (state_q == UpdFree && free_valid_o && free_ready_i) begin
       free_mask_q[free_slot] <= 1'b0;
     end
@@ -359,6 +358,11 @@ module gbl_route_update
   // Frees
   // ---------------------------------------------------------------------------
 
+  // The reclaim walk frees a prune's old child array after the detached
+  // subtrees it holds, so the commit's frees leave it out
+  assign reclaim_mask = (plan_i.prune && plan_i.detach_bits != '0)
+      ? FreeCount'(1) << plan_i.detach_level : '0;
+
   assign free_now_slot = first_slot(alloc_ok_q);
   assign free_slot = first_free(free_mask_q);
 
@@ -420,7 +424,7 @@ module gbl_route_update
       settle_q <= 1'b0;
       unique case (state_q)
         UpdIdle: begin
-          if (walk_ready_i) state_q <= UpdPlan;
+          if (walk_ready_i && !reclaim_busy_i) state_q <= UpdPlan;
         end
         UpdPlan: begin
           state_q <= UpdCount;
@@ -474,32 +478,11 @@ module gbl_route_update
     cpl_o.mark       = mark_q;
   end
 
-  // The leak count adds a clock after the prune's commit, so that the grant
-  // only loads the strobe and the units. The completion is at least two
-  // clocks after the grant and always sees the new count.
+  // Parity report of a modify or a gather
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      leak_add_q <= 1'b0;
+      perr_q <= '0;
     end else begin
-      leak_add_q <= commit_gnt && plan_i.prune;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (commit_gnt) begin
-      leak_units_q <= gbl_route_count64(plan_i.leak_bits);
-    end
-  end
-
-  // Leaked subtrees and the parity report of a modify or a gather
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      leak_count_q <= '0;
-      perr_q       <= '0;
-    end else begin
-      if (leak_add_q) begin
-        leak_count_q <= leak_count_q + 32'(leak_units_q);
-      end
       perr_q.valid <= (state_q == UpdCommitRun && jobs_done && plan_i.modify && result_bad_i)
           || (state_q == UpdJobs && jobs_done && gather_bad);
       perr_q.table_id <= TblResult;
@@ -507,7 +490,6 @@ module gbl_route_update
     end
   end
 
-  assign leak_count_o = leak_count_q;
   assign perr_o = perr_q;
 
 endmodule

@@ -23,7 +23,14 @@ module gbl_route_engine_chk
     input logic           [           Levels:0] mnt_gnt_i,
     input gbl_mnt_rsp_t   [           Levels:0] mnt_rsp_i,
     input logic                                 commit_gnt,
+    input logic                                 reclaim_busy,
+    input logic                                 reclaim_run,
+    input logic                                 update_free_valid,
+    input logic                                 reclaim_free_valid,
+    input logic                                 update_perr_valid,
+    input logic                                 reclaim_perr_valid,
     input logic                                 leak_add,
+    input logic                                 update_idle,
     input logic                                 mark_live,
     input logic           [DrainCountWidth-1:0] mark,
     input logic           [         Levels-1:0] walk_req,
@@ -121,9 +128,28 @@ module gbl_route_engine_chk
   a_cpl_open_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) open_q <= 8'd2);
 
-  // A prune's completion sees its leaked units in the count
-  a_cpl_after_leak :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_o |-> !leak_add);
+  // The back end takes no plan while the reclaim walk is busy, and the walk
+  // reads, frees and counts only while the back end sits idle
+  a_reclaim_holds_plan :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reclaim_busy |-> !walk_take);
+
+  a_reclaim_runs_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reclaim_run |-> update_idle);
+
+  a_reclaim_one_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(update_free_valid && reclaim_free_valid));
+
+  a_reclaim_one_perr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(update_perr_valid && reclaim_perr_valid));
+
+  a_reclaim_free_now :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reclaim_free_valid |-> free_o.now && update_idle);
+
+  a_leak_in_reclaim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) leak_add |-> update_idle);
 
   a_cpl_mark :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -205,8 +231,15 @@ endmodule
 
 bind gbl_route_engine gbl_route_engine_chk u_route_engine_chk (
     .*,
-    .commit_gnt(u_update.commit_gnt),
-    .leak_add  (u_update.leak_add_q),
-    .mark_live (u_update.mark_live_q),
-    .mark      (u_update.mark_q)
+    .commit_gnt        (u_update.commit_gnt),
+    .reclaim_busy      (u_reclaim.busy_o),
+    .reclaim_run       (u_reclaim.state_q == u_reclaim.RecRun),
+    .update_free_valid (u_update.free_valid_o),
+    .reclaim_free_valid(u_reclaim.free_valid_o),
+    .update_perr_valid (u_update.perr_o.valid),
+    .reclaim_perr_valid(u_reclaim.perr_o.valid),
+    .leak_add          (u_reclaim.leak_add_q),
+    .update_idle       (u_update.state_q == u_update.UpdIdle),
+    .mark_live         (u_update.mark_live_q),
+    .mark              (u_update.mark_q)
 );
