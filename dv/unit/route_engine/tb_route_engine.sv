@@ -966,6 +966,7 @@ module tb_route_engine;
     int unsigned     seq;
     int unsigned     start;
     longint unsigned admit_at;
+    int unsigned     detached;
     int unsigned     leak;
   } cmd_t;
 
@@ -1016,7 +1017,7 @@ module tb_route_engine;
         end
         // Nodes left empty by deletes are detached like any other, so a prune
         // that finds no route but detaches a child completes ok
-        if (doomed.size() == 0 && c.leak == 0) return StNotFound;
+        if (doomed.size() == 0 && c.detached == 0) return StNotFound;
         foreach (doomed[idx]) ref_set(doomed[idx], 1'b0, '0);
       end
     endcase
@@ -1043,8 +1044,72 @@ module tb_route_engine;
     return packed_cmd;
   endfunction
 
-  // Prune leaks the subtrees under the children it detaches; note their blocks
-  function automatic void note_prune_leak(cmd_t c);
+  // A prune's reclaim walk frees the subtrees under the children it detaches.
+  // A word with bad parity or a free record is not trusted: the blocks named
+  // under it stay allocated and count in the leak, in the units they hold,
+  // and the word is reported. A free record names nothing.
+  int unsigned detach_count = 0;
+  int unsigned detach_words = 0;
+  gbl_perr_t   perr_expect       [$];
+
+  int unsigned leak_pool_units[PoolCount];
+
+  function automatic void note_leak(int unsigned pool, int unsigned base, int unsigned unit_count);
+    leaked[pool][base] = order_of(unit_count);
+    leak_expect += held_units(unit_count);
+    leak_pool_units[pool] += held_units(unit_count);
+  endfunction
+
+  function automatic void reclaim_node(bit family, int unsigned level, int unsigned row, bit half,
+                                       bit leaf, bit under_bad);
+    bit          [MntDataWidth-1:0] word;
+    gbl_node_t                      node;
+    bit                             last;
+    bit                             bad;
+    bit                             record;
+    bit                             untrusted;
+    int unsigned                    entries;
+    int unsigned                    children;
+    word = mem_read(level, row);
+    last = level == family_levels(family) - 1;
+    detach_words++;
+    if (leaf) begin
+      bit [HalfWidth-1:0] half_word;
+      half_word = half ? word[2*HalfWidth-1:HalfWidth] : word[HalfWidth-1:0];
+      bad  = ^half_word;
+      node = '0;
+      {node.internal_bitmap, node.result_base} = half_word[LeafWidth-1:0];
+    end else begin
+      bad  = ^word[RowWidth-1:0];
+      node = gbl_node_t'(word[NodeWidth-1:0]);
+    end
+    record = &node.result_base;
+    untrusted = under_bad || bad || record;
+    if (bad || record) perr_expect.push_back('{1'b1, TblNode0 + TableIdWidth'(level), MntAddrWidth'(row)});
+    if (record) return;
+    entries = half_inline({1'b0, node.internal_bitmap, node.result_base}) ? 0 :
+        $countones(node.internal_bitmap) + ((last && !leaf) ? $countones(node.child_bitmap) : 0);
+    children = (last || leaf) ? 0 : $countones(node.child_bitmap);
+    if (entries != 0 && untrusted) note_leak(PoolResult, node.result_base >> 1, (entries + 1) / 2);
+    if (children != 0) begin
+      int unsigned idx;
+      if (untrusted) note_leak(level, node.child_base, children * (node.child_leaf ? 1 : 2));
+      idx = 0;
+      for (int unsigned chunk = 0; chunk < ChildBits; chunk++) begin
+        if (node.child_bitmap[chunk]) begin
+          if (node.child_leaf) begin
+            reclaim_node(family, level + 1, (node.child_base + idx) >> 1,
+                         (node.child_base + idx) & 1, 1'b1, untrusted);
+          end else begin
+            reclaim_node(family, level + 1, (node.child_base >> 1) + idx, 1'b0, 1'b0, untrusted);
+          end
+          idx++;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void note_prune_detach(cmd_t c);
     int unsigned key_len;
     int unsigned target;
     int unsigned inner;
@@ -1078,13 +1143,12 @@ module tb_route_engine;
         for (int unsigned child = 0; child < ChildBits; child++) begin
           if (node.child_bitmap[child]) begin
             if (((child ^ chunk) >> (Stride - inner)) == 0) begin
-              leak_expect++;
+              detach_count++;
               if (node.child_leaf) begin
-                walk_node(c.family, level + 1, (node.child_base + idx) >> 1,
-                          (node.child_base + idx) & 1, 1'b1, 1'b1, "leak");
+                reclaim_node(c.family, level + 1, (node.child_base + idx) >> 1,
+                             (node.child_base + idx) & 1, 1'b1, 1'b0);
               end else begin
-                walk_node(c.family, level + 1, (node.child_base >> 1) + idx, 1'b0, 1'b0, 1'b1,
-                          "leak");
+                reclaim_node(c.family, level + 1, (node.child_base >> 1) + idx, 1'b0, 1'b0, 1'b0);
               end
             end
             idx++;
@@ -1108,10 +1172,12 @@ module tb_route_engine;
 
   // Reference update and expected status in issue order; the driver sends it
   function automatic void issue(cmd_t c);
-    c.seq  = issued_seq;
-    c.leak = leak_expect;
-    if (c.op == OpRoutePrune) note_prune_leak(c);
-    c.leak = leak_expect - c.leak;
+    c.seq      = issued_seq;
+    c.leak     = leak_expect;
+    c.detached = detach_count;
+    if (c.op == OpRoutePrune) note_prune_detach(c);
+    c.leak     = leak_expect - c.leak;
+    c.detached = detach_count - c.detached;
     c.expect_status = expect_cmd(c);
     issued_seq++;
     c.start = cycle;
@@ -1277,10 +1343,12 @@ module tb_route_engine;
     cpl_ready <= $urandom_range(99, 0) < cpl_percent;
   end
 
+  // A prune's reclaim walk runs after its completion, and the back end is
+  // idle only once it is done
   task automatic execute_wait_idle();
     int unsigned limit;
     limit = cycle + 200000;
-    while (pending.size() != 0) begin
+    while (pending.size() != 0 || u_dut.u_reclaim.busy_o) begin
       @(posedge clk);
       if (cycle > limit)
         $fatal(1, "cycle %0d: %0d commands never completed", cycle, pending.size());
@@ -2655,6 +2723,7 @@ module tb_route_engine;
     corrupt(5, row, half, leaf);
     allow_perr = 1'b1;
     perr_seen.delete();
+    perr_expect.delete();
     repeats_before = walk_repeats;
     bad_before = walk_bad_reads;
     srv_issue(make_cmd(OpRoutePrune, 9, 0, length_at(0, 3, 1), addr, '0));
@@ -2664,8 +2733,11 @@ module tb_route_engine;
              walk_bad_reads - bad_before, walk_repeats - repeats_before, perr_seen.size());
     if (walk_bad_reads == bad_before) $fatal(1, "no walk read the bad leaf before the commit");
     if (walk_repeats == repeats_before) $fatal(1, "the walk through the bad leaf was not repeated");
-    if (perr_seen.size() != 0) begin
-      $fatal(1, "stale walk reported table %0d row %0d", perr_seen[0].table_id, perr_seen[0].addr);
+    // The one report is the reclaim walk's, of the bad leaf it reads once
+    if (perr_seen.size() != perr_expect.size() || perr_expect.size() != 1
+        || perr_seen[0] != perr_expect[0]) begin
+      $fatal(1, "%0d parity reports, the first of table %0d row %0d", perr_seen.size(),
+             perr_seen[0].table_id, perr_seen[0].addr);
     end
     if (last_status != StOk) $fatal(1, "add behind the prune gave %s", last_status.name());
     allow_perr = 1'b0;
@@ -2857,6 +2929,275 @@ module tb_route_engine;
     random_commands(random_count, random_vrfs, 1'b1);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Reclaim of pruned subtrees
+  // ---------------------------------------------------------------------------
+
+  // Clocks from the reclaim walk's start to its last free, and its reads
+  int unsigned reclaim_clocks = 0;
+  int unsigned reclaim_reads = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_reclaim.state_q == u_dut.u_reclaim.RecRun) reclaim_clocks++;
+    if (rst_n && (u_dut.reclaim_mnt_gnt & ~Levels'(1)) != '0) reclaim_reads++;
+  end
+
+  // Units the engine holds in each pool, as the allocator model counts them
+  function automatic void pool_usage(output int unsigned usage[PoolCount]);
+    foreach (usage[pool]) begin
+      usage[pool] = 0;
+      foreach (allocated[pool][base]) usage[pool] += held_units(allocated[pool][base]);
+    end
+  endfunction
+
+  function automatic void usage_compare(int unsigned want[PoolCount], string what);
+    int unsigned got[PoolCount];
+    pool_usage(got);
+    foreach (got[pool]) begin
+      if (got[pool] != want[pool]) begin
+        $fatal(1, "%s: pool %0d holds %0d units, expected %0d", what, pool, got[pool], want[pool]);
+      end
+    end
+  endfunction
+
+  function automatic addr_t v4(bit [31:0] addr);
+    return {addr, 96'd0};
+  endfunction
+
+  task automatic add_v4(int unsigned vrf, bit [31:0] addr, int unsigned len);
+    cmd_t c;
+    c = make_cmd(OpRouteAdd, vrf, 1'b0, len, v4(addr), random_fwd());
+    if (!route_present(vrf, 1'b0, len, c.addr)) send(c);
+  endtask
+
+  task automatic add_v6(int unsigned vrf, addr_t addr, int unsigned len);
+    cmd_t c;
+    c = make_cmd(OpRouteAdd, vrf, 1'b1, len, addr, random_fwd());
+    if (!route_present(vrf, 1'b1, len, c.addr)) send(c);
+  endtask
+
+  // Routes of every level under 10.0.0.0/8: an array prefix part in the /8
+  // node, inline leaves, a full-node array of 20 /14 nodes (40 units, held as
+  // 64), a leaf array of 40 /20 leaves, full nodes down to the last level and
+  // a last-level node of 70 prefixes, whose 35 result words are held as 64
+  task automatic build_v4_subtree(int unsigned vrf, int unsigned size);
+    add_v4(vrf, 32'h0a00_0000, 8);
+    for (int len = 9; len <= 13; len++) add_v4(vrf, 32'h0a00_0000 | (32'h1 << (32 - len)), len);
+    for (int idx = 0; idx < 20; idx++) begin
+      bit [31:0] slash14;
+      slash14 = 32'h0a00_0000 | (32'(idx) << 18);
+      add_v4(vrf, slash14, 14);
+      if (idx < 8) begin
+        add_v4(vrf, slash14 | 32'h0001_0000, 16);
+        add_v4(vrf, slash14 | 32'h0000_2400, 22);
+        add_v4(vrf, slash14 | 32'h0000_2500, 24);
+      end
+    end
+    for (int idx = 0; idx < size; idx++) add_v4(vrf, 32'h0a04_0000 | (32'(idx) << 12), 20);
+    for (int idx = 0; idx < 3; idx++) add_v4(vrf, 32'h0a05_1000 | (32'(idx) << 8), 24);
+    for (int idx = 0; idx < 5; idx++) add_v4(vrf, 32'h0a05_2000 | (32'(idx) << 9), 23);
+    add_v4(vrf, 32'h0a06_0700, 30);
+    for (int idx = 0; idx < 64 && idx < size + 24; idx++) add_v4(vrf, 32'h0a07_0840 | 32'(idx), 32);
+    for (int len = 26; len <= 31; len++) add_v4(vrf, 32'h0a07_0840, len);
+    wait_idle();
+  endtask
+
+  // Routes under 2001:db8::/32 down to /64 on the last level
+  task automatic build_v6_subtree(int unsigned vrf);
+    addr_t base;
+    base = 128'h2001_0db8_0000_0000_0000_0000_0000_0000;
+    add_v6(vrf, base, 32);
+    for (int idx = 0; idx < 6; idx++) add_v6(vrf, base | (128'(idx) << 80), 48);
+    for (int len = 49; len <= 53; len++) add_v6(vrf, base | (128'd1 << 80) | (128'd1 << (128 - len)), len);
+    for (int idx = 0; idx < 12; idx++) add_v6(vrf, base | (128'd2 << 80) | (128'(idx) << 64), 64);
+    for (int idx = 0; idx < 3; idx++) add_v6(vrf, base | (128'd3 << 80) | (128'(idx) << 72), 56);
+    add_v6(vrf, base | (128'd4 << 80) | (128'h5a << 64), 62);
+    wait_idle();
+  endtask
+
+  // A prune gives back every block of the subtrees it detaches, and the pools
+  // hold what they held before those routes were added
+  task automatic test_reclaim();
+    int unsigned held_before[PoolCount];
+    int unsigned leak_before;
+    int unsigned frees_before;
+    // Siblings that keep the pruned nodes' own arrays in the same form
+    add_v4(20, 32'h0b00_0000, 8);
+    add_v4(20, 32'h0b01_0000, 16);
+    add_v6(20, 128'h2001_0db9_0000_0000_0000_0000_0000_0000, 32);
+    add_v6(20, 128'h2001_0db9_0001_0000_0000_0000_0000_0000, 48);
+    wait_idle();
+    pool_usage(held_before);
+    leak_before = leak_count;
+    for (int round = 0; round < 2; round++) begin
+      build_v4_subtree(20, (round == 0) ? 40 : 6);
+      build_v6_subtree(20);
+      chk_all(200);
+      chk_structure();
+      perr_seen.delete();
+      frees_before = free_count;
+      detach_words = 0;
+      reclaim_clocks = 0;
+      reclaim_reads = 0;
+      run(OpRoutePrune, 20, 0, 8, v4(32'h0a00_0000));
+      run(OpRoutePrune, 20, 1, 32, 128'h2001_0db8_0000_0000_0000_0000_0000_0000);
+      wait_idle();
+      $display("RECLAIM round %0d: %0d detached words, %0d reads, %0d frees, %0d clocks", round,
+               detach_words, reclaim_reads, free_count - frees_before, reclaim_clocks);
+      if (reclaim_reads != detach_words) $fatal(1, "the walk read %0d words", reclaim_reads);
+      usage_compare(held_before, "after the prunes");
+      if (leak_count != leak_before) $fatal(1, "leak count moved to %0d", leak_count);
+      if (perr_seen.size() != 0) $fatal(1, "parity reported on a healthy subtree");
+      chk_all(100);
+      chk_structure();
+    end
+  endtask
+
+  // A bad word in a detached subtree: everything else comes back, and the
+  // blocks under the word stay allocated and count in the leak
+  // A free record with good parity in place of a node's prefix part. The node
+  // must name no block, so that nothing is lost with it.
+  task automatic plant_record(int unsigned level, int unsigned row, bit half, bit leaf);
+    bit [MntDataWidth-1:0] word;
+    bit [   HalfWidth-1:0] record;
+    gbl_node_t             node;
+    word = mem_read(level, row);
+    node = gbl_node_t'(word[NodeWidth-1:0]);
+    record = '0;
+    record[ResultPtrWidth-1:0] = '1;
+    record[HalfWidth-1] = ^record[LeafWidth-1:0];
+    if (leaf) begin
+      if (!half_inline(word[half*HalfWidth+:HalfWidth])) $fatal(1, "record: leaf not inline");
+      word[half*HalfWidth+:HalfWidth] = record;
+    end else begin
+      if (!half_inline(word[HalfWidth-1:0]) || node.child_bitmap != '0) begin
+        $fatal(1, "record: node names a block");
+      end
+      word[LeafWidth-1:0] = record[LeafWidth-1:0];
+      word[RowWidth-1] = 1'b0;
+      word[RowWidth-1] = ^word[RowWidth-1:0];
+    end
+    poke(level, row, word);
+  endtask
+
+  task automatic test_reclaim_parity();
+    int unsigned held_before[PoolCount];
+    int unsigned leak_before;
+    bit          found;
+    int unsigned row;
+    bit          half;
+    bit          leaf;
+    add_v4(21, 32'h0b00_0000, 8);
+    add_v4(21, 32'h0b01_0000, 16);
+    wait_idle();
+    for (int round = 0; round < 4; round++) begin
+      bit [31:0] at;
+      int unsigned level;
+      pool_usage(held_before);
+      build_v4_subtree(21, 12);
+      // A full node with children, a node of the leaf array, a last-level
+      // node with a large result array, and a free record in place of a node
+      // that names no block
+      case (round)
+        0: begin
+          at    = 32'h0a04_0000;
+          level = 3;
+        end
+        1: begin
+          at    = 32'h0a05_1000;
+          level = 4;
+        end
+        2: begin
+          at    = 32'h0a07_0840;
+          level = 5;
+        end
+        default: begin
+          at    = 32'h0a04_5000;
+          level = 4;
+        end
+      endcase
+      find_node(21, 0, v4(at), level, found, row, half, leaf);
+      if (!found) $fatal(1, "round %0d: node not found", round);
+      if (round < 3) corrupt(level, row, half, leaf);
+      else plant_record(level, row, half, leaf);
+      perr_seen.delete();
+      perr_expect.delete();
+      leak_before = leak_expect;
+      foreach (leak_pool_units[pool]) leak_pool_units[pool] = 0;
+      run(OpRoutePrune, 21, 0, 8, v4(32'h0a00_0000));
+      wait_idle();
+      repeat (4) @(posedge clk);
+      $display("RECLAIM_PARITY round %0d: level %0d row %0d, %0d units leaked", round, level, row,
+               leak_expect - leak_before);
+      if (leak_expect == leak_before && round != 1 && round != 3) begin
+        $fatal(1, "round %0d: nothing leaked", round);
+      end
+      if (leak_count != leak_expect) begin
+        $fatal(1, "round %0d: leak count %0d, expected %0d", round, leak_count, leak_expect);
+      end
+      if (perr_seen.size() != 1 || perr_expect.size() != 1 || perr_seen[0] != perr_expect[0]) begin
+        $fatal(1, "round %0d: %0d parity reports, expected table %0d row %0d", round,
+               perr_seen.size(), TblNode0 + level, row);
+      end
+      // Only the blocks under the bad word are still held
+      foreach (held_before[pool]) held_before[pool] += leak_pool_units[pool];
+      usage_compare(held_before, "after a prune over a bad word");
+      chk_structure();
+      chk_all(100);
+    end
+  endtask
+
+  // Reset in the middle of a reclaim walk leaves the engine idle and ready
+  task automatic test_reclaim_reset();
+    for (int round = 0; round < 3; round++) begin
+      int unsigned limit;
+      build_v4_subtree(22, 24);
+      srv_issue(make_cmd(OpRoutePrune, 22, 0, 8, v4(32'h0a00_0000), '0));
+      limit = cycle + 20000;
+      while (u_dut.u_reclaim.state_q != u_dut.u_reclaim.RecRun) begin
+        @(posedge clk);
+        if (cycle > limit) $fatal(1, "round %0d: the reclaim walk never started", round);
+      end
+      repeat ($urandom_range(400 * (round + 1), 1)) @(posedge clk);
+      if (!u_dut.u_reclaim.busy_o) $fatal(1, "round %0d: the walk ended before the reset", round);
+      rst_n <= 1'b0;
+      @(posedge clk);
+      cmd_queue.delete();
+      pending.delete();
+      cmd_valid <= 1'b0;
+      repeat (3) @(posedge clk);
+      if (u_dut.u_reclaim.busy_o || free_valid || eng_req != '0) begin
+        $fatal(1, "round %0d: the walk still runs in reset", round);
+      end
+      rst_n <= 1'b1;
+      // The block starts over from empty tables after a reset
+      busy_on = 1'b0;
+      foreach (mirror[key]) begin
+        if (mirror[key] != '0) poke(key >> 32, key & 32'hffff_ffff, '0);
+      end
+      alloc_reset();
+      routes.delete();
+      undo_log.delete();
+      pending.delete();
+      for (int pool = 0; pool < PoolCount; pool++) leaked[pool].delete();
+      leak_expect = leak_count;
+      busy_on = 1'b1;
+      if (leak_count != 0) $fatal(1, "round %0d: leak count %0d after reset", round, leak_count);
+      begin
+        int unsigned held_before[PoolCount];
+        add_v4(22, 32'h0b00_0000, 8);
+        add_v4(22, 32'h0b01_0000, 16);
+        wait_idle();
+        pool_usage(held_before);
+        build_v4_subtree(22, 4);
+        run(OpRoutePrune, 22, 0, 8, v4(32'h0a00_0000));
+        wait_idle();
+        usage_compare(held_before, "after a prune following reset");
+      end
+      chk_structure();
+    end
+  endtask
+
   `GBL_TB_TEST(default_route)
   `GBL_TB_TEST(add_delete)
   `GBL_TB_TEST(lengths)
@@ -2878,6 +3219,9 @@ module tb_route_engine;
   `GBL_TB_TEST(mark_wrap)
   `GBL_TB_TEST(random)
   `GBL_TB_TEST(rate)
+  `GBL_TB_TEST(reclaim)
+  `GBL_TB_TEST(reclaim_parity)
+  `GBL_TB_TEST(reclaim_reset)
 `ifdef GBL_TB_ONLY
   `include "tb_only.svh"
 `endif
@@ -2959,6 +3303,9 @@ module tb_route_engine;
       "mark_wrap": return 74_000;
       "overlap": return 33_000;
       "walk_hazard": return 455_000;
+      "reclaim": return 400_000;
+      "reclaim_parity": return 400_000;
+      "reclaim_reset": return 400_000;
       default: return 127_000;
     endcase
   endfunction
