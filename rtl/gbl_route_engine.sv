@@ -12,7 +12,9 @@
 // a 64-node child array copy (128 accesses, about 2,050 clocks) beside a
 // 64-word result copy on the result memory, the drain mark wait (about 54
 // clocks) and the commit with a read-modify-write (about 40 clocks), so about
-// 2,600 clocks. An allocation waiting for blocks in limbo adds its own wait.
+// 2,600 clocks. An allocation waiting for blocks in limbo adds its own wait, and
+// a command behind a prune waits for the prune's reclaim walk, one read of each
+// detached word and the frees of what they name.
 module gbl_route_engine
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
