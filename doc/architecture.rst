@@ -452,8 +452,9 @@ A detached word with bad parity, or one that holds an allocator free record,
 is not trusted. Nothing it names is freed. The walk goes on below it only to
 count: every block it reaches under a bad word through words with good parity
 is added, in units, to the ``ROUTE_LEAK`` counter and left allocated, and the
-bad word's row is logged as for any engine read. Everything that hangs under
-good words comes back.
+bad word's row is logged as for any engine read. A free record names nothing,
+so the walk counts nothing for it and does not go below it. Everything that
+hangs under good words comes back.
 
 The prune completes when its commit's drain mark has passed, as before. The
 reclaim walk then runs in the back end, one read per maintenance slot of each

@@ -437,8 +437,16 @@ takes one of the split-off pieces, and a delete that needs a whole 64-word
 block. That delete completes with no space and changes nothing. A result array
 of more than 32 words takes a whole block of the next power of two. A route modify changes the
 forwarding index of an existing prefix. A route prune detaches the subtree
-under a prefix and leaks its memory, which is how software recovers a range
-whose words have bad parity before adding its routes again. A prune completes
+under a prefix and gives its memory back. It completes after its commit's
+drain mark as every command does, and the engine then reads each detached word
+once and frees the result arrays and child arrays it names. A word with bad
+parity, or one that holds an allocator free record, is reported as a parity
+error, and every block under it is left allocated and counted in
+``ROUTE_LEAK``. So a prune is still how software recovers a range whose words
+have bad parity before adding its routes again. The next route command starts
+only when the prune's memory is back, and the pool registers hold their final
+figures once that command has completed. The wait is bounded under
+Concurrent access. A prune completes
 with not found only when it finds neither a prefix nor a child to detach under
 its own, so a prune of a range that deletes have emptied completes ok. IPv4
 lengths 0 to 32 and IPv6 lengths 0 to 64 go to the trie.
@@ -758,7 +766,9 @@ Offset  Name              Type  Reset       Contents
 0x0A8   DROP_BEAT_COUNT   RO    0           command beats dropped while resyncing
 0x0B0   AGING_UNBALANCED  RO    0           groups whose last aging pass ended
                                             with a member above quota
-0x0B4   ROUTE_LEAK        RO    0           units leaked by route prune
+0x0B4   ROUTE_LEAK        RO    0           units that route prunes left
+                                            allocated under words with bad
+                                            parity or free records
 0x100   POOL_ALLOC[p]     RO    0           units allocated in pool p, at
                                             0x100 + 16p
 0x104   POOL_FREE[p]      RO    0           units free in pool p, at 0x104 + 16p
@@ -861,6 +871,27 @@ no operation, group down             ``L + 5``    58            49
 raw read, raw write, seed write      ``L + 53``   106           97
 next-hop write                       ``L + 149``  202           193
 ===================================  ===========  ============  ========
+
+A route command that follows a prune waits for that prune's reclaim on top of
+its own time. With ``W`` words in the detached subtrees, the reclaim makes
+``W`` reads and at most ``2W + 1`` frees, one result array per word and one
+child array per array. Under full lookup load a read waits for at most four
+engine grants of its bank, 192 clocks, because a read of the next command's
+walk and two allocator accesses may go first. An allocator access waits for
+at most two, 96 clocks. A free of ``n`` units takes at most ``A`` allocator
+accesses, one merge through every order for each aligned piece of ``n``, so
+the wait is at most ``192 W + 96 A (2W + 1)`` clocks. The bound assumes that
+every free merges that far, which a real table never does, so it is loose.
+With a model allocator that answers at once, the reclaim of 82 words took
+1,293 clocks under full lookup load (``route_engine small reclaim``, run by
+``make test``), one word in each free cycle of its bank.
+
+=====  ======  =============================================
+Build  ``A``   Pool that sets it
+=====  ======  =============================================
+large  565     result memory, 2^18 words, five pieces
+small  460     result memory, 2^15 words, five pieces
+=====  ======  =============================================
 
 =========================================  ====================================
 Case                                       Outcome

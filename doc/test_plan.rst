@@ -146,6 +146,17 @@ or an unretired lookup can reach it      node_reach, result_reach; checker
                                          a_alloc_not_reachable in every run
 reset in mid-command                     top route_reset; route_engine reset_mid
 prune                                    top route_prune; route_engine prune
+a prune gives back every block of a      top route_reclaim; route_engine reclaim
+subtree of several levels (leaves, full
+nodes, array and inline parts, blocks
+held as a power of two): pools as they
+were before its routes, under full
+lookup load
+a bad word in a detached subtree: the    route_engine reclaim_parity
+row logged, the blocks under it counted
+in ROUTE_LEAK and left allocated, all
+else freed
+reset during a reclaim walk              route_engine reclaim_reset
 a drain mark held across 32,768          route_engine mark_wrap
 admissions
 500K route updates per second            top route_update_rate; route_engine rate
@@ -196,7 +207,8 @@ only copied keeps its bad parity
 (DR-16)
 a prune, and right behind it a command   top route_stale_walk_parity
 whose walk passes the pruned subtree
-with a bad word in it: no parity report
+with a bad word in it: only the reclaim
+walk's parity report
 reset during an add that converts a      top route_reset_inline
 node, then an add and a lookup waiting
 in the first clock after reset (DR-26)
