@@ -388,6 +388,9 @@ gbl_group_bucket_chk        c_scan_repair_after_hit     a backup repair written 
 gbl_group_control_chk       c_opening_set_aside         a group opening set aside for a command
 gbl_group_control_chk       c_remove                    a member remove completed
 gbl_group_region_chk        c_op_done                   a region check, set or clear done
+gbl_route_reclaim_chk       c_pipelined                 two or more reclaim reads in flight
+gbl_route_reclaim_chk       c_release_before_mark       a prune's completion sent before its
+                                                        reclaim walk may start
 ==========================  ==========================  ============================================
 
 The cases in the tables above are checked by their directed tests, each of
