@@ -84,7 +84,7 @@ module gbl_route_reclaim_chk
       free_o
   ));
 
-  // Every bank's reads and the walk's end are seen
+  // Reads in flight together, and a completion sent before the walk may start
   c_pipelined :
   cover property (@(posedge clk_i) disable iff (!rst_ni) running && inflight >= 3'd2);
 
