@@ -1007,7 +1007,8 @@ task automatic body_route_inline_parity();
   rt_run("prune of the copied bad node");
   lk_model.clear_bad_nodes();
   lk_reg_read(RtRegRouteLeak, leak_after);
-  lk_check(leak_after > leak_before, $sformatf(
+  // The bad leaf holds its one prefix inline and names no block
+  lk_check(leak_after == leak_before, $sformatf(
            "copied sibling: ROUTE_LEAK went from %0d to %0d over the prune", leak_before, leak_after
            ));
   rt_pool = saved;
@@ -1035,7 +1036,9 @@ endtask
 // the level-4 leaf of 10.1.0.0/20. The prune detaches it, and the command
 // right behind it walks the same path, so a walk made during the prune's
 // copies meets the old subtree. That walk is stale and must be repeated: the
-// command completes as it would on the pruned trie, with no parity report.
+// command completes as it would on the pruned trie, and the only parity
+// report is the reclaim walk's, which reads the bad word once and leaves the
+// blocks it names allocated (the level-3 node's two-leaf child array).
 task automatic body_route_stale_walk_parity();
   rt_loc_t            loc;
   word_t              good;
@@ -1100,16 +1103,14 @@ task automatic body_route_stale_walk_parity();
     lk_model.clear_bad_nodes();
 
     lk_reg_read(RegPerrCount, value);
-    lk_check(value == 0, $sformatf(
+    lk_check(value == 1, $sformatf(
              "stale walk: round %0d, PERR_COUNT %0d after a prune and a command on the pruned path",
              round,
              value
              ));
-    lk_reg_read(RegIntStatus, value);
-    lk_check(!value[IrqParity], $sformatf(
-             "stale walk: round %0d, INT_STATUS %08h has the parity bit", round, value));
+    rt_check_perr_log(loc.table_id, loc.row, $sformatf("stale walk: round %0d", round));
     lk_reg_read(RtRegRouteLeak, leak_after);
-    lk_check(leak_after > leak_before, $sformatf(
+    lk_check(leak_after == leak_before + ((level == 3) ? 2 : 0), $sformatf(
              "stale walk: round %0d, ROUTE_LEAK went from %0d to %0d over the prune",
              round,
              leak_before,

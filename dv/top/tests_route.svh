@@ -992,8 +992,8 @@ task automatic body_route_parity_replace();
   rt_pool_parity_routes();
   repeat (2000) @(posedge clk_i);
 
-  // The recovery: a prune on the node's boundary detaches it without reading
-  // it, and the routes under it go in again
+  // The recovery: a prune on the node's boundary detaches it, its reclaim walk
+  // leaves what the bad word names allocated, and the routes under it go in again
   saved = {};
   foreach (rt_live[i]) begin
     if (rt_live[i].vrf == 0 && rt_live[i].family == FamilyV4 && rt_live[i].len >= 14 &&
@@ -1011,7 +1011,7 @@ task automatic body_route_parity_replace();
   rt_run("prune of the bad node");
   repeat (300) @(posedge clk_i);
   lk_reg_read(RtRegRouteLeak, leak_after);
-  lk_check(leak_after == leak_before + 1, $sformatf(
+  lk_check(leak_after > leak_before, $sformatf(
            "parity replace: ROUTE_LEAK went from %0d to %0d over the prune of the bad node",
            leak_before,
            leak_after
@@ -1550,9 +1550,9 @@ task automatic body_route_prune();
             leak_before,
             leak_after
             ));
-    // On a node boundary the prune detaches one child node, and ROUTE_LEAK counts nodes
-    lk_check(leak_after == leak_before + 1, $sformatf(
-             "prune of /%0d: ROUTE_LEAK went from %0d to %0d, one detached child node expected",
+    // A healthy subtree comes back whole, so nothing counts as leaked
+    lk_check(leak_after == leak_before, $sformatf(
+             "prune of /%0d: ROUTE_LEAK went from %0d to %0d over a healthy subtree",
              target.len,
              leak_before,
              leak_after
@@ -1570,6 +1570,125 @@ task automatic body_route_prune();
   rt_stream_stop();
   vsb_report("prune");
   lk_require(RsnNone, 500, "prune");
+endtask
+
+// ---------------------------------------------------------------------------
+// Reclaim of a pruned subtree
+// ---------------------------------------------------------------------------
+
+// A route command completes only once the reclaim walk of a prune before it
+// is done, so a delete of an absent route marks the end of the walk
+task automatic rt_after_reclaim(input string what);
+  void'(rt_op(OpRouteDelete, VrfCount - 1, FamilyV6, 64, {64'hFEDC_BA98_7654_3210, 64'd0}));
+  rt_run(what);
+endtask
+
+// Routes of every level under 10.0.0.0/8 and 2001:db8::/32: array and inline
+// prefix parts, a full-node array of 20 nodes held as a 64-unit block, a leaf
+// array, full nodes down to the last level and a last-level node of 70
+// prefixes whose 35 result words are held as a 64-word block
+task automatic rt_reclaim_subtree(input int unsigned leaves);
+  void'(rt_op(OpRouteAdd, 0, FamilyV4, 8, 128'h0A00_0000, rt_random_fwd()));
+  for (int len = 9; len <= 13; len++) begin
+    void'(rt_op(OpRouteAdd, 0, FamilyV4, len, 128'h0A00_0000 | (128'h1 << (32 - len)),
+                rt_random_fwd()));
+  end
+  for (int i = 0; i < 20; i++) begin
+    bit [127:0] slash14;
+    slash14 = 128'h0A00_0000 | (128'(i) << 18);
+    void'(rt_op(OpRouteAdd, 0, FamilyV4, 14, slash14, rt_random_fwd()));
+    if (i < 6) begin
+      void'(rt_op(OpRouteAdd, 0, FamilyV4, 16, slash14 | 128'h0001_0000, rt_random_fwd()));
+      void'(rt_op(OpRouteAdd, 0, FamilyV4, 22, slash14 | 128'h0000_2400, rt_random_fwd()));
+    end
+  end
+  for (int i = 0; i < int'(leaves); i++) begin
+    void'(rt_op(OpRouteAdd, 0, FamilyV4, 20, 128'h0A04_0000 | (128'(i) << 12), rt_random_fwd()));
+  end
+  for (int i = 0; i < 5; i++) begin
+    void'(rt_op(OpRouteAdd, 0, FamilyV4, 23, 128'h0A05_2000 | (128'(i) << 9), rt_random_fwd()));
+  end
+  for (int i = 0; i < 64; i++) begin
+    void'(rt_op(OpRouteAdd, 0, FamilyV4, 32, 128'h0A07_0840 | 128'(i), rt_random_fwd()));
+  end
+  for (int len = 26; len <= 31; len++) begin
+    void'(rt_op(OpRouteAdd, 0, FamilyV4, len, 128'h0A07_0840, rt_random_fwd()));
+  end
+  void'(rt_op(OpRouteAdd, 0, FamilyV6, 32, 128'h2001_0DB8 << 96, rt_random_fwd()));
+  for (int i = 0; i < 6; i++) begin
+    void'(rt_op(OpRouteAdd, 0, FamilyV6, 48, (128'h2001_0DB8 << 96) | (128'(i) << 80),
+                rt_random_fwd()));
+  end
+  for (int len = 49; len <= 53; len++) begin
+    void'(rt_op(OpRouteAdd, 0, FamilyV6, len, (128'h2001_0DB8_0001 << 80) | (128'h1 << (128 - len)),
+                rt_random_fwd()));
+  end
+  for (int i = 0; i < 12; i++) begin
+    void'(rt_op(OpRouteAdd, 0, FamilyV6, 64, (128'h2001_0DB8_0002 << 80) | (128'(i) << 64),
+                rt_random_fwd()));
+  end
+  rt_run("subtrees to prune");
+endtask
+
+// A prune under full lookup load gives back every block of what it detaches:
+// the pool registers read what they read before the pruned routes were added
+task automatic body_route_reclaim();
+  longint      alloc_a[PoolCount];
+  longint      free_a [PoolCount];
+  longint      leak_a [PoolCount];
+  longint      alloc_b[PoolCount];
+  longint      free_b [PoolCount];
+  longint      leak_b [PoolCount];
+  logic [31:0] leak_before;
+  logic [31:0] leak_after;
+  rt_setup();
+  // Routes that stay, beside the pruned ones and in other VRFs. The siblings
+  // keep the pruned nodes' own child arrays in the same form.
+  void'(rt_op(OpRouteAdd, 0, FamilyV4, 0, '0, lk_fwd(FwdNexthop, 1)));
+  void'(rt_op(OpRouteAdd, 0, FamilyV4, 8, 128'h0B00_0000, lk_fwd(FwdNexthop, 2)));
+  void'(rt_op(OpRouteAdd, 0, FamilyV4, 16, 128'h0B01_0000, lk_fwd(FwdNexthop, 3)));
+  void'(rt_op(OpRouteAdd, 0, FamilyV6, 32, 128'h2001_0DB9 << 96, lk_fwd(FwdNexthop, 4)));
+  void'(rt_op(OpRouteAdd, 0, FamilyV6, 48, 128'h2001_0DB9_0001 << 80, lk_fwd(FwdNexthop, 5)));
+  void'(rt_op(OpRouteAdd, 1, FamilyV4, 24, 128'h0A01_0200, lk_fwd(FwdNexthop, 6)));
+  void'(rt_op(OpRouteAdd, 1, FamilyV6, 48, 128'h2001_0DB8_0001 << 80, lk_fwd(FwdNexthop, 7)));
+  rt_run("routes that stay");
+  rt_stream_start();
+  repeat (300) @(posedge clk_i);
+  for (int round = 0; round < 2; round++) begin
+    // Frees of earlier commits leave limbo within a drain mark
+    repeat (1000) @(posedge clk_i);
+    rt_pool_read(alloc_a, free_a, leak_a);
+    lk_reg_read(RtRegRouteLeak, leak_before);
+    rt_reclaim_subtree((round == 0) ? 40 : 8);
+    repeat (500) @(posedge clk_i);
+    void'(rt_op(OpRoutePrune, 0, FamilyV4, 8, 128'h0A00_0000));
+    void'(rt_op(OpRoutePrune, 0, FamilyV6, 32, 128'h2001_0DB8 << 96));
+    rt_run("prunes of the subtrees");
+    rt_after_reclaim("a command behind the prunes");
+    repeat (1000) @(posedge clk_i);
+    rt_pool_read(alloc_b, free_b, leak_b);
+    for (int p = 0; p < int'(PoolCount); p++) begin
+      lk_check(alloc_a[p] == alloc_b[p] && free_a[p] == free_b[p] && leak_a[p] == leak_b[p],
+               $sformatf(
+               "reclaim: round %0d, pool %0d went from %0d/%0d/%0d to %0d/%0d/%0d allocated/free/leaked",
+               round,
+               p,
+               alloc_a[p],
+               free_a[p],
+               leak_a[p],
+               alloc_b[p],
+               free_b[p],
+               leak_b[p]
+               ));
+    end
+    lk_reg_read(RtRegRouteLeak, leak_after);
+    lk_check(leak_after == leak_before, $sformatf(
+             "reclaim: round %0d, ROUTE_LEAK went from %0d to %0d", round, leak_before, leak_after));
+  end
+  rt_sweep("after the prunes");
+  rt_stream_stop();
+  vsb_report("reclaim");
+  lk_require(RsnNone, 500, "reclaim");
 endtask
 
 // ---------------------------------------------------------------------------
@@ -2595,6 +2714,7 @@ endtask
 `GBL_RT_TEST(route_full_table)
 `GBL_RT_TEST(route_reset)
 `GBL_RT_TEST(route_prune)
+`GBL_RT_TEST(route_reclaim)
 `GBL_RT_TEST(route_dr1)
 `GBL_RT_TEST(route_commit_pair)
 `GBL_RT_TEST(route_update_rate)
