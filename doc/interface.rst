@@ -444,11 +444,10 @@ parity, or one that holds an allocator free record, is reported as a parity
 error, and every block under it is left allocated and counted in
 ``ROUTE_LEAK``. So a prune is still how software recovers a range whose words
 have bad parity before adding its routes again. The next route command starts
-only when the prune's memory is back, and the pool registers hold their final
-figures once that command has completed. The wait is bounded under
-Concurrent access. A prune completes
-with not found only when it finds neither a prefix nor a child to detach under
-its own, so a prune of a range that deletes have emptied completes ok. IPv4
+only when the allocator has taken every free of the prune, so the memory is
+there for that command. The wait is bounded under Concurrent access. A prune
+completes with not found only when it finds neither a prefix nor a child to
+detach under its own, so a prune of a range that deletes have emptied completes ok. IPv4
 lengths 0 to 32 and IPv6 lengths 0 to 64 go to the trie.
 IPv6 lengths 65 to 128 go to the long-prefix unit: 128 to the host table and 65
 to 127 to the ternary table. (The formal build's trie holds 16 address bits of
