@@ -113,7 +113,7 @@ module gbl_route_reclaim
 
   // Reads
   gbl_mnt_req_t                           req_q;
-  level_t                                 req_level_q;
+  logic             [         Levels-1:0] req_bank_q;
   logic                                   req_sel_q;
   read_tag_t        [          Depth-1:0] tag_fifo_q;
   logic             [  DepthPtrWidth-1:0] tag_wr_q;
@@ -267,7 +267,7 @@ module gbl_route_reclaim
   assign issue_more = cur_top ? top_mask_q != '0 : cur.pos != cur.count;
   assign issue_read = !cur_top || top_bits_q[top_pos];
   assign issue_room = cur_flat ? inflight_q < DepthCountWidth'(Depth) : inflight_q == '0;
-  assign req_taken = req_q.valid && mnt_gnt_i[req_level_q];
+  assign req_taken = (req_bank_q & mnt_gnt_i) != '0;
   assign req_open = !req_q.valid || req_taken;
   assign issue_step = state_q == RecRun && issue_more && (!issue_read || (req_open && issue_room));
   assign issue_load = issue_step && issue_read;
@@ -277,23 +277,29 @@ module gbl_route_reclaim
                               : MntAddrWidth'(cur.base >> 1) + MntAddrWidth'(cur.pos);
   assign issue_sel = cur.leaf && issue_half[0];
 
+  // The request's bank is held one-hot beside it, so that each bank's
+  // request valid comes straight from a flop into the port shares
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_q       <= '0;
-      req_level_q <= '0;
-      req_sel_q   <= 1'b0;
+      req_q      <= '0;
+      req_bank_q <= '0;
+      req_sel_q  <= 1'b0;
     end else if (issue_load) begin
       req_q.valid <= 1'b1;
       req_q.addr  <= issue_row;
-      req_level_q <= level_q;
+      req_bank_q  <= Levels'(1) << level_q;
       req_sel_q   <= issue_sel;
     end else if (req_taken) begin
       req_q.valid <= 1'b0;
+      req_bank_q  <= '0;
     end
   end
 
   for (genvar level = 0; level < Levels; level++) begin : g_req
-    assign mnt_req_o[level] = (req_level_q == level_t'(level)) ? req_q : '0;
+    always_comb begin
+      mnt_req_o[level]       = req_q;
+      mnt_req_o[level].valid = req_bank_q[level];
+    end
   end
 
   // Reads come back in request order, all from the current level's bank
