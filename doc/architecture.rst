@@ -468,12 +468,13 @@ A detached word with bad parity, or one that holds an allocator free record,
 is not trusted. Nothing it names is freed. The walk goes on below it only to
 count: every block it reaches under a bad word through words with good parity
 is added, in units, to the ``ROUTE_LEAK`` counter and left allocated, and the
-bad word's row is logged as for any engine read. Everything that hangs under
-good words comes back. The count is exact when the bad word's pointer fields
-are intact, as when a raw write stored the word with its parity inverted. A
-flip in a child base, child bitmap or leaf flag makes the count walk follow
-the wrong range, which frees nothing and only makes the count wrong, and it
-may read any words that range reaches.
+bad word's row is logged as for any engine read. A free record names nothing,
+so the walk counts nothing for it and does not go below it. Everything that
+hangs under good words comes back. The count is exact when the bad word's
+pointer fields are intact, as when a raw write stored the word with its parity
+inverted. A flip in a child base, child bitmap or leaf flag makes the count
+walk follow the wrong range, which frees nothing and only makes the count
+wrong, and it may read any words that range reaches.
 
 The prune completes when its commit's drain mark has passed, as before. The
 reclaim walk then runs in the back end, one read per maintenance slot of each
