@@ -48,7 +48,11 @@ Software uses `include/gbl_regs.h`.
   delete_in_place`), and a delete or prune that empties its node removes it
   with every ancestor it leaves empty, by one copy of the keeper's child
   array, or writes the emptied node in place when the node bank has no block
-  for that copy (`route_engine small remove_nodes`).
+  for that copy (`route_engine small remove_nodes`). After a prune's commit
+  the engine walks the detached subtrees and frees every block that hangs
+  under words with good parity, and counts in `ROUTE_LEAK` only the units under
+  a bad word (`route_engine small reclaim`, `route_engine small
+  reclaim_parity`, `top small route_reclaim`).
   A buddy allocator per node bank and for the result memory that hands out
   blocks of up to 32 units at the exact size asked and gives the rest of each
   block back as aligned pieces, and a larger request its whole power-of-two
@@ -313,6 +317,15 @@ rewrites only their rows below.
   a fault (the counts stay exact). A bad record that is still linked in a
   live list and is met as a buddy or neighbour is reported again on every
   free that reads it.
+- The wait of a route command behind a prune's reclaim walk is bounded in the
+  interface specification by `192 W + 96 A (2W + 1)` clocks for `W` detached
+  words, which assumes that every free merges through every order and is
+  therefore loose. The count walk below a bad word follows that word's own
+  pointer fields, so a flip in a child base, bitmap or leaf flag makes the
+  `ROUTE_LEAK` count wrong and the walk longer, though it frees nothing there.
+  `ROUTE_LEAK` and the pool registers settle only once the next route command
+  has started. Reset during the walk is tested in the route engine's bench
+  only.
 - A node that loses its last child to a delete or prune stays a full node,
   and an array of full nodes none of which has a child any more is not copied
   back as leaves, so it holds twice the half rows it needs. The sibling
