@@ -516,7 +516,8 @@ who had no part in them.
        the reclaim walk, so two later allocations could share its units.
      - medium-high
      - The commit does not free that array. The reclaim walk frees it last.
-     - none yet
+     - ``route_engine small reclaim`` and ``large reclaim`` (pool usage back
+       to its figure before the pruned routes), ``top small route_reclaim``
    * - DR-38
      - A route flapping in a large array now copies the array on the delete as
        well as on the add, and a child flapping under a leaf of a large array
@@ -543,7 +544,8 @@ who had no part in them.
      - medium
      - Stated: the count is exact when the pointer fields are intact. Nothing
        is freed under a bad word, so no block is freed twice.
-     - none yet
+     - ``route_engine small reclaim_parity`` (words stored with inverted
+       parity and a planted free record); no test flips a pointer field
    * - DR-41
      - Two deletes with no add between them defeat the result reserve: the
        first splits it for a small array, the second needs a whole 64-word
@@ -556,9 +558,9 @@ who had no part in them.
      - Pool usage read at a prune's completion still includes the subtree that
        the reclaim walk has not freed yet.
      - low
-     - Stated: usage settles before the route engine completes its next
-       command.
-     - none yet
+     - Stated: usage and ``ROUTE_LEAK`` settle once the route engine has
+       started its next command.
+     - ``top small route_reclaim``
    * - DR-43
      - The worked example of a removal put the /20 node on the wrong level and
        removed a parent that had other children.
