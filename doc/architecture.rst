@@ -482,7 +482,9 @@ bank and one free per allocator acceptance, and the back end takes no new
 command until it is done. The front end may walk the next command meanwhile.
 So a command that follows a prune waits at most the reclaim time of that prune,
 which the interface specification bounds by the number of words the walk
-reads. Pool usage settles before the route engine completes its next command.
+reads. The next command starts once the allocator has taken every free of
+the walk, and the pool usage settles when the allocator has finished merging
+them, a few hundred clocks at most.
 
 The formal build's leaf has no room for an inline entry, so there the engine
 writes array parts only. New nodes then have empty array parts, and a node
