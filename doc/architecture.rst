@@ -484,7 +484,7 @@ So a command that follows a prune waits at most the reclaim time of that prune,
 which the interface specification bounds by the number of words the walk
 reads. The next command starts once the allocator has taken every free of
 the walk, and the pool usage settles when the allocator has finished merging
-them, a few hundred clocks at most.
+them.
 
 The formal build's leaf has no room for an inline entry, so there the engine
 writes array parts only. New nodes then have empty array parts, and a node
