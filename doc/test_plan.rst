@@ -202,6 +202,55 @@ node, then an add and a lookup waiting
 in the first clock after reset (DR-26)
 =======================================  ============================================
 
+Route memory
+------------
+
+These tests check the route memory from outside. The testbench walks every
+root row and every node and leaf it reaches by raw reads, decodes the words
+as the trie layout describes, and counts the units of every child array and
+result array by the allocator's size rule (``ch_block_units`` in
+``dv/top/tests_churn.svh``). With the engines idle each pool's
+``POOL_ALLOC`` must equal that count, and no two reachable blocks may share a
+unit. The list is ``dv/top/tests_churn.list``, run in CI.
+
+=======================================  ============================================
+Case                                     Tests
+=======================================  ============================================
+a quarter of the small build's stated    top route_churn (small); the large build's
+table loaded (4,096 IPv4, 1,024 IPv6,    run and the small build's full stated load
+512 host routes), then ten rounds that   are in ``dv/top/long.list``
+each delete a random quarter of the
+trie routes and add a quarter not in
+the table, lookups at full rate checked
+by the versioned scoreboard, no add or
+delete with no space, every route found
+and pool usage equal to the reachable
+count at the end
+a prune over a subtree of four levels    top route_prune_bad_word
+whose level-3 node has bad parity:
+``ROUTE_LEAK`` rises by exactly the
+units the bad word names and reaches,
+every other block comes back, the bad
+word's row is logged
+on a full result memory, a delete that   top route_delete_reserve_sequence
+splits the reserve block for a small
+array, an add that takes a split-off
+piece, then a delete that needs a whole
+64-word block, which must complete ok
+a 33-leaf array in a block that held     top route_scrub_odd_leaf
+full nodes, then a scrub pass (checked
+by a control word reported twice): no
+parity error from the unwritten half
+row
+chains of single prefixes down every     top route_delete_removes_nodes
+level, deleted deepest first,
+shallowest first and at random: pool
+usage back to its figure before the
+chain and equal to the reachable count
+after every delete, lookups across each
+delete under full load
+=======================================  ============================================
+
 Long prefixes
 -------------
 
