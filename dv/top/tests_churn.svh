@@ -802,8 +802,12 @@ task automatic body_route_delete_reserve_sequence();
       lk_check(refused >= 0, "reserve sequence: the waiting nodes ran out");
     end
   end
-  lk_check(settled, "reserve sequence: the last free block never came down to 64 words");
-  tb_info($sformatf("reserve sequence: one free 64-word block after %0d rounds", cycles));
+  ch_result_free(free_words);
+  lk_check(settled, $sformatf(
+           "reserve sequence: adds of 64-word arrays are still refused with %0d of %0d result words free, so the memory never fills down to one free 64-word block and the sequence is not set up",
+           free_words, rt_pool_units[PoolResult]));
+  if (settled)
+    tb_info($sformatf("reserve sequence: one free 64-word block after %0d rounds", cycles));
 
   // Nodes of four entries (two words) until one is refused, so that nothing
   // of two words or more is free below the reserve block
