@@ -229,15 +229,12 @@ endtask
 
 // Pool registers against the last walk: allocated units equal the reachable
 // ones plus ch_extra, and allocated, free and leaked add up to the pool
-bit ch_pools_ok;
-
 task automatic ch_pools_body();
   logic   [31:0] value;
   longint        allocated;
   longint        free;
   longint        leaked;
   longint        expected;
-  ch_pools_ok = 1'b1;
   repeat (1000) @(posedge clk_i);
   for (int p = 0; p < int'(PoolCount); p++) begin
     reg_read(RtRegPoolAlloc + 12'(16 * p), value);
@@ -251,19 +248,16 @@ task automatic ch_pools_body();
              ch_reach_what, p, ch_reach_units[p], ch_reach_blocks[p], expected, allocated, free,
              leaked, rt_pool_units[p]);
     if (allocated != expected) begin
-      ch_pools_ok = 1'b0;
       lk_fail($sformatf(
               "%s: pool %0d allocates %0d units, but %0d are reachable from the root rows and %0d more are expected",
               ch_reach_what, p, allocated, ch_reach_units[p], ch_extra[p]));
     end
     if (allocated + free + leaked != rt_pool_units[p]) begin
-      ch_pools_ok = 1'b0;
       lk_fail($sformatf("%s: pool %0d allocated %0d, free %0d and leaked %0d add up to %0d, not %0d",
                         ch_reach_what, p, allocated, free, leaked, allocated + free + leaked,
                         rt_pool_units[p]));
     end
     if (leaked != 0) begin
-      ch_pools_ok = 1'b0;
       lk_fail($sformatf("%s: pool %0d leaked %0d units", ch_reach_what, p, leaked));
     end
   end
@@ -316,13 +310,6 @@ endtask
 
 function automatic void ch_extra_clear();
   for (int p = 0; p < int'(PoolCount); p++) ch_extra[p] = 0;
-endfunction
-
-function automatic longint ch_units_total();
-  longint total;
-  total = 0;
-  for (int p = 0; p < int'(PoolCount); p++) total += ch_reach_units[p];
-  return total;
 endfunction
 
 // ---------------------------------------------------------------------------
@@ -394,9 +381,6 @@ task automatic body_route_churn();
   ms_route_t   gone    [$];
   ms_route_t   ops     [$];
   logic [7:0]  codes   [$];
-  ms_route_t   route;
-  rt_prefix_t  prefix;
-  int          pick;
   int          deletes;
   int          adds;
   int          refused_add;
@@ -565,7 +549,6 @@ task automatic body_route_prune_bad_word();
   logic   [31:0] leak_before;
   logic   [31:0] leak_after;
   logic   [31:0] value;
-  gbl_status_e   status;
   int unsigned   vrf;
   vrf = 3;
   rt_setup();
@@ -686,23 +669,31 @@ endtask
 // The reserve sequence on a full result memory
 // ---------------------------------------------------------------------------
 
-// Last-level IPv4 nodes of VRF 7: node n is the /26 at 100.0.0.0 + n * 64, and
-// its entry k is a /32 for k below 64, then the /26, then the two /27s. Node
-// groups: fill nodes from 0, and nodes 576 up for the sequence.
+// Last-level IPv4 nodes of VRF 7: node n is the /26 at 100.0.0.0 + n * 64.
+// Its entry k is the /32 of host k for k below 64, and above that the prefix
+// at internal position k - 64 (the /26, then the two /27s and so on), so a
+// node holds up to 127 entries. Fill nodes count from 0, and the nodes of
+// the sequence from 1024 up.
 localparam int unsigned ChSeqVrf = 7;
-localparam int unsigned ChNodeS = 576;
-localparam int unsigned ChNodeM = 577;
-localparam int unsigned ChNodeL = 578;
-localparam int unsigned ChNodeWait = 579;
-localparam int unsigned ChWaitNodes = 6;
-localparam int unsigned ChNodeSmall = 640;
+localparam int unsigned ChNodeS = 1024;
+localparam int unsigned ChNodeM = 1025;
+localparam int unsigned ChNodeL = 1026;
+localparam int unsigned ChNodeProbe = 1027;
+localparam int unsigned ChProbes = 12;
+localparam int unsigned ChNodeSmall = 1088;
+localparam int unsigned ChEntries = 127;
 
 function automatic ms_route_t ch_entry(int unsigned node, int unsigned k);
-  bit [31:0] base;
+  bit [31:0]   base;
+  int unsigned pos;
+  int unsigned bits;
   base = 32'h6400_0000 + (node << 6);
   if (k < 64) return ch_route(ChSeqVrf, FamilyV4, 32, base + k, lk_fwd(FwdNexthop, 1 + k % 64));
-  if (k == 64) return ch_route(ChSeqVrf, FamilyV4, 26, base, lk_fwd(FwdNexthop, 2));
-  return ch_route(ChSeqVrf, FamilyV4, 27, base + (k - 65) * 32, lk_fwd(FwdNexthop, 3));
+  pos  = k - 64;
+  bits = 0;
+  while ((2 << bits) - 1 <= pos) bits++;
+  return ch_route(ChSeqVrf, FamilyV4, 26 + bits, base + ((pos + 1 - (1 << bits)) << (6 - bits)),
+                  lk_fwd(FwdNexthop, 2 + bits));
 endfunction
 
 // Entries first to last of a node, in one run; returns the first refused
@@ -726,91 +717,93 @@ task automatic ch_result_free(output longint words);
   words = value;
 endtask
 
+// First word of a sequence node's result array, read through the trie
+task automatic ch_result_base(input int unsigned node, output longint base);
+  rt_loc_t   loc;
+  gbl_leaf_t part;
+  rt_find(ChSeqVrf, FamilyV4, ch_entry(node, 0).addr, 5, loc);
+  part = gbl_leaf_t'(loc.leaf ? loc.word[loc.half*HalfWidth+:LeafWidth] : loc.word[LeafWidth-1:0]);
+  base = (loc.found && !part[0]) ? longint'(part.result_base) / 2 : -1;
+endtask
+
+// Nodes of 65 entries (a 64-word block each) from node on, until an add is
+// refused. The refused add is either a 65th entry or a smaller array that
+// would split the last free block of 64 words or more.
+task automatic ch_fill(inout int node, input string what);
+  int     refused;
+  longint free_words;
+  refused = -1;
+  while (refused < 0 && node < int'(ChNodeS)) begin
+    ch_grow(node, 0, 64, what, refused);
+    node++;
+  end
+  ch_result_free(free_words);
+  tb_info($sformatf("%s: node %0d refused entry %0d with %0d result words free", what, node - 1,
+                    refused, free_words));
+  lk_check(refused >= 0, $sformatf("%s: %0d nodes placed and none refused", what, node));
+endtask
+
 task automatic body_route_delete_reserve_sequence();
   int          refused;
   int          node;
-  int          wait_next;
-  int          cycles;
+  int          probe;
+  int unsigned l_entries;
   longint      free_words;
+  longint      base_words;
   bit          settled;
   gbl_status_e status;
-  logic [31:0] value;
   rt_prefix_t  probes[$];
   rt_setup();
   lk_model.journal_on = 1'b0;
 
   // The sequence's nodes: S with five entries (three words), M with 32
-  // (16 words), L with 67 (a 64-word block) and nodes waiting at 64 entries
-  // (32 words) to take a 64-word block each
+  // (16 words), L with 127 (a 64-word block) and probes at 64 entries
+  // (32 words), each of which takes a 64-word block with its 65th
   ch_grow(ChNodeS, 0, 4, "reserve sequence, node S", refused);
   lk_check(refused < 0, "reserve sequence: node S refused");
   ch_grow(ChNodeM, 0, 31, "reserve sequence, node M", refused);
   lk_check(refused < 0, "reserve sequence: node M refused");
-  ch_grow(ChNodeL, 0, 66, "reserve sequence, node L", refused);
+  ch_grow(ChNodeL, 0, ChEntries - 1, "reserve sequence, node L", refused);
   lk_check(refused < 0, "reserve sequence: node L refused");
-  for (int w = 0; w < int'(ChWaitNodes); w++) begin
-    ch_grow(ChNodeWait + w, 0, 63, "reserve sequence, waiting node", refused);
-    lk_check(refused < 0, "reserve sequence: a waiting node refused");
+  l_entries = ChEntries;
+  for (int w = 0; w < int'(ChProbes); w++) begin
+    ch_grow(ChNodeProbe + w, 0, 63, "reserve sequence, probe node", refused);
+    lk_check(refused < 0, "reserve sequence: a probe node refused");
   end
-
-  // Nodes of 65 entries (64-word blocks) until an add is refused
   node = 0;
-  refused = -1;
-  while (refused < 0 && node < int'(ChNodeS)) begin
-    ch_grow(node, 0, 64, "reserve sequence, filling", refused);
-    node++;
-  end
-  // Either the 65th entry's 64-word block or a smaller array that would
-  // split the last free 64-word block is refused
-  tb_info($sformatf("reserve sequence: node %0d refused entry %0d", node - 1, refused));
-  lk_reg_read(RtRegPoolFree + 12'(16 * PoolResult), value);
-  tb_info($sformatf("reserve sequence: %0d nodes of 65 entries filled the result memory, %0d words free",
-                    node - 1, value));
-  if (refused < 0) begin
-    lk_fail("reserve sequence: the result memory never filled");
-    return;
-  end
+  ch_fill(node, "reserve sequence, filling");
 
-  // The last free 64-word block may be larger. A delete in L takes a 64-word
-  // block and frees its old one, so the re-add is refused only when the
-  // delete took the whole last block, which leaves exactly one 64-word block.
+  // Adds stop while one free block of 64 words or more is left, whatever its
+  // size. A delete in L takes 64 words of it and frees L's old block, whose
+  // buddy is taken. A probe's 64-word add is then refused only when the
+  // delete took the whole block, which leaves L's old block as the one free
+  // 64-word block. Otherwise the fill goes on and the last block halves.
   settled = 1'b0;
-  wait_next = 0;
-  for (cycles = 0; cycles < 8 && !settled; cycles++) begin
-    ch_run_one(OpRouteDelete, ch_entry(ChNodeL, 66), "reserve sequence, L shrinks", status);
+  probe = 0;
+  while (!settled && probe < int'(ChProbes)) begin
+    l_entries--;
+    ch_run_one(OpRouteDelete, ch_entry(ChNodeL, l_entries), "reserve sequence, L shrinks",
+               status);
     lk_check(status == StOk, $sformatf("reserve sequence: delete in L completed with %02h",
                                        status));
     repeat (500) @(posedge clk_i);
+    ch_result_base(ChNodeL, base_words);
+    ch_grow(ChNodeProbe + probe, 64, 64, "reserve sequence, probe", refused);
     ch_result_free(free_words);
-    tb_info($sformatf("reserve sequence: round %0d, delete in L %02h, %0d words free", cycles,
-                      status, free_words));
-    ch_run_one(OpRouteAdd, ch_entry(ChNodeL, 66), "reserve sequence, L grows", status);
-    ch_result_free(free_words);
-    tb_info($sformatf("reserve sequence: round %0d, add in L %02h, %0d words free", cycles,
-                      status, free_words));
-    if (status == StNoSpace) begin
-      settled = 1'b1;
-    end else begin
-      refused = -1;
-      while (refused < 0 && wait_next < int'(ChWaitNodes)) begin
-        ch_grow(ChNodeWait + wait_next, 64, 64, "reserve sequence, a waiting node", refused);
-        ch_result_free(free_words);
-        tb_info($sformatf("reserve sequence: round %0d, add in waiting node %0d %s, %0d words free",
-                          cycles, wait_next, refused < 0 ? "ok" : "no space", free_words));
-        if (refused < 0) wait_next++;
-      end
-      lk_check(refused >= 0, "reserve sequence: the waiting nodes ran out");
-    end
+    tb_info($sformatf(
+            "reserve sequence: L's array moved to word %0d, probe %0d's 64-word add %s, %0d words free",
+            base_words, probe, refused < 0 ? "placed" : "refused", free_words));
+    probe++;
+    if (refused >= 0) settled = 1'b1;
+    else ch_fill(node, "reserve sequence, filling after a delete in L");
   end
   ch_result_free(free_words);
   lk_check(settled, $sformatf(
-           "reserve sequence: adds of 64-word arrays are still refused with %0d of %0d result words free, so the memory never fills down to one free 64-word block and the sequence is not set up",
-           free_words, rt_pool_units[PoolResult]));
-  if (settled)
-    tb_info($sformatf("reserve sequence: one free 64-word block after %0d rounds", cycles));
+           "reserve sequence: a 64-word add is still placed after %0d deletes in L, with %0d of %0d result words free",
+           probe, free_words, rt_pool_units[PoolResult]));
 
   // Nodes of four entries (two words) until one is refused, so that nothing
-  // of two words or more is free below the reserve block
+  // of two words or more is free beside the reserve block
   node = ChNodeSmall;
   refused = -1;
   while (refused < 0 && node < int'(ChNodeSmall) + 512) begin
@@ -820,33 +813,37 @@ task automatic body_route_delete_reserve_sequence();
     node++;
   end
   lk_check(refused >= 0, "reserve sequence: small arrays never filled the pieces");
-  lk_reg_read(RtRegPoolFree + 12'(16 * PoolResult), value);
+  ch_result_free(free_words);
   tb_info($sformatf("reserve sequence: %0d small arrays, %0d result words free", node - 1 -
-                    ChNodeSmall, value));
+                    ChNodeSmall, free_words));
 
   // The sequence, with lookups at full rate
   lk_model.journal_on = 1'b1;
   vsb_settle();
   vsb_clear_counts();
   rt_pool.delete();
-  for (int k = 0; k < 67; k++) begin
-    rt_pool.push_back(ch_prefix(ch_entry(ChNodeL, k)));
-    if (k < 33) rt_pool.push_back(ch_prefix(ch_entry(ChNodeM, k)));
-    if (k < 5) rt_pool.push_back(ch_prefix(ch_entry(ChNodeS, k)));
-  end
+  for (int k = 0; k < int'(l_entries); k++) rt_pool.push_back(ch_prefix(ch_entry(ChNodeL, k)));
+  for (int k = 0; k < 33; k++) rt_pool.push_back(ch_prefix(ch_entry(ChNodeM, k)));
+  for (int k = 0; k < 5; k++) rt_pool.push_back(ch_prefix(ch_entry(ChNodeS, k)));
   rt_stream_start();
   ch_run_one(OpRouteDelete, ch_entry(ChNodeS, 4), "reserve sequence, delete in S", status);
-  $display("SEQUENCE delete in S (three words to two, splits the reserve block): status %02h",
-           status);
+  ch_result_base(ChNodeS, base_words);
+  $display("SEQUENCE delete in S (three words to two, splits the reserve block): status %02h, array at word %0d",
+           status, base_words);
   lk_check(status == StOk, $sformatf("reserve sequence: delete in S completed with %02h", status));
   repeat (500) @(posedge clk_i);
   ch_run_one(OpRouteAdd, ch_entry(ChNodeM, 32), "reserve sequence, add in M", status);
-  $display("SEQUENCE add in M (16 words to 17, takes the split-off 32-word piece): status %02h",
-           status);
+  ch_result_base(ChNodeM, base_words);
+  $display("SEQUENCE add in M (16 words to 17, takes the split-off 32-word piece): status %02h, array at word %0d",
+           status, base_words);
   lk_check(status == StOk, $sformatf("reserve sequence: add in M completed with %02h", status));
   repeat (500) @(posedge clk_i);
-  ch_run_one(OpRouteDelete, ch_entry(ChNodeL, 65), "reserve sequence, delete in L", status);
-  $display("SEQUENCE delete in L (a 64-word block): status %02h", status);
+  l_entries--;
+  ch_run_one(OpRouteDelete, ch_entry(ChNodeL, l_entries), "reserve sequence, delete in L",
+             status);
+  ch_result_base(ChNodeL, base_words);
+  $display("SEQUENCE delete in L (%0d entries to %0d, a 64-word block): status %02h, array at word %0d",
+           l_entries + 1, l_entries, status, base_words);
   lk_check(status == StOk, $sformatf(
            "reserve sequence: the delete that needs a 64-word block completed with %02h, expected ok",
            status));
