@@ -237,7 +237,11 @@ on a full result memory, a delete that   top route_delete_reserve_sequence
 splits the reserve block for a small
 array, an add that takes a split-off
 piece, then a delete that needs a whole
-64-word block, which must complete ok
+64-word block, which must complete ok;
+the memory is filled with 64-word
+arrays, and deletes in a 127-entry node
+split the last large free block until
+one 64-word block is left
 a 33-leaf array in a block that held     top route_scrub_odd_leaf
 full nodes, then a scrub pass (checked
 by a control word reported twice): no
