@@ -381,6 +381,8 @@ task automatic body_route_churn();
   ms_route_t   gone    [$];
   ms_route_t   ops     [$];
   logic [7:0]  codes   [$];
+  ms_route_t   route;
+  bit          made    [string];
   int          deletes;
   int          adds;
   int          refused_add;
@@ -450,9 +452,25 @@ task automatic body_route_churn();
       if (i < int'(quarter)) gone.push_back(live[i]);
       else kept.push_back(live[i]);
     end
-    if (fresh.size() < int'(quarter))
-      lk_fail($sformatf("churn round %0d: %0d fresh routes for %0d adds", round, fresh.size(),
-                        quarter));
+    // Short of fresh routes, loaded ones go in again in the next VRF up
+    if (fresh.size() < int'(quarter)) begin
+      foreach (fresh[i])
+        made[gbl_ref_model::route_name(VrfWidth'(fresh[i].vrf), fresh[i].family, fresh[i].len,
+                                       fresh[i].addr)] = 1'b1;
+    end
+    for (int tries = 0; fresh.size() < int'(quarter) && tries < 8 * int'(quarter); tries++) begin
+      route = live[$urandom_range(live.size() - 1)];
+      route.vrf = (route.vrf + 1 + $urandom_range(2)) % VrfCount;
+      if (lk_model.route_exists(VrfWidth'(route.vrf), route.family, route.len, route.addr) ||
+          made.exists(gbl_ref_model::route_name(VrfWidth'(route.vrf), route.family, route.len,
+                                                route.addr)))
+        continue;
+      made[gbl_ref_model::route_name(VrfWidth'(route.vrf), route.family, route.len, route.addr)] =
+          1'b1;
+      fresh.push_back(route);
+    end
+    lk_check(fresh.size() >= int'(quarter), $sformatf(
+             "churn round %0d: %0d fresh routes for %0d adds", round, fresh.size(), quarter));
 
     // Deletes and adds interleaved at random
     deletes = 0;
