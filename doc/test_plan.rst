@@ -19,8 +19,8 @@ by ``make test-long`` outside CI: both builds' ``group_random_aging``, the large
 build's ``group_weight_few_idle``, ``group_hit_cancel``, ``group_raw_progress``,
 ``group_remove_parity`` and ``long_capacity``, ``group_remove_bound`` and
 ``group_remove_bound_load`` in both builds, the small build's
-``group_hit_cancel_held``, and ``route_update_rate`` and ``route_churn`` in
-both builds. The long
+``group_hit_cancel_held``, ``route_update_rate`` and ``route_churn`` in both
+builds, and the small build's ``route_churn_full``. The long
 loads that measure memory per prefix, capacity and the update rate are in
 ``dv/top/measure.list`` (``make measure``). The requirements' corner cases and the review findings
 map to tests as below. A case whose unit is not built yet is kept here with
@@ -218,8 +218,9 @@ unit. The list is ``dv/top/tests_churn.list``, run in CI.
 Case                                     Tests
 =======================================  ============================================
 3/16 of the small build's stated table   top route_churn (small); the large build's
-loaded (3,072 IPv4, 768 IPv6, 384 host   run and the small build's full stated load
-routes), then ten rounds that each       are in ``dv/top/long.list``
+loaded (3,072 IPv4, 768 IPv6, 384 host   run (four rounds) and ``route_churn_full``,
+routes), then ten rounds that each       the small build's whole stated table, are
+                                         in ``dv/top/long.list``
 delete a random quarter of the trie
 routes and add a quarter not in
 the table, lookups at full rate checked

@@ -382,6 +382,7 @@ task automatic body_route_churn();
   ms_route_t   ops     [$];
   logic [7:0]  codes   [$];
   ms_route_t   route;
+  string       kind;
   bit          made    [string];
   int          deletes;
   int          adds;
@@ -502,10 +503,10 @@ task automatic body_route_churn();
     fresh = kept;
     foreach (ops[i]) begin
       if (i < lk_cmd_statuses.size() && lk_cmd_statuses[i] == StNoSpace) begin
+        kind = (codes[i] == OpRouteAdd) ? "add" : "delete";
         if (shown < int'(ChShown))
           $display("REFUSED churn round %0d: route %s %s (command %0d of %0d) completed with no space",
-                   round, codes[i] == OpRouteAdd ? "add" : "delete", ms_route_str(ops[i]), i + 1,
-                   ops.size());
+                   round, kind, ms_route_str(ops[i]), i + 1, ops.size());
         shown++;
         if (codes[i] == OpRouteAdd) begin
           refused_add++;
@@ -548,6 +549,11 @@ task automatic body_route_churn();
   lk_reg_read(RtRegRouteLeak, value);
   lk_check(value == 0, $sformatf("churn end: ROUTE_LEAK %0d", value));
   lk_require(RsnNone, 1000, "churn");
+endtask
+
+// The same at the build's whole stated table, a run of its own in the long list
+task automatic body_route_churn_full();
+  body_route_churn();
 endtask
 
 // ---------------------------------------------------------------------------
@@ -769,6 +775,7 @@ task automatic body_route_delete_reserve_sequence();
   longint      free_words;
   longint      base_words;
   bit          settled;
+  string       outcome;
   gbl_status_e status;
   rt_prefix_t  probes[$];
   rt_setup();
@@ -807,10 +814,11 @@ task automatic body_route_delete_reserve_sequence();
     repeat (500) @(posedge clk_i);
     ch_result_base(ChNodeL, base_words);
     ch_grow(ChNodeProbe + probe, 64, 64, "reserve sequence, probe", refused);
+    outcome = (refused < 0) ? "placed" : "refused";
     ch_result_free(free_words);
     tb_info($sformatf(
             "reserve sequence: L's array moved to word %0d, probe %0d's 64-word add %s, %0d words free",
-            base_words, probe, refused < 0 ? "placed" : "refused", free_words));
+            base_words, probe, outcome, free_words));
     probe++;
     if (refused >= 0) settled = 1'b1;
     else ch_fill(node, "reserve sequence, filling after a delete in L");
@@ -1154,6 +1162,7 @@ endtask
 // ---------------------------------------------------------------------------
 
 `GBL_RT_TEST(route_churn)
+`GBL_RT_TEST(route_churn_full)
 `GBL_RT_TEST(route_prune_bad_word)
 `GBL_RT_TEST(route_delete_reserve_sequence)
 `GBL_RT_TEST(route_scrub_odd_leaf)
