@@ -19,7 +19,8 @@ by ``make test-long`` outside CI: both builds' ``group_random_aging``, the large
 build's ``group_weight_few_idle``, ``group_hit_cancel``, ``group_raw_progress``,
 ``group_remove_parity`` and ``long_capacity``, ``group_remove_bound`` and
 ``group_remove_bound_load`` in both builds, the small build's
-``group_hit_cancel_held``, and ``route_update_rate`` in both builds. The long
+``group_hit_cancel_held``, ``route_update_rate`` and ``route_churn`` in both
+builds, and the small build's ``route_churn_full``. The long
 loads that measure memory per prefix, capacity and the update rate are in
 ``dv/top/measure.list`` (``make measure``). The requirements' corner cases and the review findings
 map to tests as below. A case whose unit is not built yet is kept here with
@@ -221,6 +222,60 @@ walk's parity report
 reset during an add that converts a      top route_reset_inline
 node, then an add and a lookup waiting
 in the first clock after reset (DR-26)
+=======================================  ============================================
+
+Route memory
+------------
+
+These tests check the route memory from outside. The testbench walks every
+root row and every node and leaf it reaches by raw reads, decodes the words
+as the trie layout describes, and counts the units of every child array and
+result array by the allocator's size rule (``ch_block_units`` in
+``dv/top/tests_churn.svh``). With the engines idle each pool's
+``POOL_ALLOC`` must equal that count, and no two reachable blocks may share a
+unit. The list is ``dv/top/tests_churn.list``, run in CI.
+
+=======================================  ============================================
+Case                                     Tests
+=======================================  ============================================
+3/16 of the small build's stated table   top route_churn (small); the large build's
+loaded (3,072 IPv4, 768 IPv6, 384 host   run (four rounds) and ``route_churn_full``,
+routes), then ten rounds that each       the small build's whole stated table, are
+                                         in ``dv/top/long.list``
+delete a random quarter of the trie
+routes and add a quarter not in
+the table, lookups at full rate checked
+by the versioned scoreboard, no add or
+delete with no space, every route found
+and pool usage equal to the reachable
+count at the end
+a prune over a subtree of four levels    top route_prune_bad_word
+whose level-3 node has bad parity:
+``ROUTE_LEAK`` rises by exactly the
+units the bad word names and reaches,
+every other block comes back, the bad
+word's row is logged
+on a full result memory, a delete that   top route_delete_reserve_sequence
+splits the reserve block for a small
+array, an add that takes a split-off
+piece, then a delete that needs a whole
+64-word block, which must complete ok;
+the memory is filled with 64-word
+arrays, and deletes in a 127-entry node
+split the last large free block until
+one 64-word block is left
+a 33-leaf array in a block that held     top route_scrub_odd_leaf
+full nodes, then a scrub pass (checked
+by a control word reported twice): no
+parity error from the unwritten half
+row
+chains of single prefixes down every     top route_delete_removes_nodes
+level, deleted deepest first,
+shallowest first and at random: pool
+usage back to its figure before the
+chain and equal to the reachable count
+after every delete, lookups across each
+delete under full load
 =======================================  ============================================
 
 Long prefixes
