@@ -656,7 +656,11 @@ The result pool keeps a reserve so that a route delete can shrink a result
 array on a full result memory. The reserve is one free block of the order of
 the largest result array, ``2^stride`` words (64 at stride 6, ``2 x 2^stride -
 1`` entries), or of the largest block of a smaller pool. An add's request is
-refused when it would take or split the last free block of that order or above.
+refused when it would take or split the last free block of that order, when no
+larger block is free. Splitting a larger block always leaves a block of the
+reserve order, because no request is larger than the reserve. (A first form of
+the rule also refused a split of the last larger block, which stopped adds with
+half of the result memory free.)
 Like a request that finds nothing, it then waits while the pool has blocks in
 limbo and fails with no space only when limbo is empty. Once no such block is
 left, adds may still take smaller blocks. The engine marks every request of a

@@ -432,8 +432,8 @@ node stays in the trie, so a delete never completes with no space because of
 a node bank. A result array that shrinks is built in free
 memory, so the result memory keeps a reserve for deletes: one free block of
 ``2^stride`` words (64 at stride 6), the size of the largest result array. An
-add whose result array would take or split the last free block of that size or
-larger waits while freed result memory is still draining, and completes with
+add whose result array would take or split the last free block of that size,
+while no larger block is free, waits while freed result memory is still draining, and completes with
 no space if that still holds once nothing is draining. A delete or prune may
 take the block. So on a table that adds have filled, a delete completes. One
 sequence on a full result memory can still leave a delete without space: a

@@ -4,7 +4,7 @@
 // taken, with its units rounded to the pool's granule and the order that holds
 // them, and finds the list to take it from. In a pool with a reserve, a
 // request without the reserve bit may not take or split the last free block of
-// the reserve order or above. The free slot holds one free of n units and
+// the reserve order when no larger block is free. The free slot holds one free of n units and
 // hands it to the sequencer as the aligned pieces of n from its base up,
 // largest first. After a grant the tail of the block beyond the units asked is
 // given back as its aligned pieces, smallest first.
@@ -206,8 +206,10 @@ module gbl_node_alloc_slot
 
   // The reserve is kept in a pool of one zone. The lists below the order
   // found are empty down to the request's order, so a block found at the
-  // reserve order or above is the last one there when its list holds it alone
-  // and nothing is listed above it. The reserve is the largest array's order.
+  // reserve order is the last one there when its list holds it alone and
+  // nothing is listed above it. The reserve is the largest array's order, and
+  // no request is larger, so splitting a block above it always leaves one of
+  // the reserve order behind.
   always_comb begin
     listed_any = '0;
     for (int zone = 0; zone < Zones; zone++) listed_any |= list_valid_i[zone];
@@ -217,7 +219,7 @@ module gbl_node_alloc_slot
   end
 
   assign reserve_short_o = Reserve && !alloc_reserve_q
-      && (32'(search_order_o) >= LargestOrder) && last_block[order_idx(
+      && (32'(search_order_o) == LargestOrder) && last_block[order_idx(
       search_order_o
   )];
 

@@ -572,11 +572,12 @@ module tb_node_alloc;
 
   // A request is granted when a block holds it, unless the pool keeps a
   // reserve, the request has no reserve bit and the block it would take or
-  // split is the last free one of the reserve order or above
+  // split is the last free one of the reserve order or above and is itself of
+  // the reserve order (a larger one leaves a block of that order when split)
   function automatic bit grantable(int unsigned pool, int unsigned order, bit reserve);
     int found = expected_order(pool, order);
     if (found < 0) return 1'b0;
-    if (reserve || !has_reserve(pool) || found < int'(largest_order(pool))) return 1'b1;
+    if (reserve || !has_reserve(pool) || found != int'(largest_order(pool))) return 1'b1;
     return blocks_from(pool, largest_order(pool)) > 1;
   endfunction
 
