@@ -12,7 +12,7 @@ cover: depth 12
 smtbmc yices
 
 [script]
-read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_admit.sv gbl_admit_order_fv.sv --top gbl_admit_order_fv
+read_slang -f rtl/gbl_formal.f gbl_admit_order_fv.sv --top gbl_admit_order_fv
 prep -top gbl_admit_order_fv
 flatten
 opt -full
@@ -20,7 +20,5 @@ opt_dff -sat
 opt_clean
 
 [files]
-../rtl/cfg/formal/gbl_cfg_pkg.sv
-../rtl/gbl_pkg.sv
-../rtl/gbl_admit.sv
+rtl ../rtl
 gbl_admit_order_fv.sv

@@ -22,10 +22,10 @@ result_reach: expect fail
 abc bmc3
 
 [script]
-node: read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_node_alloc_pkg.sv gbl_node_alloc_port.sv gbl_node_alloc_report.sv gbl_node_alloc_slot.sv gbl_node_alloc_pool.sv gbl_alloc_pool_fv.sv --top gbl_alloc_pool_fv
-result: read_slang -G Result=1 gbl_cfg_pkg.sv gbl_pkg.sv gbl_node_alloc_pkg.sv gbl_node_alloc_port.sv gbl_node_alloc_report.sv gbl_node_alloc_slot.sv gbl_node_alloc_pool.sv gbl_alloc_pool_fv.sv --top gbl_alloc_pool_fv
-node_reach: read_slang -D GBL_FV_REACH gbl_cfg_pkg.sv gbl_pkg.sv gbl_node_alloc_pkg.sv gbl_node_alloc_port.sv gbl_node_alloc_report.sv gbl_node_alloc_slot.sv gbl_node_alloc_pool.sv gbl_alloc_pool_fv.sv --top gbl_alloc_pool_fv
-result_reach: read_slang -D GBL_FV_REACH -G Result=1 gbl_cfg_pkg.sv gbl_pkg.sv gbl_node_alloc_pkg.sv gbl_node_alloc_port.sv gbl_node_alloc_report.sv gbl_node_alloc_slot.sv gbl_node_alloc_pool.sv gbl_alloc_pool_fv.sv --top gbl_alloc_pool_fv
+node: read_slang -f rtl/gbl_formal.f gbl_alloc_pool_fv.sv --top gbl_alloc_pool_fv
+result: read_slang -G Result=1 -f rtl/gbl_formal.f gbl_alloc_pool_fv.sv --top gbl_alloc_pool_fv
+node_reach: read_slang -D GBL_FV_REACH -f rtl/gbl_formal.f gbl_alloc_pool_fv.sv --top gbl_alloc_pool_fv
+result_reach: read_slang -D GBL_FV_REACH -G Result=1 -f rtl/gbl_formal.f gbl_alloc_pool_fv.sv --top gbl_alloc_pool_fv
 prep -top gbl_alloc_pool_fv
 flatten
 opt -full
@@ -33,11 +33,5 @@ opt_dff -sat
 opt_clean
 
 [files]
-../rtl/cfg/formal/gbl_cfg_pkg.sv
-../rtl/gbl_pkg.sv
-../rtl/gbl_node_alloc_pkg.sv
-../rtl/gbl_node_alloc_port.sv
-../rtl/gbl_node_alloc_report.sv
-../rtl/gbl_node_alloc_slot.sv
-../rtl/gbl_node_alloc_pool.sv
+rtl ../rtl
 gbl_alloc_pool_fv.sv

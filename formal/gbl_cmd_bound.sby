@@ -12,7 +12,7 @@ cover: depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_cmd_parser.sv gbl_cmd_exec.sv gbl_cmd_cpl.sv gbl_cmd_dispatch.sv gbl_cmd_bound_fv.sv --top gbl_cmd_bound_fv
+read_slang -f rtl/gbl_formal.f gbl_cmd_bound_fv.sv --top gbl_cmd_bound_fv
 prep -top gbl_cmd_bound_fv
 flatten
 opt -full
@@ -20,10 +20,5 @@ opt_dff -sat
 opt_clean
 
 [files]
-../rtl/cfg/formal/gbl_cfg_pkg.sv
-../rtl/gbl_pkg.sv
-../rtl/gbl_cmd_parser.sv
-../rtl/gbl_cmd_exec.sv
-../rtl/gbl_cmd_cpl.sv
-../rtl/gbl_cmd_dispatch.sv
+rtl ../rtl
 gbl_cmd_bound_fv.sv

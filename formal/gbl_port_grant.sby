@@ -12,15 +12,12 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_port_arbiter.sv gbl_mnt_share.sv gbl_port_grant_fv.sv --top gbl_port_grant_fv
+read_slang -f rtl/gbl_formal.f gbl_port_grant_fv.sv --top gbl_port_grant_fv
 prep -top gbl_port_grant_fv
 flatten
 opt -full
 opt_clean
 
 [files]
-../rtl/cfg/formal/gbl_cfg_pkg.sv
-../rtl/gbl_pkg.sv
-../rtl/gbl_port_arbiter.sv
-../rtl/gbl_mnt_share.sv
+rtl ../rtl
 gbl_port_grant_fv.sv
