@@ -76,6 +76,7 @@ module gbl_route_commit_chk
   int unsigned completed;
   int unsigned done;
   logic raw_seen;
+  logic mismatch;
 
   function automatic int unsigned family_len(input logic family);
     return family ? V6AddrWidth : V4AddrWidth;
@@ -218,7 +219,9 @@ module gbl_route_commit_chk
       completed = 0;
       done      = 0;
       raw_seen  = 1'b0;
+      mismatch  = 1'b0;
     end else begin
+      mismatch = 1'b0;
       // Completions whose mark has passed, in order
       while (mark_valid.size() > 0 && (!mark_valid[0] || gbl_mark_passed(
           retire_count_i, marks[0]
@@ -271,20 +274,12 @@ module gbl_route_commit_chk
             if (want.hit == got.hit && want.len == got.len && want.fwd == got.fwd) ok = 1'b1;
           end
         end
-        a_old_or_new :
-        assert (!check || ok)
-        else
-          $error(
-              "lookup vrf %0d family %0d addr %h: trie match hit %0d /%0d fwd %h is none of the route sets after commands %0d to %0d",
-              lk.vrf,
-              lk.family,
-              lk.addr,
-              got.hit,
-              got.len,
-              got.fwd,
-              lk.done,
-              accepted
-          );
+        if (check && !ok) begin
+          $display(
+              "%m: lookup vrf %0d family %0d addr %h: trie match hit %0d /%0d fwd %h is none of the route sets after commands %0d to %0d",
+              lk.vrf, lk.family, lk.addr, got.hit, got.len, got.fwd, lk.done, accepted);
+          mismatch = 1'b1;
+        end
       end
       if (lk_valid_i) begin
         lookups.push_back('{vrf: lk_key_i.vrf, family: lk_key_i.family, addr: lk_key_i.dst_addr,
@@ -292,6 +287,10 @@ module gbl_route_commit_chk
       end
     end
   end
+
+  // The lookup's details are printed in the clock it leaves the merge
+  a_old_or_new :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !mismatch);
 
 endmodule
 
