@@ -3,6 +3,10 @@
 // The route unit of the formal build runs with the trie walk's node banks and
 // their port arbiters as built, and a result memory behind its own arbiter
 // that a lookup reads as gbl_result_merge does, two clocks after the walk.
+// With AbstractAlloc the route engine runs with a model allocator in place of
+// gbl_node_alloc, which hands out any block that is neither in use nor
+// draining, and is ready from reset. That is the rule gbl_alloc_pool proves
+// for the allocator, and it keeps the solver's work within reach.
 // Every table starts all zero, which is the state initialization leaves. The
 // solver sends up to CmdLimit route adds, deletes and modifies, and up to
 // LookupLimit lookups in any clock but one in 16, which keeps a free cycle on
@@ -24,27 +28,33 @@ module gbl_route_commit_fv
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
 #(
-    parameter int unsigned        CmdLimit    = 2,
-    parameter bit                 PathOnly    = 1'b1,
-    parameter int unsigned        LookupLimit = 4,
-    parameter bit                 AddOnly     = 1'b0,
-    parameter bit                 FixedKey    = 1'b0,
-    parameter logic        [ 1:0] KeyVrf      = 2'd1,
-    parameter bit                 KeyFamily   = 1'b0,
-    parameter logic        [15:0] KeyAddr     = 16'hA5C3
+    parameter int unsigned        CmdLimit      = 2,
+    parameter bit                 PathOnly      = 1'b1,
+    parameter int unsigned        LookupLimit   = 4,
+    parameter bit                 AddOnly       = 1'b0,
+    parameter bit                 FixedKey      = 1'b0,
+    parameter logic        [ 1:0] KeyVrf        = 2'd1,
+    parameter bit                 KeyFamily     = 1'b0,
+    parameter logic        [15:0] KeyAddr       = 16'hA5C3,
+    parameter bit                 AbstractAlloc = 1'b0
 ) (
-    input logic                       clk_i,
-    input logic                       lk_valid_i,
-    input logic     [            1:0] lk_vrf_i,
-    input logic                       lk_family_i,
-    input logic     [V4AddrWidth-1:0] lk_addr_i,
-    input logic                       cmd_valid_i,
-    input logic     [            1:0] cmd_op_i,
-    input logic     [            1:0] cmd_vrf_i,
-    input logic                       cmd_family_i,
-    input logic     [            4:0] cmd_len_i,
-    input logic     [V4AddrWidth-1:0] cmd_addr_i,
-    input gbl_fwd_t                   cmd_fwd_i
+    input logic                         clk_i,
+    input logic                         lk_valid_i,
+    input logic     [              1:0] lk_vrf_i,
+    input logic                         lk_family_i,
+    input logic     [  V4AddrWidth-1:0] lk_addr_i,
+    input logic                         cmd_valid_i,
+    input logic     [              1:0] cmd_op_i,
+    input logic     [              1:0] cmd_vrf_i,
+    input logic                         cmd_family_i,
+    input logic     [              4:0] cmd_len_i,
+    input logic     [  V4AddrWidth-1:0] cmd_addr_i,
+    input gbl_fwd_t                     cmd_fwd_i,
+    input logic     [              1:0] any_vrf_i,
+    input logic                         any_family_i,
+    input logic     [  V4AddrWidth-1:0] any_addr_i,
+    input logic                         any_done_i,
+    input logic     [PoolAddrWidth-1:0] any_base_i
 );
 
   localparam int unsigned KeyBits = V4AddrWidth;
@@ -71,16 +81,20 @@ module gbl_route_commit_fv
   always_ff @(posedge clk_i) first_q <= 1'b0;
   assign rst_ni = !first_q;
 
-  (* anyconst *) logic [1:0] any_vrf;
-  (* anyconst *) logic any_family;
-  (* anyconst *) logic [KeyBits-1:0] any_addr;
   logic [1:0] watch_vrf;
   logic watch_family;
   logic [KeyBits-1:0] watch_addr;
 
-  assign watch_vrf    = FixedKey ? KeyVrf : any_vrf;
-  assign watch_family = FixedKey ? KeyFamily : any_family;
-  assign watch_addr   = FixedKey ? KeyAddr : any_addr;
+  assign watch_vrf    = FixedKey ? KeyVrf : any_vrf_i;
+  assign watch_family = FixedKey ? KeyFamily : any_family_i;
+  assign watch_addr   = FixedKey ? KeyAddr : any_addr_i;
+
+  // The watched key holds from the first clock
+  logic [KeyBits+2:0] any_key_q;
+  always_ff @(posedge clk_i) any_key_q <= {any_vrf_i, any_family_i, any_addr_i};
+  always_comb begin
+    if (!first_q) assume ({any_vrf_i, any_family_i, any_addr_i} == any_key_q);
+  end
 
   function automatic logic [AddrWidth-1:0] dst_of(input logic family,
                                                   input logic [KeyBits-1:0] addr);
@@ -143,27 +157,193 @@ module gbl_route_commit_fv
   logic                                              walk_valid;
   gbl_walk_res_t                                     walk_res;
 
-  gbl_route_unit u_route_unit (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .init_done_i   (1'b1),
-      .ready_o       (route_ready),
-      .cmd_valid_i   (cmd_valid),
-      .cmd_ready_o   (cmd_ready),
-      .cmd_i         (cmd),
-      .cpl_valid_o   (cpl_valid),
-      .cpl_ready_i   (1'b1),
-      .cpl_o         (cpl),
-      .admit_count_i (admit_count_q),
-      .retire_count_i(retire_count_q),
-      .mnt_req_o     (route_mnt_req),
-      .mnt_gnt_i     (route_mnt_gnt),
-      .mnt_rsp_i     (route_mnt_rsp),
-      .route_perr_o  (route_perr),
-      .alloc_perr_o  (alloc_perr),
-      .pool_stat_o   (pool_stat),
-      .leak_count_o  (leak_count)
-  );
+  if (!AbstractAlloc) begin : g_unit
+    gbl_route_unit u_route_unit (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .init_done_i   (1'b1),
+        .ready_o       (route_ready),
+        .cmd_valid_i   (cmd_valid),
+        .cmd_ready_o   (cmd_ready),
+        .cmd_i         (cmd),
+        .cpl_valid_o   (cpl_valid),
+        .cpl_ready_i   (1'b1),
+        .cpl_o         (cpl),
+        .admit_count_i (admit_count_q),
+        .retire_count_i(retire_count_q),
+        .mnt_req_o     (route_mnt_req),
+        .mnt_gnt_i     (route_mnt_gnt),
+        .mnt_rsp_i     (route_mnt_rsp),
+        .route_perr_o  (route_perr),
+        .alloc_perr_o  (alloc_perr),
+        .pool_stat_o   (pool_stat),
+        .leak_count_o  (leak_count)
+    );
+  end else begin : g_engine
+    // The engine with a model allocator: a block is handed out anywhere the
+    // solver likes in its pool, as long as no unit of it is in use or waiting
+    // for its drain mark, which is the rule gbl_alloc_pool proves. Node blocks
+    // are whole rows below the pool's last row, as the allocator gives them.
+    localparam int unsigned ReqDepth = 4;
+    localparam int unsigned PoolUnits = 1 << PoolAddrWidth;
+
+    logic                                                         engine_alloc_valid;
+    gbl_alloc_req_t                                               engine_alloc_req;
+    logic                                                         alloc_done;
+    gbl_alloc_rsp_t                                               alloc_rsp;
+    logic                                                         engine_free_valid;
+    gbl_free_t                                                    engine_free;
+    gbl_mnt_req_t   [              Levels:0]                      engine_mnt_req;
+    logic           [              Levels:0]                      engine_mnt_lock;
+    logic           [              Levels:0]                      engine_mnt_gnt;
+    gbl_mnt_rsp_t   [              Levels:0]                      engine_mnt_rsp;
+    logic           [         PoolCount-1:0]                      share_alloc_gnt;
+    gbl_mnt_rsp_t   [         PoolCount-1:0]                      share_alloc_rsp;
+
+
+    gbl_alloc_req_t [          ReqDepth-1:0]                      req_q;
+    logic           [$clog2(ReqDepth+1)-1:0]                      req_count_q;
+    logic           [         PoolCount-1:0][      PoolUnits-1:0] used_q;
+    logic           [         PoolCount-1:0][      PoolUnits-1:0] limbo_q;
+    logic           [         PoolCount-1:0]                      limbo_wait_q;
+    logic           [         PoolCount-1:0][DrainCountWidth-1:0] limbo_mark_q;
+    logic           [         PoolUnits-1:0]                      take_mask;
+    logic           [         PoolUnits-1:0]                      free_mask;
+    logic           [          UnitsWidth:0]                      take_units;
+    logic           [          UnitsWidth:0]                      free_units;
+    logic                                                         take_pair;
+
+    gbl_route_engine u_engine (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .cmd_valid_i   (cmd_valid),
+        .cmd_ready_o   (cmd_ready),
+        .cmd_i         (cmd),
+        .cpl_valid_o   (cpl_valid),
+        .cpl_ready_i   (1'b1),
+        .cpl_o         (cpl),
+        .admit_count_i (admit_count_q),
+        .retire_count_i(retire_count_q),
+        .alloc_valid_o (engine_alloc_valid),
+        .alloc_ready_i (32'(req_count_q) < ReqDepth),
+        .alloc_req_o   (engine_alloc_req),
+        .alloc_done_i  (alloc_done),
+        .alloc_rsp_i   (alloc_rsp),
+        .free_valid_o  (engine_free_valid),
+        .free_ready_i  (1'b1),
+        .free_o        (engine_free),
+        .mnt_req_o     (engine_mnt_req),
+        .mnt_lock_o    (engine_mnt_lock),
+        .mnt_gnt_i     (engine_mnt_gnt),
+        .mnt_rsp_i     (engine_mnt_rsp),
+        .perr_o        (route_perr),
+        .leak_count_o  (leak_count)
+    );
+
+    assign route_ready       = 1'b1;
+    assign alloc_perr        = '0;
+    assign pool_stat         = '0;
+    assign route_mnt_req[0]  = engine_mnt_req[0];
+    assign engine_mnt_gnt[0] = route_mnt_gnt[0];
+    assign engine_mnt_rsp[0] = route_mnt_rsp[0];
+
+    for (genvar pool = 0; pool < PoolCount; pool++) begin : g_share
+      gbl_mnt_share u_share (
+          .clk_i (clk_i),
+          .rst_ni(rst_ni),
+          .req_i ({gbl_mnt_req_t'('0), engine_mnt_req[pool+1]}),
+          .lock_i({1'b0, engine_mnt_lock[pool+1]}),
+          .gnt_o ({share_alloc_gnt[pool], engine_mnt_gnt[pool+1]}),
+          .rsp_o ({share_alloc_rsp[pool], engine_mnt_rsp[pool+1]}),
+          .req_o (route_mnt_req[pool+1]),
+          .gnt_i (route_mnt_gnt[pool+1]),
+          .rsp_i (route_mnt_rsp[pool+1])
+      );
+    end
+
+    // Oldest request answered when the solver says so
+    assign take_pair = req_q[0].pool != PoolIdWidth'(PoolResult);
+    assign take_units = gbl_node_alloc_pkg::gbl_alloc_round(
+        take_pair, (UnitsWidth + 1)'(req_q[0].unit_count)
+    );
+    assign free_units = gbl_node_alloc_pkg::gbl_alloc_round(
+        engine_free.pool != PoolIdWidth'(PoolResult), (UnitsWidth + 1)'(engine_free.unit_count)
+    );
+    assign alloc_done = any_done_i && (req_count_q != '0);
+    assign alloc_rsp = '{ok: 1'b1, base: any_base_i};
+
+    always_comb begin
+      take_mask = '0;
+      free_mask = '0;
+      for (int unit_idx = 0; unit_idx < PoolUnits; unit_idx++) begin
+        if (unit_idx >= 32'(any_base_i) && unit_idx < 32'(any_base_i) + 32'(take_units)) begin
+          take_mask[unit_idx] = 1'b1;
+        end
+        if (unit_idx >= 32'(engine_free.base)
+            && unit_idx < 32'(engine_free.base) + 32'(free_units)) begin
+          free_mask[unit_idx] = 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      if (alloc_done) begin
+        assume ((take_mask & (used_q[req_q[0].pool] | limbo_q[req_q[0].pool])) == '0);
+        assume (32'(any_base_i) + 32'(take_units) <= gbl_pool_units(
+            32'(req_q[0].pool)
+        ) - (take_pair ? 2 : 0));
+        if (take_pair) assume (!any_base_i[0]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        req_q        <= '0;
+        req_count_q  <= '0;
+        used_q       <= '0;
+        limbo_q      <= '0;
+        limbo_wait_q <= '0;
+        limbo_mark_q <= '0;
+      end else begin
+        if (alloc_done) begin
+          used_q[req_q[0].pool] <= used_q[req_q[0].pool] | take_mask;
+        end
+        for (int pool = 0; pool < PoolCount; pool++) begin
+          if (limbo_wait_q[pool] && gbl_mark_passed(retire_count_q, limbo_mark_q[pool])) begin
+            limbo_q[pool]      <= '0;
+            limbo_wait_q[pool] <= 1'b0;
+          end
+        end
+        if (engine_free_valid) begin
+          if (engine_free.now) begin
+            used_q[engine_free.pool] <= used_q[engine_free.pool] & ~free_mask;
+          end else begin
+            used_q[engine_free.pool]       <= used_q[engine_free.pool] & ~free_mask;
+            limbo_q[engine_free.pool]      <= limbo_q[engine_free.pool] | free_mask;
+            limbo_wait_q[engine_free.pool] <= 1'b1;
+            limbo_mark_q[engine_free.pool] <= engine_free.mark;
+          end
+        end
+        unique case ({
+          engine_alloc_valid && (32'(req_count_q) < ReqDepth), alloc_done
+        })
+          2'b10: begin
+            req_q[req_count_q] <= engine_alloc_req;
+            req_count_q        <= req_count_q + 1'b1;
+          end
+          2'b01: begin
+            for (int idx = 0; idx + 1 < ReqDepth; idx++) req_q[idx] <= req_q[idx+1];
+            req_count_q <= req_count_q - 1'b1;
+          end
+          2'b11: begin
+            for (int idx = 0; idx + 1 < ReqDepth; idx++) req_q[idx] <= req_q[idx+1];
+            req_q[req_count_q-1'b1] <= engine_alloc_req;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
 
   always_comb begin
     node_mnt_req = '0;
