@@ -6,7 +6,9 @@
 # tables, with up to four lookups of that key at any clocks. The cover task
 # reaches the add done (completed, drain mark passed) at step 33 when it is
 # accepted at its earliest clock, so the depth of 66 holds the add, its commit
-# and every lookup that starts by then, 27 clocks each.
+# and every lookup that starts by then, 27 clocks each. The cover task also
+# reaches, at step 55, a lookup that started before the add was done and
+# returns the new route.
 [tasks]
 add
 cover
