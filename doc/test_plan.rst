@@ -323,11 +323,18 @@ aging moves only idle buckets with no    ``gbl_group_keep`` aging on the bucket
 hit up to the write                      unit, unbounded (scan, depth 20, by hand);
                                          gbl_group_bucket_chk a_scan_move_idle,
                                          a_scan_no_hit, a_scan_hit_stops
-the allocator never hands out a block    ``gbl_alloc_pool`` bmc, depth 32, result
-in use                                   pool only; gbl_node_alloc_reuse_chk
+the allocator never hands out a block    ``gbl_alloc_pool`` node and result, bmc,
+in use                                   depth 32, with the reach tasks that show
+                                         the depth holds a reuse;
+                                         gbl_node_alloc_reuse_chk
                                          a_alloc_not_reachable
-a lookup across a commit sees the old    not proved; top-level scoreboard
-or the new longest match
+a lookup across a commit sees the old    not proved: ``gbl_route_commit`` add on
+or the new longest match                 the route engine with a model allocator
+                                         and the trie walk, one add into empty
+                                         tables on a fixed key, bounded at depth
+                                         66, run by hand and not yet finished;
+                                         gbl_route_commit_chk a_old_or_new in
+                                         every top-level run
 =======================================  ============================================
 
 Measurements

@@ -133,23 +133,55 @@ those units do. The pipe task proves the FIFO write timing on the real
 pipeline, and the order task assumes exactly that timing with the pipeline
 units cut away, which keeps both tasks short.
 
+Every `.sby` file reads the formal build's file list, `rtl/gbl_formal.f`, and
+copies `rtl/` whole, so a module added to the build reaches every proof
+without an edit of the proofs.
+
+The route commit check (`formal/gbl_route_commit_fv.sv`) runs the route engine
+with the trie walk's node banks and their port arbiters as built, and a result
+memory read two clocks after the walk as the merge reads it. It keeps the route
+set of one watched key and asserts that a lookup of that key returns, with no
+parity trap, the longest match of the route set after one of the commands
+between the last one done when it started and the last one accepted when it
+left. The engine's state makes each bounded step costly. With the real
+allocator, even one add on a fixed key took 20 s and more for each step past
+35, and over a minute past 45, far from the depth of about 150 that a delete, a
+modify or an add over an existing route needs (a setup add, then the command,
+its commit and the lookups in flight across it). So the harness can put a model
+allocator in place of `gbl_node_alloc`, one that hands out any block that is
+neither in use nor draining, which is the rule `gbl_alloc_pool` checks, and the
+add task checks one case: one add of any length and forwarding index on a fixed
+key's path into empty tables, with up to four lookups of the key at any clocks,
+to depth 66. Its cover task (11 minutes) reaches the add done at step 33, and
+at step 55 a lookup that started before the add was done and returns the new
+route. The add task has not run to its depth. On this shared machine it checked
+every step up to 55 without a failure in 29 minutes, a step then took four
+minutes, and we stopped it, so it is not a pass and property 1 of the
+requirements is not proved. In simulation the checker `gbl_route_commit_chk`
+makes the same check on every lookup of every top-level test, against a model
+of all trie routes, with the real allocator.
+
 | task | property | mode | wall, CPU |
 | --- | --- | --- | --- |
-| `gbl_lookup_order` pipe | each key reaches the result FIFO exactly 44 clocks after acceptance with its own key id, and lookups leave every table one clock in 16 | k-induction | 61 s, 48 s |
-| `gbl_lookup_order` order | every accepted key yields exactly one result, in order, through admission, credits, the FIFO and output backpressure | k-induction | 23 s, 20 s |
-| `gbl_admit_order` prove | the same on `gbl_admit` alone with any in-order pipeline | k-induction | 20 s, 18 s |
-| `gbl_port_grant` prove | a held maintenance request is granted within 48 clocks, 96 through the next-hop share | property-directed reachability | 24 s, 22 s |
-| `gbl_cmd_bound` prove | every command the dispatcher executes completes within the bound of the interface specification | k-induction | 243 s, 242 s |
-| `gbl_group_keep` keep | a member add, remove or weight pass keeps every surviving owner | k-induction | 3 s, 3 s |
-| `gbl_group_keep` aging | an aging visit moves only a bucket that was idle with no hit up to its write | k-induction | 2 s, 1 s |
-| `gbl_alloc_pool` bmc | the result pool never hands out a block in use | bounded, depth 32 | 44 s, 39 s |
+| `gbl_lookup_order` pipe | each key reaches the result FIFO exactly 44 clocks after acceptance with its own key id, and lookups leave every table one clock in 16 | k-induction | 141 s, 48 s |
+| `gbl_lookup_order` order | every accepted key yields exactly one result, in order, through admission, credits, the FIFO and output backpressure | k-induction | 92 s, 22 s |
+| `gbl_admit_order` prove | the same on `gbl_admit` alone with any in-order pipeline | k-induction | 56 s, 18 s |
+| `gbl_port_grant` prove | a held maintenance request is granted within 48 clocks, 96 through the next-hop share | property-directed reachability | 51 s, 24 s |
+| `gbl_cmd_bound` prove | every command the dispatcher executes completes within the bound of the interface specification | k-induction | 512 s, 317 s |
+| `gbl_group_keep` keep | a member add, remove or weight pass keeps every surviving owner | k-induction | 7 s, 4 s |
+| `gbl_group_keep` aging | an aging visit moves only a bucket that was idle with no hit up to its write | k-induction | 3 s, 2 s |
+| `gbl_alloc_pool` node | the level-1 node pool never hands out a block in use | bounded, depth 32 | 212 s, 164 s |
+| `gbl_alloc_pool` result | the result pool never hands out a block in use | bounded, depth 32 | 56 s, 54 s |
+| `gbl_alloc_pool` node_reach, result_reach | a drained block is handed out again within the depth (expected to fail, and does) | bounded, depth 32 | 35 s, 34 s and 20 s, 20 s |
+| `gbl_route_commit` add (by hand) | a lookup in flight across an add's commit returns the old or the new longest match | bounded, depth 66 | not finished, stopped after step 55 at 29 min |
 
 The times are from one `make formal` run on this tree on a shared 8-core
-machine with a load average near 16. The whole run took 5.5 minutes of wall
-time and 4.8 CPU-minutes, one task at a time. The bounded tasks `gbl_group_keep`
-bmc (depth 16) and scan (depth 20) and every cover task stay in their `.sby`
-files and are run by hand. The cover tasks reach a tagged result (step 48), a
-share wait of 95 clocks, a next-hop write's completion and a moved bucket.
+machine with a load average between 15 and 23. The whole run took 19.9 minutes
+of wall time and 11.8 CPU-minutes, one task at a time. The bounded tasks
+`gbl_group_keep` bmc (depth 16) and scan (depth 20), `gbl_route_commit` add and
+every cover task stay in their `.sby` files and are run by hand. The cover
+tasks reach a tagged result (step 48), a share wait of 95 clocks, a next-hop
+write's completion and a moved bucket.
 
 ## Measured results
 
