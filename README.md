@@ -203,7 +203,7 @@ write's completion and a moved bucket.
 | failover after a liveness fall | within 16 clocks | 3 to 4 clocks (4 in the last CI run) | `make test` (`top small lookup_failover`) |
 | route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 101 to 104 clocks per update, inline writing on | `make test` (`route_engine small rate`, `route_engine large rate`) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
-| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | -152 ps by ideal-clock timing and +35 ps by the layout estimate (513,465 cells, five failing endpoints, -412 ps in all), every failing path ending at a tail-piece base of the allocator's slots, measured before the tail flops were loaded off the table grant and before the node pools were split into zones; not run again since | `make synth` |
+| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | -6 ps by ideal-clock timing and +6 ps by the layout estimate (685,775 cells, 15 failing endpoints, -94 ps in all, on commit 476ca6d), every failing path from a node pool's operation order to its zone list heads (level-9 pool); earlier trees gave -152 and +35 ps (the allocator's tail-piece bases) and +59 and +12 ps | `make synth` |
 | worst setup slack of each unit alone, large build, slow corner | at least 0 at 3.0 ns | see the table below | `make synth-units` |
 | unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | every unit top laid out meets every figure: the large build's next-hop table (64 RAM macros) and the host table on the tree with the RAM wrapper's group registers, the group engine at the small build's sizes and the trie walk and route unit at the formal build's on the tree before it, and the other 11 unit tops on earlier trees, not laid out again (see Layout); no trie level stage with its bank has been laid out | `make pnr`, the rows of single units by `make pnr-rows` |
 | small build's synthesized top in one top-level test, from unknown register values | passes, control outputs known | `top small lookup_one_group` passes, control outputs known in every clock out of reset | `make pnr` |
@@ -423,27 +423,21 @@ rewrites only their rows below.
   pools of any size yet.
 - The large build's update-rate load (`top large measure_update_rate`) has not
   been run.
-- The whole top misses 3.0 ns at the slow corner by ideal-clock timing, by
-  152 ps, while the layout estimate has it met with 35 ps to spare (`make
-  synth`, 513,465 cells, on this tree), far short of the 150 ps margin. Five
-  endpoints fail, all tail-piece bases of the allocator's slots, the worst in
-  the level-10 node pool and reached from that pool's request register, paths
-  that the exact-size allocator brought in. An earlier run, on a tree before
-  the allocator took whole power-of-two blocks for large requests, met with
-  12 ps by the estimate and 59 ps by ideal-clock timing on the same kind of
-  path. Two rounds of pipelining have been made: the executor, key unit
-  and down bits, then the route engine's leak counter (a clock after the
-  commit grant), the prune's decode (registered in the walk) and the group
-  dividers (a remainder as wide as the denominator). Per-unit runs no longer
-  list those paths (`make synth-units`). The group engine's unbalanced-group
-  count and its bucket pass's rewrite decision have since been pipelined too,
-  and its worst path is now +163 ps by the layout estimate and +317 ps by
-  ideal-clock timing. The route unit alone now meets 3.0 ns by only 26 ps by
-  the layout estimate and 54 ps by ideal-clock timing, on an allocator pool's
-  next-block register into its maintenance request output. Synthesis draws
-  the netlist anew on any change of the text, and runs on intermediate
-  versions of this tree moved paths with unchanged logic by up to about
-  100 ps.
+- The whole top misses 3.0 ns at the slow corner by 6 ps by ideal-clock
+  timing, while the layout estimate has it met with 6 ps to spare (`make
+  synth`, 685,775 cells, commit 476ca6d), far short of the 150 ps margin.
+  Fifteen endpoints fail, all list heads of a node pool's zones, reached from
+  that pool's operation order, a path that the zones brought in. Earlier trees
+  missed by 152 ps on the allocator's tail-piece bases (now loaded off the
+  table grant) and met by 59 ps before that. Three rounds of pipelining have
+  been made: the executor, key unit and down bits; the route engine's leak
+  counter, the prune's decode and the group dividers; and the group engine's
+  unbalanced count and bucket rewrite decision (its worst path is now +163 ps
+  by the layout estimate and +317 ps by ideal-clock timing, `make
+  synth-units`). The zones also grew the route unit by about 86,000 cells.
+  Synthesis draws the netlist anew on any change of the text, and runs on
+  intermediate versions of this tree moved paths with unchanged logic by up to
+  about 100 ps.
 - The small build's whole top, synthesized for the gate-level run of
   `make pnr`, meets 3.0 ns with 2 ps to spare by the layout estimate and
   62 ps by ideal-clock timing, on the route engine's walk into its plan and on
