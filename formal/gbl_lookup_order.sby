@@ -36,10 +36,10 @@ cover: smtbmc yices
 reach: smtbmc yices
 
 [script]
-pipe: read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_sram_sp.sv gbl_sync.sv gbl_reset_sync.sv gbl_delay.sv gbl_port_arbiter.sv gbl_admit.sv gbl_key_hash.sv gbl_trie_csa_sum.sv gbl_trie_level.sv gbl_trie_walk.sv gbl_result_merge.sv gbl_ecmp_select.sv gbl_nexthop.sv gbl_mem_init.sv gbl_scrubber.sv gbl_cmd_parser.sv gbl_cmd_exec.sv gbl_cmd_cpl.sv gbl_cmd_dispatch.sv gbl_regs.sv gbl_host_hash.sv gbl_host_table.sv gbl_ternary_table.sv gbl_long_prefix_reader.sv gbl_long_prefix_cmd.sv gbl_long_prefix_walk.sv gbl_long_prefix_probe.sv gbl_long_prefix_engine.sv gbl_long_prefix.sv gbl_route_pkg.sv gbl_route_node_copy.sv gbl_route_result_copy.sv gbl_route_walk.sv gbl_route_plan.sv gbl_route_jobs.sv gbl_route_update.sv gbl_route_engine.sv gbl_node_alloc_pkg.sv gbl_node_alloc_port.sv gbl_node_alloc_report.sv gbl_node_alloc_slot.sv gbl_node_alloc_pool.sv gbl_node_alloc.sv gbl_group_divider.sv gbl_group_member_fetch.sv gbl_group_quota.sv gbl_group_quota_map.sv gbl_group_member_port.sv gbl_group_bucket_port.sv gbl_group_activity_port.sv gbl_group_bucket.sv gbl_group_region.sv gbl_group_decode.sv gbl_group_unbalanced.sv gbl_group_aging_tick.sv gbl_group_scan_walk.sv gbl_group_control.sv gbl_group_engine.sv gbl_mnt_share.sv gbl_route_unit.sv gbl_top.sv gbl_lookup_order_fv.sv --top gbl_lookup_order_fv --blackboxed-module gbl_mem_init --blackboxed-module gbl_route_unit --blackboxed-module gbl_group_engine --blackboxed-module gbl_scrubber --blackboxed-module gbl_cmd_dispatch --blackboxed-module gbl_regs --blackboxed-module gbl_mnt_share --blackboxed-module gbl_long_prefix_engine
-cover: read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_sram_sp.sv gbl_sync.sv gbl_reset_sync.sv gbl_delay.sv gbl_port_arbiter.sv gbl_admit.sv gbl_key_hash.sv gbl_trie_csa_sum.sv gbl_trie_level.sv gbl_trie_walk.sv gbl_result_merge.sv gbl_ecmp_select.sv gbl_nexthop.sv gbl_mem_init.sv gbl_scrubber.sv gbl_cmd_parser.sv gbl_cmd_exec.sv gbl_cmd_cpl.sv gbl_cmd_dispatch.sv gbl_regs.sv gbl_host_hash.sv gbl_host_table.sv gbl_ternary_table.sv gbl_long_prefix_reader.sv gbl_long_prefix_cmd.sv gbl_long_prefix_walk.sv gbl_long_prefix_probe.sv gbl_long_prefix_engine.sv gbl_long_prefix.sv gbl_route_pkg.sv gbl_route_node_copy.sv gbl_route_result_copy.sv gbl_route_walk.sv gbl_route_plan.sv gbl_route_jobs.sv gbl_route_update.sv gbl_route_engine.sv gbl_node_alloc_pkg.sv gbl_node_alloc_port.sv gbl_node_alloc_report.sv gbl_node_alloc_slot.sv gbl_node_alloc_pool.sv gbl_node_alloc.sv gbl_group_divider.sv gbl_group_member_fetch.sv gbl_group_quota.sv gbl_group_quota_map.sv gbl_group_member_port.sv gbl_group_bucket_port.sv gbl_group_activity_port.sv gbl_group_bucket.sv gbl_group_region.sv gbl_group_decode.sv gbl_group_unbalanced.sv gbl_group_aging_tick.sv gbl_group_scan_walk.sv gbl_group_control.sv gbl_group_engine.sv gbl_mnt_share.sv gbl_route_unit.sv gbl_top.sv gbl_lookup_order_fv.sv --top gbl_lookup_order_fv --blackboxed-module gbl_mem_init --blackboxed-module gbl_route_unit --blackboxed-module gbl_group_engine --blackboxed-module gbl_scrubber --blackboxed-module gbl_cmd_dispatch --blackboxed-module gbl_regs --blackboxed-module gbl_mnt_share --blackboxed-module gbl_long_prefix_engine
-order: read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_sram_sp.sv gbl_sync.sv gbl_reset_sync.sv gbl_delay.sv gbl_port_arbiter.sv gbl_admit.sv gbl_key_hash.sv gbl_trie_csa_sum.sv gbl_trie_level.sv gbl_trie_walk.sv gbl_result_merge.sv gbl_ecmp_select.sv gbl_nexthop.sv gbl_mem_init.sv gbl_scrubber.sv gbl_cmd_parser.sv gbl_cmd_exec.sv gbl_cmd_cpl.sv gbl_cmd_dispatch.sv gbl_regs.sv gbl_host_hash.sv gbl_host_table.sv gbl_ternary_table.sv gbl_long_prefix_reader.sv gbl_long_prefix_cmd.sv gbl_long_prefix_walk.sv gbl_long_prefix_probe.sv gbl_long_prefix_engine.sv gbl_long_prefix.sv gbl_route_pkg.sv gbl_route_node_copy.sv gbl_route_result_copy.sv gbl_route_walk.sv gbl_route_plan.sv gbl_route_jobs.sv gbl_route_update.sv gbl_route_engine.sv gbl_node_alloc_pkg.sv gbl_node_alloc_port.sv gbl_node_alloc_report.sv gbl_node_alloc_slot.sv gbl_node_alloc_pool.sv gbl_node_alloc.sv gbl_group_divider.sv gbl_group_member_fetch.sv gbl_group_quota.sv gbl_group_quota_map.sv gbl_group_member_port.sv gbl_group_bucket_port.sv gbl_group_activity_port.sv gbl_group_bucket.sv gbl_group_region.sv gbl_group_decode.sv gbl_group_unbalanced.sv gbl_group_aging_tick.sv gbl_group_scan_walk.sv gbl_group_control.sv gbl_group_engine.sv gbl_mnt_share.sv gbl_route_unit.sv gbl_top.sv gbl_lookup_order_fv.sv -G OrderPart=1 --top gbl_lookup_order_fv --blackboxed-module gbl_mem_init --blackboxed-module gbl_route_unit --blackboxed-module gbl_group_engine --blackboxed-module gbl_scrubber --blackboxed-module gbl_cmd_dispatch --blackboxed-module gbl_regs --blackboxed-module gbl_mnt_share --blackboxed-module gbl_long_prefix_engine --blackboxed-module gbl_key_hash --blackboxed-module gbl_trie_walk --blackboxed-module gbl_result_merge --blackboxed-module gbl_ecmp_select --blackboxed-module gbl_nexthop --blackboxed-module gbl_long_prefix
-reach: read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_sram_sp.sv gbl_sync.sv gbl_reset_sync.sv gbl_delay.sv gbl_port_arbiter.sv gbl_admit.sv gbl_key_hash.sv gbl_trie_csa_sum.sv gbl_trie_level.sv gbl_trie_walk.sv gbl_result_merge.sv gbl_ecmp_select.sv gbl_nexthop.sv gbl_mem_init.sv gbl_scrubber.sv gbl_cmd_parser.sv gbl_cmd_exec.sv gbl_cmd_cpl.sv gbl_cmd_dispatch.sv gbl_regs.sv gbl_host_hash.sv gbl_host_table.sv gbl_ternary_table.sv gbl_long_prefix_reader.sv gbl_long_prefix_cmd.sv gbl_long_prefix_walk.sv gbl_long_prefix_probe.sv gbl_long_prefix_engine.sv gbl_long_prefix.sv gbl_route_pkg.sv gbl_route_node_copy.sv gbl_route_result_copy.sv gbl_route_walk.sv gbl_route_plan.sv gbl_route_jobs.sv gbl_route_update.sv gbl_route_engine.sv gbl_node_alloc_pkg.sv gbl_node_alloc_port.sv gbl_node_alloc_report.sv gbl_node_alloc_slot.sv gbl_node_alloc_pool.sv gbl_node_alloc.sv gbl_group_divider.sv gbl_group_member_fetch.sv gbl_group_quota.sv gbl_group_quota_map.sv gbl_group_member_port.sv gbl_group_bucket_port.sv gbl_group_activity_port.sv gbl_group_bucket.sv gbl_group_region.sv gbl_group_decode.sv gbl_group_unbalanced.sv gbl_group_aging_tick.sv gbl_group_scan_walk.sv gbl_group_control.sv gbl_group_engine.sv gbl_mnt_share.sv gbl_route_unit.sv gbl_top.sv gbl_lookup_order_fv.sv -G OrderPart=1 --top gbl_lookup_order_fv --blackboxed-module gbl_mem_init --blackboxed-module gbl_route_unit --blackboxed-module gbl_group_engine --blackboxed-module gbl_scrubber --blackboxed-module gbl_cmd_dispatch --blackboxed-module gbl_regs --blackboxed-module gbl_mnt_share --blackboxed-module gbl_long_prefix_engine --blackboxed-module gbl_key_hash --blackboxed-module gbl_trie_walk --blackboxed-module gbl_result_merge --blackboxed-module gbl_ecmp_select --blackboxed-module gbl_nexthop --blackboxed-module gbl_long_prefix
+pipe: read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_sram_sp.sv gbl_sync.sv gbl_reset_sync.sv gbl_delay.sv gbl_port_arbiter.sv gbl_admit.sv gbl_key_hash.sv gbl_trie_csa_sum.sv gbl_trie_level.sv gbl_trie_stage.sv gbl_trie_walk.sv gbl_result_merge.sv gbl_ecmp_select.sv gbl_nexthop.sv gbl_mem_init.sv gbl_scrubber.sv gbl_cmd_parser.sv gbl_cmd_exec.sv gbl_cmd_cpl.sv gbl_cmd_dispatch.sv gbl_regs.sv gbl_host_hash.sv gbl_host_table.sv gbl_ternary_table.sv gbl_long_prefix_reader.sv gbl_long_prefix_cmd.sv gbl_long_prefix_walk.sv gbl_long_prefix_probe.sv gbl_long_prefix_engine.sv gbl_long_prefix.sv gbl_route_pkg.sv gbl_route_node_copy.sv gbl_route_result_copy.sv gbl_route_walk.sv gbl_route_plan.sv gbl_route_jobs.sv gbl_route_update.sv gbl_route_engine.sv gbl_node_alloc_pkg.sv gbl_node_alloc_port.sv gbl_node_alloc_report.sv gbl_node_alloc_slot.sv gbl_node_alloc_pool.sv gbl_node_alloc.sv gbl_group_divider.sv gbl_group_member_fetch.sv gbl_group_quota.sv gbl_group_quota_map.sv gbl_group_member_port.sv gbl_group_bucket_port.sv gbl_group_activity_port.sv gbl_group_bucket.sv gbl_group_region.sv gbl_group_decode.sv gbl_group_unbalanced.sv gbl_group_aging_tick.sv gbl_group_scan_walk.sv gbl_group_control.sv gbl_group_engine.sv gbl_mnt_share.sv gbl_route_unit.sv gbl_top.sv gbl_lookup_order_fv.sv --top gbl_lookup_order_fv --blackboxed-module gbl_mem_init --blackboxed-module gbl_route_unit --blackboxed-module gbl_group_engine --blackboxed-module gbl_scrubber --blackboxed-module gbl_cmd_dispatch --blackboxed-module gbl_regs --blackboxed-module gbl_mnt_share --blackboxed-module gbl_long_prefix_engine
+cover: read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_sram_sp.sv gbl_sync.sv gbl_reset_sync.sv gbl_delay.sv gbl_port_arbiter.sv gbl_admit.sv gbl_key_hash.sv gbl_trie_csa_sum.sv gbl_trie_level.sv gbl_trie_stage.sv gbl_trie_walk.sv gbl_result_merge.sv gbl_ecmp_select.sv gbl_nexthop.sv gbl_mem_init.sv gbl_scrubber.sv gbl_cmd_parser.sv gbl_cmd_exec.sv gbl_cmd_cpl.sv gbl_cmd_dispatch.sv gbl_regs.sv gbl_host_hash.sv gbl_host_table.sv gbl_ternary_table.sv gbl_long_prefix_reader.sv gbl_long_prefix_cmd.sv gbl_long_prefix_walk.sv gbl_long_prefix_probe.sv gbl_long_prefix_engine.sv gbl_long_prefix.sv gbl_route_pkg.sv gbl_route_node_copy.sv gbl_route_result_copy.sv gbl_route_walk.sv gbl_route_plan.sv gbl_route_jobs.sv gbl_route_update.sv gbl_route_engine.sv gbl_node_alloc_pkg.sv gbl_node_alloc_port.sv gbl_node_alloc_report.sv gbl_node_alloc_slot.sv gbl_node_alloc_pool.sv gbl_node_alloc.sv gbl_group_divider.sv gbl_group_member_fetch.sv gbl_group_quota.sv gbl_group_quota_map.sv gbl_group_member_port.sv gbl_group_bucket_port.sv gbl_group_activity_port.sv gbl_group_bucket.sv gbl_group_region.sv gbl_group_decode.sv gbl_group_unbalanced.sv gbl_group_aging_tick.sv gbl_group_scan_walk.sv gbl_group_control.sv gbl_group_engine.sv gbl_mnt_share.sv gbl_route_unit.sv gbl_top.sv gbl_lookup_order_fv.sv --top gbl_lookup_order_fv --blackboxed-module gbl_mem_init --blackboxed-module gbl_route_unit --blackboxed-module gbl_group_engine --blackboxed-module gbl_scrubber --blackboxed-module gbl_cmd_dispatch --blackboxed-module gbl_regs --blackboxed-module gbl_mnt_share --blackboxed-module gbl_long_prefix_engine
+order: read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_sram_sp.sv gbl_sync.sv gbl_reset_sync.sv gbl_delay.sv gbl_port_arbiter.sv gbl_admit.sv gbl_key_hash.sv gbl_trie_csa_sum.sv gbl_trie_level.sv gbl_trie_stage.sv gbl_trie_walk.sv gbl_result_merge.sv gbl_ecmp_select.sv gbl_nexthop.sv gbl_mem_init.sv gbl_scrubber.sv gbl_cmd_parser.sv gbl_cmd_exec.sv gbl_cmd_cpl.sv gbl_cmd_dispatch.sv gbl_regs.sv gbl_host_hash.sv gbl_host_table.sv gbl_ternary_table.sv gbl_long_prefix_reader.sv gbl_long_prefix_cmd.sv gbl_long_prefix_walk.sv gbl_long_prefix_probe.sv gbl_long_prefix_engine.sv gbl_long_prefix.sv gbl_route_pkg.sv gbl_route_node_copy.sv gbl_route_result_copy.sv gbl_route_walk.sv gbl_route_plan.sv gbl_route_jobs.sv gbl_route_update.sv gbl_route_engine.sv gbl_node_alloc_pkg.sv gbl_node_alloc_port.sv gbl_node_alloc_report.sv gbl_node_alloc_slot.sv gbl_node_alloc_pool.sv gbl_node_alloc.sv gbl_group_divider.sv gbl_group_member_fetch.sv gbl_group_quota.sv gbl_group_quota_map.sv gbl_group_member_port.sv gbl_group_bucket_port.sv gbl_group_activity_port.sv gbl_group_bucket.sv gbl_group_region.sv gbl_group_decode.sv gbl_group_unbalanced.sv gbl_group_aging_tick.sv gbl_group_scan_walk.sv gbl_group_control.sv gbl_group_engine.sv gbl_mnt_share.sv gbl_route_unit.sv gbl_top.sv gbl_lookup_order_fv.sv -G OrderPart=1 --top gbl_lookup_order_fv --blackboxed-module gbl_mem_init --blackboxed-module gbl_route_unit --blackboxed-module gbl_group_engine --blackboxed-module gbl_scrubber --blackboxed-module gbl_cmd_dispatch --blackboxed-module gbl_regs --blackboxed-module gbl_mnt_share --blackboxed-module gbl_long_prefix_engine --blackboxed-module gbl_key_hash --blackboxed-module gbl_trie_walk --blackboxed-module gbl_result_merge --blackboxed-module gbl_ecmp_select --blackboxed-module gbl_nexthop --blackboxed-module gbl_long_prefix
+reach: read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_sram_sp.sv gbl_sync.sv gbl_reset_sync.sv gbl_delay.sv gbl_port_arbiter.sv gbl_admit.sv gbl_key_hash.sv gbl_trie_csa_sum.sv gbl_trie_level.sv gbl_trie_stage.sv gbl_trie_walk.sv gbl_result_merge.sv gbl_ecmp_select.sv gbl_nexthop.sv gbl_mem_init.sv gbl_scrubber.sv gbl_cmd_parser.sv gbl_cmd_exec.sv gbl_cmd_cpl.sv gbl_cmd_dispatch.sv gbl_regs.sv gbl_host_hash.sv gbl_host_table.sv gbl_ternary_table.sv gbl_long_prefix_reader.sv gbl_long_prefix_cmd.sv gbl_long_prefix_walk.sv gbl_long_prefix_probe.sv gbl_long_prefix_engine.sv gbl_long_prefix.sv gbl_route_pkg.sv gbl_route_node_copy.sv gbl_route_result_copy.sv gbl_route_walk.sv gbl_route_plan.sv gbl_route_jobs.sv gbl_route_update.sv gbl_route_engine.sv gbl_node_alloc_pkg.sv gbl_node_alloc_port.sv gbl_node_alloc_report.sv gbl_node_alloc_slot.sv gbl_node_alloc_pool.sv gbl_node_alloc.sv gbl_group_divider.sv gbl_group_member_fetch.sv gbl_group_quota.sv gbl_group_quota_map.sv gbl_group_member_port.sv gbl_group_bucket_port.sv gbl_group_activity_port.sv gbl_group_bucket.sv gbl_group_region.sv gbl_group_decode.sv gbl_group_unbalanced.sv gbl_group_aging_tick.sv gbl_group_scan_walk.sv gbl_group_control.sv gbl_group_engine.sv gbl_mnt_share.sv gbl_route_unit.sv gbl_top.sv gbl_lookup_order_fv.sv -G OrderPart=1 --top gbl_lookup_order_fv --blackboxed-module gbl_mem_init --blackboxed-module gbl_route_unit --blackboxed-module gbl_group_engine --blackboxed-module gbl_scrubber --blackboxed-module gbl_cmd_dispatch --blackboxed-module gbl_regs --blackboxed-module gbl_mnt_share --blackboxed-module gbl_long_prefix_engine --blackboxed-module gbl_key_hash --blackboxed-module gbl_trie_walk --blackboxed-module gbl_result_merge --blackboxed-module gbl_ecmp_select --blackboxed-module gbl_nexthop --blackboxed-module gbl_long_prefix
 hierarchy -top gbl_lookup_order_fv
 cutpoint -blackbox
 cutpoint w:*.rdata_o a:src=*gbl_sram_sp.sv* %i
@@ -60,6 +60,7 @@ opt_clean
 ../rtl/gbl_key_hash.sv
 ../rtl/gbl_trie_csa_sum.sv
 ../rtl/gbl_trie_level.sv
+../rtl/gbl_trie_stage.sv
 ../rtl/gbl_trie_walk.sv
 ../rtl/gbl_result_merge.sv
 ../rtl/gbl_ecmp_select.sv

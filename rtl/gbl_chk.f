@@ -4,6 +4,7 @@ rtl/chk/gbl_result_merge_chk.sv
 rtl/chk/gbl_ecmp_select_chk.sv
 rtl/chk/gbl_nexthop_chk.sv
 rtl/chk/gbl_trie_walk_chk.sv
+rtl/chk/gbl_trie_stage_chk.sv
 rtl/chk/gbl_regs_chk.sv
 rtl/chk/gbl_cmd_dispatch_chk.sv
 rtl/chk/gbl_admit_chk.sv

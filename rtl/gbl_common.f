@@ -8,6 +8,7 @@ rtl/gbl_admit.sv
 rtl/gbl_key_hash.sv
 rtl/gbl_trie_csa_sum.sv
 rtl/gbl_trie_level.sv
+rtl/gbl_trie_stage.sv
 rtl/gbl_trie_walk.sv
 rtl/gbl_result_merge.sv
 rtl/gbl_ecmp_select.sv

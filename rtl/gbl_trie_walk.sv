@@ -40,9 +40,6 @@ module gbl_trie_walk
   logic          [        Levels-1:0]                   level_lk_req;
   logic                                                 unused_level_lk_req;
 
-  logic          [        Levels-1:0]                   level_sram_req;
-  logic          [        Levels-1:0]                   level_sram_we;
-  logic          [        Levels-1:0]                   level_sram_fill;
   logic          [        Levels-1:0]                   level_perr_valid;
   logic          [        Levels-1:0][MntAddrWidth-1:0] level_perr_addr;
 
@@ -117,9 +114,6 @@ module gbl_trie_walk
     logic [     MatchBits-1:0] next_best_bitmap;
     logic [ResultPtrWidth-1:0] next_best_base;
 
-    logic [       RowBits-1:0] sram_addr;
-    logic [      RowWidth-1:0] sram_wdata;
-    logic [      RowWidth-1:0] sram_rdata;
     logic                      perr_valid;
     logic [       RowBits-1:0] perr_row;
 
@@ -157,10 +151,8 @@ module gbl_trie_walk
 
 
     // A node level's bank is asked one clock early, in the previous level's
-    // compute clock, and reads from its RAM wrapper's group registers. The root
-    // table is one tile row and is asked in its own request clock.
-    localparam bit RequestEarly = (level > 0);
-
+    // compute clock. The root table is one tile row and is asked in its own
+    // request clock.
     assign level_lk_req[level] = lk_active_c0;
 
     if (level == 0) begin : g_root_req
@@ -171,49 +163,16 @@ module gbl_trie_walk
       assign bank_row = g_level[level-1].early_row;
     end
 
-    // Bank and its port
-    gbl_port_arbiter #(
-        .Depth       (Rows),
-        .Width       (RowWidth),
-        .RequestEarly(RequestEarly)
-    ) u_arbiter (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .lk_req_i    (bank_req),
-        .lk_we_i     (1'b0),
-        .lk_addr_i   (bank_row),
-        .lk_wdata_i  ('0),
-        .mnt_req_i   (node_mnt_req_i[level]),
-        .mnt_gnt_o   (node_mnt_gnt_o[level]),
-        .mnt_rsp_o   (node_mnt_rsp_o[level]),
-        .sram_req_o  (level_sram_req[level]),
-        .sram_we_o   (level_sram_we[level]),
-        .sram_fill_o (level_sram_fill[level]),
-        .sram_addr_o (sram_addr),
-        .sram_wdata_o(sram_wdata),
-        .sram_rdata_i(sram_rdata)
-    );
-
-    gbl_sram_sp #(
-        .Depth       (Rows),
-        .Width       (RowWidth),
-        .RequestEarly(RequestEarly)
-    ) u_sram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .req_i  (level_sram_req[level]),
-        .we_i   (level_sram_we[level]),
-        .fill_i (level_sram_fill[level]),
-        .addr_i (sram_addr),
-        .wdata_i(sram_wdata),
-        .rdata_o(sram_rdata)
-    );
-
-    gbl_trie_level #(
+    gbl_trie_stage #(
         .Level(level)
-    ) u_level (
+    ) u_stage (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
+        .bank_req_i      (bank_req),
+        .bank_row_i      (bank_row),
+        .mnt_req_i       (node_mnt_req_i[level]),
+        .mnt_gnt_o       (node_mnt_gnt_o[level]),
+        .mnt_rsp_o       (node_mnt_rsp_o[level]),
         .lk_valid_i      (lk_valid_c0),
         .lk_active_i     (lk_active_c0),
         .lk_family_i     (lk_family_c0),
@@ -228,11 +187,10 @@ module gbl_trie_walk
         .best_len_i      (best_len_c0),
         .best_bitmap_i   (best_bitmap_c0),
         .best_base_i     (best_base_c0),
-        .sram_rdata_i    (sram_rdata),
         .perr_valid_o    (perr_valid),
+        .perr_row_o      (perr_row),
         .lk_active_next_o(early_active),
         .lk_row_next_o   (early_row),
-        .perr_row_o      (perr_row),
         .lk_valid_o      (next_valid),
         .lk_active_o     (next_active),
         .lk_family_o     (next_family),

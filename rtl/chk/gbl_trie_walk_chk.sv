@@ -18,9 +18,7 @@ module gbl_trie_walk_chk
     input logic                                     walk_hit,
     input logic                                     walk_inline,
     input logic         [LenWidth-1:0]              walk_len,
-    input logic         [  Levels-1:0]              level_lk_req,
-    input logic         [  Levels-1:0]              level_sram_req,
-    input logic         [  Levels-1:0]              level_sram_we
+    input logic         [  Levels-1:0]              level_lk_req
 );
 
   localparam int unsigned WalkLatency = ClkWalkOut - ClkWalkIn;
@@ -99,18 +97,7 @@ module gbl_trie_walk_chk
                    (32'(perr_o.table_id) < 32'(TblNode0) + Levels));
 
   for (genvar level = 0; level < Levels; level++) begin : g_level
-    // The lookup reads, owns the port and never writes. A node level's port
-    // carries the access a clock early, into its RAM wrapper's registers.
-    if (level == 0) begin : g_root_port
-      a_lk_read_only :
-      assert property (level_lk_req[level] |-> level_sram_req[level] && !level_sram_we[level]);
-    end else begin : g_early_port
-      a_lk_read_only :
-      assert property (level_lk_req[level] |-> $past(
-          level_sram_req[level] && !level_sram_we[level]
-      ));
-    end
-
+    // The lookup owns the port; gbl_trie_stage_chk checks that it only reads
     a_lk_owns_port :
     assert property (level_lk_req[level] |-> node_mnt_gnt_o[level] == '0);
 
@@ -182,7 +169,5 @@ bind gbl_trie_walk gbl_trie_walk_chk u_trie_walk_chk (
     .walk_hit      (walk_res_o.hit),
     .walk_inline   (walk_res_o.inline_hit),
     .walk_len      (walk_res_o.match_len),
-    .level_lk_req  (level_lk_req),
-    .level_sram_req(level_sram_req),
-    .level_sram_we (level_sram_we)
+    .level_lk_req  (level_lk_req)
 );

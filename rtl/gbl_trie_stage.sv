@@ -1,0 +1,159 @@
+// One level of the trie walk with its node bank
+//
+// The bank's port arbiter and RAM wrapper sit beside the level's compute
+// stage. A node level's bank is asked one clock early, in the previous level's
+// compute clock, and the root table in its own request clock. The default
+// level is the large build's largest bank, which the layout takes as its top.
+module gbl_trie_stage
+  import gbl_pkg::*;
+  import gbl_cfg_pkg::*;
+#(
+    parameter int unsigned Level = 4,
+    localparam int unsigned Rows = NodeRows[Level],
+    localparam int unsigned RowBits = (Rows > 1) ? $clog2(Rows) : 1,
+    localparam int unsigned NextRows = NodeRows[(Level+1<Levels)?Level+1 : Level],
+    localparam int unsigned NextRowBits = (NextRows > 1) ? $clog2(NextRows) : 1,
+    localparam int unsigned KeyWidth = (Levels - Level) * Stride,
+    localparam int unsigned KeyOutWidth = (Level + 1 < Levels) ? KeyWidth - Stride : 1,
+    localparam int unsigned MatchBits = ChildBits + InternalBits
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Bank request, one clock before the access at a node level
+    input logic               bank_req_i,
+    input logic [RowBits-1:0] bank_row_i,
+
+    // Maintenance port
+    input  gbl_mnt_req_t [MntReqs-1:0] mnt_req_i,
+    output logic         [MntReqs-1:0] mnt_gnt_o,
+    output gbl_mnt_rsp_t [MntReqs-1:0] mnt_rsp_o,
+
+    // Lookup in this level's request clock
+    input logic                      lk_valid_i,
+    input logic                      lk_active_i,
+    input logic                      lk_family_i,
+    input logic                      lk_bad_vrf_i,
+    input logic                      lk_perr_i,
+    input logic                      lk_leaf_i,
+    input logic                      lk_half_i,
+    input logic [       RowBits-1:0] lk_row_i,
+    input logic [      KeyWidth-1:0] lk_key_i,
+    input logic                      best_hit_i,
+    input logic                      best_inline_i,
+    input logic [      LenWidth-1:0] best_len_i,
+    input logic [     MatchBits-1:0] best_bitmap_i,
+    input logic [ResultPtrWidth-1:0] best_base_i,
+
+    // Parity error found in the compute clock
+    output logic               perr_valid_o,
+    output logic [RowBits-1:0] perr_row_o,
+
+    // Next level's bank request
+    output logic                   lk_active_next_o,
+    output logic [NextRowBits-1:0] lk_row_next_o,
+
+    // Lookup in the next level's request clock
+    output logic                      lk_valid_o,
+    output logic                      lk_active_o,
+    output logic                      lk_family_o,
+    output logic                      lk_bad_vrf_o,
+    output logic                      lk_perr_o,
+    output logic                      lk_leaf_o,
+    output logic                      lk_half_o,
+    output logic [   NextRowBits-1:0] lk_row_o,
+    output logic [   KeyOutWidth-1:0] lk_key_o,
+    output logic                      best_hit_o,
+    output logic                      best_inline_o,
+    output logic [      LenWidth-1:0] best_len_o,
+    output logic [     MatchBits-1:0] best_bitmap_o,
+    output logic [ResultPtrWidth-1:0] best_base_o
+);
+
+  localparam bit RequestEarly = (Level > 0);
+
+  logic                sram_req;
+  logic                sram_we;
+  logic                sram_fill;
+  logic [ RowBits-1:0] sram_addr;
+  logic [RowWidth-1:0] sram_wdata;
+  logic [RowWidth-1:0] sram_rdata;
+
+  gbl_port_arbiter #(
+      .Depth       (Rows),
+      .Width       (RowWidth),
+      .RequestEarly(RequestEarly)
+  ) u_arbiter (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .lk_req_i    (bank_req_i),
+      .lk_we_i     (1'b0),
+      .lk_addr_i   (bank_row_i),
+      .lk_wdata_i  ('0),
+      .mnt_req_i   (mnt_req_i),
+      .mnt_gnt_o   (mnt_gnt_o),
+      .mnt_rsp_o   (mnt_rsp_o),
+      .sram_req_o  (sram_req),
+      .sram_we_o   (sram_we),
+      .sram_fill_o (sram_fill),
+      .sram_addr_o (sram_addr),
+      .sram_wdata_o(sram_wdata),
+      .sram_rdata_i(sram_rdata)
+  );
+
+  gbl_sram_sp #(
+      .Depth       (Rows),
+      .Width       (RowWidth),
+      .RequestEarly(RequestEarly)
+  ) u_sram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (sram_req),
+      .we_i   (sram_we),
+      .fill_i (sram_fill),
+      .addr_i (sram_addr),
+      .wdata_i(sram_wdata),
+      .rdata_o(sram_rdata)
+  );
+
+  gbl_trie_level #(
+      .Level(Level)
+  ) u_level (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lk_valid_i      (lk_valid_i),
+      .lk_active_i     (lk_active_i),
+      .lk_family_i     (lk_family_i),
+      .lk_bad_vrf_i    (lk_bad_vrf_i),
+      .lk_perr_i       (lk_perr_i),
+      .lk_leaf_i       (lk_leaf_i),
+      .lk_half_i       (lk_half_i),
+      .lk_row_i        (lk_row_i),
+      .lk_key_i        (lk_key_i),
+      .best_hit_i      (best_hit_i),
+      .best_inline_i   (best_inline_i),
+      .best_len_i      (best_len_i),
+      .best_bitmap_i   (best_bitmap_i),
+      .best_base_i     (best_base_i),
+      .sram_rdata_i    (sram_rdata),
+      .perr_valid_o    (perr_valid_o),
+      .perr_row_o      (perr_row_o),
+      .lk_active_next_o(lk_active_next_o),
+      .lk_row_next_o   (lk_row_next_o),
+      .lk_valid_o      (lk_valid_o),
+      .lk_active_o     (lk_active_o),
+      .lk_family_o     (lk_family_o),
+      .lk_bad_vrf_o    (lk_bad_vrf_o),
+      .lk_perr_o       (lk_perr_o),
+      .lk_leaf_o       (lk_leaf_o),
+      .lk_half_o       (lk_half_o),
+      .lk_row_o        (lk_row_o),
+      .lk_key_o        (lk_key_o),
+      .best_hit_o      (best_hit_o),
+      .best_inline_o   (best_inline_o),
+      .best_len_o      (best_len_o),
+      .best_bitmap_o   (best_bitmap_o),
+      .best_base_o     (best_base_o)
+  );
+
+endmodule
