@@ -2,17 +2,22 @@
 //
 // The lookup pipeline owns the port in every cycle it asks for it. In any other
 // cycle initialization wins, and the engine, raw access and the scrubber share
-// the port round-robin. A granted read returns its word SramReadLatency cycles
-// later on the requester's response. The fill flag reaches the RAM only with a
-// granted initialization request. With RequestEarly the lookup asks one cycle
-// ahead, the choice is made in that cycle and the RAM wrapper registers it, and
-// the grant leaves a register in the access cycle.
+// the port round-robin once initialization has finished. A granted read returns
+// its word SramReadLatency cycles later on the requester's response. The fill
+// flag reaches the RAM only with a granted initialization request. With
+// RequestEarly the lookup asks one cycle ahead, the choice is made in that
+// cycle and the RAM wrapper registers it, and the grant leaves a register in
+// the access cycle. Initialization is the exception: its grant is given in the
+// choosing cycle, so its row counter steps in time to be chosen in the next.
+// With ResponseRegister the maintenance response leaves one more register, so
+// a read returns its word a cycle later.
 module gbl_port_arbiter
   import gbl_pkg::*;
 #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 32,
     parameter bit RequestEarly = 1'b0,
+    parameter bit ResponseRegister = 1'b0,
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                        clk_i,
@@ -43,9 +48,15 @@ module gbl_port_arbiter
   logic [ReqIdxWidth-1:0]              rr_last_q;
   logic [ ReadStages-1:0][MntReqs-1:0] read_grant_q;
 
-  // A request granted in this cycle is used up, and its successor is not yet known
-  for (genvar req = 0; req < MntReqs; req++) begin : g_valid
-    assign req_valid[req] = mnt_req_i[req].valid && !(RequestEarly && grant_q[req]);
+  // A request granted in this cycle is used up, and its successor is not yet
+  // known. Initialization sees its grant at once and is never held out. The
+  // others wait until initialization has written every row, because a read
+  // before then finds power-up contents and a write would be overwritten.
+  assign req_valid[MntInit] = mnt_req_i[MntInit].valid;
+
+  for (genvar req = MntInit + 1; req < MntReqs; req++) begin : g_valid
+    assign req_valid[req] = mnt_req_i[req].valid && !mnt_req_i[MntInit].valid &&
+        !(RequestEarly && grant_q[req]);
   end
 
   // Initialization first, then round-robin after the last winner
@@ -87,7 +98,10 @@ module gbl_port_arbiter
     end
   end
 
-  assign mnt_gnt_o = RequestEarly ? grant_q : grant;
+  always_comb begin
+    mnt_gnt_o          = RequestEarly ? grant_q : grant;
+    mnt_gnt_o[MntInit] = grant[MntInit];
+  end
 
   // Port mux
   always_comb begin
@@ -118,9 +132,35 @@ module gbl_port_arbiter
     end
   end
 
-  for (genvar req = 0; req < MntReqs; req++) begin : g_rsp
-    assign mnt_rsp_o[req].rvalid = read_grant_q[ReadStages-1][req];
-    assign mnt_rsp_o[req].rdata  = MntDataWidth'(sram_rdata_i);
+  if (ResponseRegister) begin : g_rsp_reg
+    logic [MntReqs-1:0] rsp_valid_q;
+    logic [  Width-1:0] rsp_data_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rsp_valid_q <= '0;
+      end else begin
+        rsp_valid_q <= read_grant_q[ReadStages-1];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rsp_data_q <= '0;
+      end else if (read_grant_q[ReadStages-1] != '0) begin
+        rsp_data_q <= sram_rdata_i;
+      end
+    end
+
+    for (genvar req = 0; req < MntReqs; req++) begin : g_rsp
+      assign mnt_rsp_o[req].rvalid = rsp_valid_q[req];
+      assign mnt_rsp_o[req].rdata  = MntDataWidth'(rsp_data_q);
+    end
+  end else begin : g_rsp_direct
+    for (genvar req = 0; req < MntReqs; req++) begin : g_rsp
+      assign mnt_rsp_o[req].rvalid = read_grant_q[ReadStages-1][req];
+      assign mnt_rsp_o[req].rdata  = MntDataWidth'(sram_rdata_i);
+    end
   end
 
 endmodule

@@ -5,6 +5,7 @@ module gbl_port_arbiter_chk
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 32,
     parameter bit RequestEarly = 1'b0,
+    parameter bit ResponseRegister = 1'b0,
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic                        clk_i,
@@ -32,10 +33,11 @@ module gbl_port_arbiter_chk
   localparam int unsigned TileRows = 2048;
   localparam int unsigned FillRows = (Depth < TileRows) ? Depth : TileRows;
 
-  logic [ MntReqs-1:0] mnt_req_i_valid;
   logic [ MntReqs-1:0] read_grant;
   logic [ MntReqs-1:0] read_grant_c1;
   logic [ MntReqs-1:0] read_grant_c2;
+  logic [ MntReqs-1:0] read_grant_c3;
+  logic [   Width-1:0] sram_rdata_c3;
   logic                shared_grant;
 
   // Access-cycle views: with RequestEarly the lookup and the port carry the
@@ -49,6 +51,7 @@ module gbl_port_arbiter_chk
   logic                sram_fill_a;
   logic [AddrBits-1:0] sram_addr_a;
   logic [   Width-1:0] sram_wdata_a;
+  logic                init_gnt_a;
 
   if (RequestEarly) begin : g_early
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -62,6 +65,7 @@ module gbl_port_arbiter_chk
         sram_fill_a  <= 1'b0;
         sram_addr_a  <= '0;
         sram_wdata_a <= '0;
+        init_gnt_a   <= 1'b0;
       end else begin
         lk_req_a     <= lk_req_i;
         lk_we_a      <= lk_we_i;
@@ -72,6 +76,7 @@ module gbl_port_arbiter_chk
         sram_fill_a  <= sram_fill_o;
         sram_addr_a  <= sram_addr_o;
         sram_wdata_a <= sram_wdata_o;
+        init_gnt_a   <= mnt_gnt_o[MntInit];
       end
     end
   end else begin : g_direct
@@ -84,74 +89,110 @@ module gbl_port_arbiter_chk
     assign sram_fill_a  = sram_fill_o;
     assign sram_addr_a  = sram_addr_o;
     assign sram_wdata_a = sram_wdata_o;
+    assign init_gnt_a   = mnt_gnt_o[MntInit];
   end
 
   function automatic logic any_request(input gbl_mnt_req_t [MntReqs-1:0] req);
     logic found;
     found = 1'b0;
-    for (int idx = 0; idx < MntReqs; idx++) found |= req[idx].valid;
+    for (int idx = MntInit + 1; idx < MntReqs; idx++) found |= req[idx].valid;
     return found;
+  endfunction
+
+  // Grants of the access clock. Initialization's grant comes in the choosing
+  // clock, a clock before its access on a table that chooses early.
+  function automatic logic [MntReqs-1:0] access_grants(input logic [MntReqs-1:0] gnt,
+                                                       input logic init_gnt);
+    access_grants          = gnt;
+    access_grants[MntInit] = init_gnt;
+  endfunction
+
+  function automatic logic [MntReqs-1:0] shared_requests(input gbl_mnt_req_t [MntReqs-1:0] req);
+    shared_requests = '0;
+    for (int idx = MntInit + 1; idx < MntReqs; idx++) shared_requests[idx] = req[idx].valid;
+    return shared_requests;
+  endfunction
+
+  function automatic logic [MntReqs-1:0] shared_grants(input logic [MntReqs-1:0] gnt);
+    shared_grants          = gnt;
+    shared_grants[MntInit] = 1'b0;
+    return shared_grants;
   endfunction
 
   // Properties read the ports and flops alone, because Verilator 5.052 can sample a
   // net derived in this module after the clock edge.
   for (genvar req = 0; req < MntReqs; req++) begin : g_read
-    assign mnt_req_i_valid[req] = mnt_req_i[req].valid;
     assign read_grant[req] = mnt_gnt_o[req] && !mnt_req_i[req].we;
   end
 
-  assign shared_grant = (mnt_gnt_o != '0) && !mnt_gnt_o[MntInit];
+  assign shared_grant = shared_grants(mnt_gnt_o) != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_grant_c1 <= '0;
       read_grant_c2 <= '0;
+      read_grant_c3 <= '0;
+      sram_rdata_c3 <= '0;
     end else begin
       read_grant_c1 <= read_grant;
       read_grant_c2 <= read_grant_c1;
+      read_grant_c3 <= read_grant_c2;
+      sram_rdata_c3 <= sram_rdata_i;
     end
   end
 
   // Grants
   a_grant_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(mnt_gnt_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      access_grants(mnt_gnt_o, init_gnt_a)
+  ))
   else $error("more than one maintenance grant");
 
   a_lookup_owns_port :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lk_req_a |-> mnt_gnt_o == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lk_req_a |-> access_grants(mnt_gnt_o, init_gnt_a) == '0)
   else $error("maintenance granted while the lookup uses the port");
+
+  // Initialization has the port to itself, and on every free clock
+  a_init_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !lk_req_i && mnt_req_i[MntInit].valid |-> mnt_gnt_o[MntInit])
+  else $error("initialization not granted first");
+
+  a_init_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mnt_req_i[MntInit].valid |-> shared_grants(mnt_gnt_o) == '0 ##1 shared_grants(
+      mnt_gnt_o
+  ) == '0)
+  else $error("a request other than initialization granted while initialization runs");
 
   if (RequestEarly) begin : g_early_use
     // The request granted in this cycle is used up and not seen again
     a_free_cycle_used :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !lk_req_i && any_request(
-        mnt_req_i
-    ) && ((mnt_gnt_o == '0) || !$onehot(
-        mnt_req_i_valid
-    )) |=> mnt_gnt_o != '0)
-    else $error("free cycle left unused with a request waiting");
-
-    a_init_first :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !lk_req_i && mnt_req_i[MntInit].valid && !mnt_gnt_o[MntInit] |=> mnt_gnt_o[MntInit])
-    else $error("initialization not granted first");
+        !lk_req_i && !mnt_req_i[MntInit].valid && any_request(
+        mnt_req_i
+    ) && ((shared_grants(
+        mnt_gnt_o
+    ) == '0) || !$onehot(
+        shared_requests(mnt_req_i)
+    )) |=> shared_grants(
+        mnt_gnt_o
+    ) != '0)
+    else $error("free cycle left unused with a request waiting");
   end else begin : g_direct_use
     a_free_cycle_used :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !lk_req_i && any_request(
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !lk_req_i && !mnt_req_i[MntInit].valid && any_request(
         mnt_req_i
     ) |-> mnt_gnt_o != '0)
     else $error("free cycle left unused with a request waiting");
-
-    a_init_first :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !lk_req_i && mnt_req_i[MntInit].valid |-> mnt_gnt_o[MntInit])
-    else $error("initialization not granted first");
   end
 
   // SRAM port
   a_sram_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sram_req_a == (lk_req_a || (mnt_gnt_o != '0)))
+      sram_req_a == (lk_req_a || (access_grants(mnt_gnt_o, init_gnt_a) != '0)))
   else $error("SRAM request does not match the grant");
 
   a_sram_lookup :
@@ -163,7 +204,7 @@ module gbl_port_arbiter_chk
   // Fills
   a_sram_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sram_fill_a == (mnt_gnt_o[MntInit] && mnt_req_i[MntInit].fill))
+      sram_fill_o == (mnt_gnt_o[MntInit] && mnt_req_i[MntInit].fill))
   else $error("SRAM fill does not match a granted initialization fill");
 
   a_fill_write :
@@ -182,12 +223,22 @@ module gbl_port_arbiter_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni) mnt_gnt_o[req] |-> mnt_req_i[req].valid)
     else $error("grant %0d without a request", req);
 
-    a_sram_maintenance :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        mnt_gnt_o[req] |-> (sram_we_a == mnt_req_i[req].we) &&
-        (sram_addr_a == mnt_req_i[req].addr[AddrBits-1:0]) &&
-        (sram_wdata_a == mnt_req_i[req].wdata[Width-1:0]))
-    else $error("SRAM port does not carry the granted request %0d", req);
+    // Initialization's grant and the port's choice share a clock
+    if (req == MntInit) begin : g_init_port
+      a_sram_maintenance :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          mnt_gnt_o[req] |-> (sram_we_o == mnt_req_i[req].we) &&
+          (sram_addr_o == mnt_req_i[req].addr[AddrBits-1:0]) &&
+          (sram_wdata_o == mnt_req_i[req].wdata[Width-1:0]))
+      else $error("SRAM port does not carry the granted request %0d", req);
+    end else begin : g_shared_port
+      a_sram_maintenance :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          mnt_gnt_o[req] |-> (sram_we_a == mnt_req_i[req].we) &&
+          (sram_addr_a == mnt_req_i[req].addr[AddrBits-1:0]) &&
+          (sram_wdata_a == mnt_req_i[req].wdata[Width-1:0]))
+      else $error("SRAM port does not carry the granted request %0d", req);
+    end
 
     if (req != MntInit) begin : g_no_fill
       a_no_fill :
@@ -213,16 +264,28 @@ module gbl_port_arbiter_chk
     )))
     else $error("requester %0d withdrew a waiting read or changed a waiting request", req);
 
-    // Read return
-    a_read_return :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        mnt_rsp_o[req].rvalid == read_grant_c2[req])
-    else $error("read response %0d not exactly two clocks after its grant", req);
+    // Read return, a clock later through the response register
+    if (ResponseRegister) begin : g_rsp_reg
+      a_read_return :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          mnt_rsp_o[req].rvalid == read_grant_c3[req])
+      else $error("read response %0d not exactly three clocks after its grant", req);
 
-    a_read_data :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        mnt_rsp_o[req].rvalid |-> mnt_rsp_o[req].rdata == MntDataWidth'(sram_rdata_i))
-    else $error("read response %0d does not carry the SRAM word", req);
+      a_read_data :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          mnt_rsp_o[req].rvalid |-> mnt_rsp_o[req].rdata == MntDataWidth'(sram_rdata_c3))
+      else $error("read response %0d does not carry the SRAM word", req);
+    end else begin : g_rsp_direct
+      a_read_return :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          mnt_rsp_o[req].rvalid == read_grant_c2[req])
+      else $error("read response %0d not exactly two clocks after its grant", req);
+
+      a_read_data :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          mnt_rsp_o[req].rvalid |-> mnt_rsp_o[req].rdata == MntDataWidth'(sram_rdata_i))
+      else $error("read response %0d does not carry the SRAM word", req);
+    end
 
     // Round-robin bound
     if (req != MntInit) begin : g_fair
@@ -246,13 +309,13 @@ module gbl_port_arbiter_chk
 
   // Grant wait under the reserved slot
   // While lookups leave at least one clock in 16 free and initialization is
-  // idle, a held request other than initialization waits at most three free
-  // clocks, so at most GrantWait - 1 clocks. A request during which lookups
-  // took 16 clocks in a row or initialization asked is not held to the bound.
+  // idle, a held request other than initialization is chosen by the third
+  // free clock, so it waits at most GrantWait - 1 clocks. A request during
+  // which lookups took 16 clocks in a row or initialization asked is not held
+  // to the bound. With RequestEarly the grant leaves a register one clock
+  // after the choice, so the wait is one clock longer.
   localparam int unsigned BusyLimit = 15;
-  // With RequestEarly a request raised in a free clock misses it, because that
-  // clock's choice was made one clock before, so it may wait one free clock more
-  localparam int unsigned GrantWait = (RequestEarly ? 4 : 3) * (BusyLimit + 1);
+  localparam int unsigned GrantWait = 3 * (BusyLimit + 1) + (RequestEarly ? 1 : 0);
   localparam int unsigned RunWidth = 8;
 
   logic [RunWidth-1:0] busy_q;
@@ -306,5 +369,6 @@ endmodule
 bind gbl_port_arbiter gbl_port_arbiter_chk #(
     .Depth(Depth),
     .Width(Width),
-    .RequestEarly(RequestEarly)
+    .RequestEarly(RequestEarly),
+    .ResponseRegister(ResponseRegister)
 ) u_chk (.*);

@@ -79,6 +79,10 @@ module tb_init_scrub;
     end else begin : g_present
       localparam int unsigned Width = gbl_table_width(TableIdWidth'(tbl));
       localparam int unsigned AddrBits = (Rows > 1) ? $clog2(Rows) : 1;
+      // The tables that gbl_top asks a clock early
+      localparam bit Early = ((tbl > int'(TblNode0)) && (tbl < int'(TblNode0) + Levels)) ||
+          (tbl == int'(TblNexthopA)) || (tbl == int'(TblNexthopB)) ||
+          ((tbl >= int'(TblHost0)) && (tbl < int'(TblHost0) + HostTables));
       gbl_mnt_req_t [MntReqs-1:0] req;
       logic [MntReqs-1:0] gnt;
       gbl_mnt_rsp_t [MntReqs-1:0] rsp;
@@ -103,8 +107,10 @@ module tb_init_scrub;
       end
 
       gbl_port_arbiter #(
-          .Depth(Rows),
-          .Width(Width)
+          .Depth           (Rows),
+          .Width           (Width),
+          .RequestEarly    (Early),
+          .ResponseRegister(gbl_response_latency(TableIdWidth'(tbl)) > SramReadLatency)
       ) u_arbiter (
           .clk_i       (clk),
           .rst_ni      (rst_n),
@@ -124,8 +130,9 @@ module tb_init_scrub;
       );
 
       gbl_sram_sp #(
-          .Depth(Rows),
-          .Width(Width)
+          .Depth       (Rows),
+          .Width       (Width),
+          .RequestEarly(Early)
       ) u_sram (
           .clk_i  (clk),
           .rst_ni (rst_n),
@@ -237,12 +244,13 @@ module tb_init_scrub;
     // Loops, not a copy of the steps for every table
     /*verilator unroll_disable*/
     for (int tbl = 0; tbl < TableCount; tbl++) begin
-      if (gbl_table_rows(TableIdWidth'(tbl)) > deepest)
-        deepest = gbl_table_rows(TableIdWidth'(tbl));
+      if (gbl_init_rows(TableIdWidth'(tbl)) > deepest)
+        deepest = gbl_init_rows(TableIdWidth'(tbl));
     end
     wait (init_done);
-    $display("init: %0d clocks for %0d rows in the deepest table, %0d rows in all", cycle - start,
-             deepest, total_rows);
+    // One row, or one fill, per clock on every table, those chosen early too
+    $display("init: %0d clocks for %0d writes in the longest table, %0d rows in all",
+             cycle - start, deepest, total_rows);
     if (cycle - start > deepest + 4) $fatal(1, "initialization too slow");
     ->check_zero;
     @(posedge clk);
@@ -313,7 +321,10 @@ module tb_init_scrub;
       repeat (20) @(posedge clk);
       grants_before = grants;
       repeat (420) @(posedge clk);
-      if (grants - grants_before < 420 / interval - 1 || grants - grants_before > 420 / interval + 1)
+      // An early-choice table grants a lone requester every other clock, so at
+      // interval 1 the rate there is one read in two clocks
+      if (grants - grants_before < ((interval == 1) ? 420 / 2 : 420 / interval) - 1 ||
+          grants - grants_before > 420 / interval + 1)
         $fatal(1, "%0d reads in 420 idle clocks at interval %0d", grants - grants_before, interval);
       $display("scrub: %0d reads in 420 idle clocks at interval %0d", grants - grants_before,
                interval);
