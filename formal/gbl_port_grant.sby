@@ -1,6 +1,8 @@
 [tasks]
-prove
-cover
+prove direct
+prove_early early prove
+cover direct
+cover_early early cover
 
 [options]
 prove: mode prove
@@ -12,7 +14,8 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_port_arbiter.sv gbl_mnt_share.sv gbl_port_grant_fv.sv --top gbl_port_grant_fv
+direct: read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_port_arbiter.sv gbl_mnt_share.sv gbl_port_grant_fv.sv --top gbl_port_grant_fv
+early: read_slang gbl_cfg_pkg.sv gbl_pkg.sv gbl_port_arbiter.sv gbl_mnt_share.sv gbl_port_grant_fv.sv -G RequestEarly=1 --top gbl_port_grant_fv
 prep -top gbl_port_grant_fv
 flatten
 opt -full

@@ -12,12 +12,15 @@
 //
 // A request's wait counts the clocks in which it is held and not granted, and
 // starts again when it is dropped. We assert that an engine, raw or scrubber
-// request is granted by the third free clock, so it waits at most 47 clocks,
+// request is chosen by the third free clock, so it waits at most 47 clocks,
 // and that a request through the share waits at most 95 clocks: the request
-// that the share has already passed on goes first, then ours.
+// that the share has already passed on goes first, then ours. With
+// RequestEarly the lookup asks a clock ahead and the grant leaves a register a
+// clock after the choice, so each wait is one clock longer: 48 and 97.
 module gbl_port_grant_fv
   import gbl_pkg::*;
 #(
+    parameter bit RequestEarly = 1'b0,
     localparam int unsigned Ports = 2,
     localparam int unsigned Depth = 16,
     localparam int unsigned Width = 8,
@@ -33,7 +36,7 @@ module gbl_port_grant_fv
 
   localparam int unsigned BusyLimit = 15;
   localparam int unsigned FreeClocks = 3;
-  localparam int unsigned GrantWait = FreeClocks * (BusyLimit + 1);
+  localparam int unsigned GrantWait = FreeClocks * (BusyLimit + 1) + (RequestEarly ? 1 : 0);
   localparam int unsigned ShareWait = 2 * GrantWait;
   localparam int unsigned WaitWidth = 8;
 
@@ -85,8 +88,9 @@ module gbl_port_grant_fv
     logic [WaitWidth-1:0] busy_q;
 
     gbl_port_arbiter #(
-        .Depth(Depth),
-        .Width(Width)
+        .Depth       (Depth),
+        .Width       (Width),
+        .RequestEarly(RequestEarly)
     ) u_arbiter (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -155,6 +159,43 @@ module gbl_port_grant_fv
       if (rst_ni) begin
         a_share_wait : assert (32'(wait_q) < ShareWait);
         a_share_grant_only_request : assert (!share_gnt[side] || share_req_i[side].valid);
+      end
+    end
+  end
+
+  // With RequestEarly a request chosen in one clock is granted in the next, so
+  // every requester keeps asking until the grant, as a_request_held of the
+  // arbiter's checker asserts of the requesters in gbl_top
+  if (RequestEarly) begin : g_held
+    logic [Ports-1:0][MntReqs-1:0] waiting_q;
+    logic [      1:0]              share_waiting_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        waiting_q       <= '0;
+        share_waiting_q <= '0;
+      end else begin
+        for (int port = 0; port < Ports; port++) begin
+          for (int req = 0; req < MntReqs; req++) begin
+            waiting_q[port][req] <= mnt_req_i[port][req].valid && !arb_gnt[port][req];
+          end
+        end
+        for (int side = 0; side < 2; side++) begin
+          share_waiting_q[side] <= share_req_i[side].valid && !share_gnt[side];
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        for (int port = 0; port < Ports; port++) begin
+          for (int req = 0; req < MntReqs; req++) begin
+            assume (!waiting_q[port][req] || mnt_req_i[port][req].valid);
+          end
+        end
+        for (int side = 0; side < 2; side++) begin
+          assume (!share_waiting_q[side] || share_req_i[side].valid);
+        end
       end
     end
   end
