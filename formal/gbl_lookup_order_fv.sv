@@ -138,8 +138,8 @@ module gbl_lookup_order_fv
   assign rst_n      = u_top.rst_n;
   assign lk_valid   = u_top.admit_lk_valid_c1;
   assign lk_tag     = lk_valid && u_top.admit_lk_key_c1.key_id[0];
-  assign fifo_valid = u_top.nh_admit_valid_c53;
-  assign fifo_entry = u_top.nh_admit_entry_c53;
+  assign fifo_valid = u_top.nh_admit_valid_c54;
+  assign fifo_entry = u_top.nh_admit_entry_c54;
   assign key_accept = key_valid_i && key_ready;
   assign res_fire   = res_valid && res_ready_i;
   assign res_tag    = res_data.key_id[0];
@@ -342,23 +342,23 @@ module gbl_lookup_order_fv
       always_comb begin
         if (rst_n) begin
           h_level_c1 :
-          assert (u_top.u_trie_walk.g_level[level].u_level.valid_c1 ==
+          assert (u_top.u_trie_walk.g_level[level].u_stage.u_level.valid_c1 ==
               accept_history_q[3*level+1]);
           h_level_c2 :
-          assert (u_top.u_trie_walk.g_level[level].u_level.valid_c2 ==
+          assert (u_top.u_trie_walk.g_level[level].u_stage.u_level.valid_c2 ==
               accept_history_q[3*level+2]);
           h_level_out :
-          assert (u_top.u_trie_walk.g_level[level].u_level.lk_valid_o ==
+          assert (u_top.u_trie_walk.g_level[level].u_stage.u_level.lk_valid_o ==
               accept_history_q[3*level+3]);
           h_active_c1 :
-          assert (!u_top.u_trie_walk.g_level[level].u_level.active_c1 ||
-              u_top.u_trie_walk.g_level[level].u_level.valid_c1);
+          assert (!u_top.u_trie_walk.g_level[level].u_stage.u_level.active_c1 ||
+              u_top.u_trie_walk.g_level[level].u_stage.u_level.valid_c1);
           h_active_c2 :
-          assert (!u_top.u_trie_walk.g_level[level].u_level.active_c2 ||
-              u_top.u_trie_walk.g_level[level].u_level.valid_c2);
+          assert (!u_top.u_trie_walk.g_level[level].u_stage.u_level.active_c2 ||
+              u_top.u_trie_walk.g_level[level].u_stage.u_level.valid_c2);
           h_active_out :
-          assert (!u_top.u_trie_walk.g_level[level].u_level.lk_active_o ||
-              u_top.u_trie_walk.g_level[level].u_level.lk_valid_o);
+          assert (!u_top.u_trie_walk.g_level[level].u_stage.u_level.lk_active_o ||
+              u_top.u_trie_walk.g_level[level].u_stage.u_level.lk_valid_o);
         end
       end
     end
@@ -368,14 +368,20 @@ module gbl_lookup_order_fv
       if (rst_n) begin
         h_walk_out : assert (u_top.u_trie_walk.walk_valid_o == accept_history_q[AgeWalkOut]);
         h_merge_c36 : assert (u_top.u_result_merge.rank_valid_c36 == accept_history_q[AgeWalkOut+1]);
-        h_merge_c37 : assert (u_top.u_result_merge.read_valid_c37 == accept_history_q[AgeWalkOut+2]);
+        h_merge_c37 :
+        assert (u_top.u_result_merge.u_rank_delay.stage_valid[1] == accept_history_q[AgeWalkOut+2]);
+        h_merge_c38 : assert (u_top.u_result_merge.read_valid_c38 == accept_history_q[AgeWalkOut+3]);
         h_merge_out : assert (u_top.u_result_merge.ctx_valid_o == accept_history_q[AgeMergeOut]);
         h_merge_c36_tag :
         assert (!accept_history_q[AgeWalkOut+1] ||
             tag_ok(u_top.u_result_merge.rank_ctx_c36.key_id, AgeWalkOut + 1));
         h_merge_c37_tag :
         assert (!accept_history_q[AgeWalkOut+2] ||
-            tag_ok(u_top.u_result_merge.read_ctx_c37.key_id, AgeWalkOut + 2));
+            tag_ok(u_top.u_result_merge.u_rank_delay.stage_data[1][TagBit+:KeyIdWidth],
+            AgeWalkOut + 2));
+        h_merge_c38_tag :
+        assert (!accept_history_q[AgeWalkOut+3] ||
+            tag_ok(u_top.u_result_merge.read_ctx_c38.key_id, AgeWalkOut + 3));
         h_merge_out_tag :
         assert (!accept_history_q[AgeMergeOut] ||
             tag_ok(u_top.u_result_merge.ctx_o.key_id, AgeMergeOut));

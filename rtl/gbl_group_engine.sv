@@ -458,9 +458,13 @@ module gbl_group_engine
     assign table_engine_gnt[tbl] = table_gnt[MntEngine];
     assign table_engine_rsp[tbl] = table_rsp[MntEngine];
 
+    // Lookups never read the member tables, but a table spans many tiles, so
+    // the engine's request is registered beside each group of tiles before the
+    // access, as on the lookup tables
     gbl_port_arbiter #(
-        .Depth(Rows),
-        .Width(MemberWordWidth)
+        .Depth       (Rows),
+        .Width       (MemberWordWidth),
+        .RequestEarly(1'b1)
     ) u_arbiter (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -480,8 +484,9 @@ module gbl_group_engine
     );
 
     gbl_sram_sp #(
-        .Depth(Rows),
-        .Width(MemberWordWidth)
+        .Depth       (Rows),
+        .Width       (MemberWordWidth),
+        .RequestEarly(1'b1)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),

@@ -325,6 +325,13 @@ package gbl_pkg;
     return 1'b1;
   endfunction
 
+  // Clocks from a maintenance grant to its read word. The host table's ways
+  // register their responses before the unit's ports, which costs a clock.
+  function automatic int unsigned gbl_response_latency(input logic [TableIdWidth-1:0] table_id);
+    if (table_id >= TblHost0 && table_id < TblOvlMember) return SramReadLatency + 1;
+    return SramReadLatency;
+  endfunction
+
   function automatic int unsigned gbl_table_rows(input logic [TableIdWidth-1:0] table_id);
     int unsigned id;
     id = 32'(table_id);
@@ -375,7 +382,7 @@ package gbl_pkg;
   localparam int unsigned LevelClocks = 3;
   localparam int unsigned ClkWalkIn = 1;
   localparam int unsigned ClkWalkOut = ClkWalkIn + LevelClocks * Levels + 1;
-  localparam int unsigned ClkMergeOut = ClkWalkOut + 3;
+  localparam int unsigned ClkMergeOut = ClkWalkOut + SramReadLatency + 2;
   localparam int unsigned ClkOverlayOut = ClkMergeOut + 6;
   localparam int unsigned ClkUnderlayOut = ClkOverlayOut + 6;
   localparam int unsigned ClkFifoWrite = ClkUnderlayOut + SramReadLatency + 2;

@@ -1,11 +1,10 @@
 // Result merge: picks the winning match and decodes its forwarding index
 //
 // In clock 35 we rank the walk, the long-prefix results and the earlier trap
-// state, and read the result memory only when the trie's match will be used and
-// is in the array form. An inline match carries its own forwarding index.
-// Every other outcome is settled in that clock and waits two clocks beside the
-// read. In clock 37 the result word is parity-checked, its entry is chosen and
-// decoded, and the context leaves registered in clock 38.
+// state, and ask the result memory, a clock ahead of its access in clock 36,
+// only when the trie's match will be used and is in the array form. An inline
+// match carries its own forwarding index. In clock 38 the word is checked, its
+// entry is chosen and decoded, and the context leaves registered in clock 39.
 module gbl_result_merge
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -73,17 +72,17 @@ module gbl_result_merge
   logic [ResultWordWidth-1:0] arb_sram_wdata;
   logic [ResultWordWidth-1:0] sram_arb_rdata;
 
-  // The trie's entry is needed only when nothing ahead of it in the ranking
-  // applies. An inline hit reads nothing, so a bad word it does not use can't
-  // trap it, and the port is left to maintenance.
+  // The trie's entry is needed only when nothing ranked above it applies. An
+  // inline hit reads nothing, so a bad word it does not use can't trap it.
   assign walk_arb_req_c35 = walk_valid_i && (ctx_i.action == ActForward) &&
       !walk_res_i.bad_vrf && !walk_res_i.perr && !lp_res_i.perr &&
       !lp_res_i.host_hit && !lp_res_i.ternary_hit && walk_res_i.hit;
   assign walk_arb_addr_c35 = WordAddrBits'(walk_res_i.result_ptr >> 1);
 
   gbl_port_arbiter #(
-      .Depth(ResultWords),
-      .Width(ResultWordWidth)
+      .Depth       (ResultWords),
+      .Width       (ResultWordWidth),
+      .RequestEarly(1'b1)
   ) u_result_arbiter (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -103,8 +102,9 @@ module gbl_result_merge
   );
 
   gbl_sram_sp #(
-      .Depth(ResultWords),
-      .Width(ResultWordWidth)
+      .Depth       (ResultWords),
+      .Width       (ResultWordWidth),
+      .RequestEarly(1'b1)
   ) u_result_sram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -144,7 +144,7 @@ module gbl_result_merge
     end else if (walk_res_i.inline_hit) begin
       rank_ctx_c35 = route_ctx(ctx_i, walk_res_i.fwd, SrcTrie, walk_res_i.match_len);
     end else if (walk_res_i.hit) begin
-      // The index arrives in clock 37, only the match is known here
+      // The index arrives in clock 38, only the match is known here
       rank_ctx_c35.match_src = SrcTrie;
       rank_ctx_c35.match_len = walk_res_i.match_len;
     end else begin
@@ -179,90 +179,90 @@ module gbl_result_merge
   end
 
   // ---------------------------------------------------------------------------
-  // Clock 36: wait for the word
+  // Clocks 36 and 37: access, and wait for the word
   // ---------------------------------------------------------------------------
 
-  logic                           read_valid_c37;
-  logic                           read_trie_c37;
-  logic                           read_entry_c37;
-  logic        [WordAddrBits-1:0] read_word_c37;
-  gbl_lk_ctx_t                    read_ctx_c37;
+  localparam int unsigned RankWidth = 2 + WordAddrBits + $bits(gbl_lk_ctx_t);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_valid_c37 <= 1'b0;
-      read_trie_c37  <= 1'b0;
-    end else begin
-      read_valid_c37 <= rank_valid_c36;
-      read_trie_c37  <= rank_trie_c36;
-    end
-  end
+  logic                           read_valid_c38;
+  logic        [   RankWidth-1:0] read_rank_c38;
+  logic                           read_trie_c38;
+  logic                           read_entry_c38;
+  logic        [WordAddrBits-1:0] read_word_c38;
+  gbl_lk_ctx_t                    read_ctx_c38;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_entry_c37 <= 1'b0;
-      read_word_c37  <= '0;
-      read_ctx_c37   <= '0;
-    end else if (rank_valid_c36) begin
-      read_entry_c37 <= rank_entry_c36;
-      read_word_c37  <= rank_word_c36;
-      read_ctx_c37   <= rank_ctx_c36;
-    end
-  end
+  gbl_delay #(
+      .Width (RankWidth),
+      .Stages(SramReadLatency)
+  ) u_rank_delay (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(rank_valid_c36),
+      .data_i ({rank_trie_c36, rank_entry_c36, rank_word_c36, rank_ctx_c36}),
+      .valid_o(read_valid_c38),
+      .data_o (read_rank_c38)
+  );
+
+  logic read_trie_held_c38;
+
+  // The line holds its last payload while no lookup passes, so the read flag is
+  // qualified by the valid bit
+  assign {read_trie_held_c38, read_entry_c38, read_word_c38, read_ctx_c38} = read_rank_c38;
+  assign read_trie_c38 = read_valid_c38 && read_trie_held_c38;
 
   // ---------------------------------------------------------------------------
-  // Clock 37: check, select and decode
+  // Clock 38: check, select and decode
   // ---------------------------------------------------------------------------
 
-  gbl_fwd_t                       result_fwd_c37;
-  logic                           result_perr_c37;
-  gbl_lk_ctx_t                    result_ctx_c37;
-  logic                           perr_valid_c38;
-  logic        [WordAddrBits-1:0] perr_word_c38;
+  gbl_fwd_t                       result_fwd_c38;
+  logic                           result_perr_c38;
+  gbl_lk_ctx_t                    result_ctx_c38;
+  logic                           perr_valid_c39;
+  logic        [WordAddrBits-1:0] perr_word_c39;
 
   // Entry 1 sits above entry 0, and the reserved bit above each index is not decoded
-  assign result_fwd_c37 = read_entry_c37 ? sram_arb_rdata[ResultEntryWidth+:FwdWidth] :
+  assign result_fwd_c38 = read_entry_c38 ? sram_arb_rdata[ResultEntryWidth+:FwdWidth] :
       sram_arb_rdata[0+:FwdWidth];
-  assign result_perr_c37 = read_trie_c37 && (^sram_arb_rdata);
+  assign result_perr_c38 = read_trie_c38 && (^sram_arb_rdata);
 
   always_comb begin
-    result_ctx_c37 = read_ctx_c37;
-    if (result_perr_c37) begin
-      result_ctx_c37.action = ActTrap;
-      result_ctx_c37.reason = RsnParity;
-    end else if (read_trie_c37) begin
-      result_ctx_c37 = route_ctx(read_ctx_c37, result_fwd_c37, SrcTrie, read_ctx_c37.match_len);
+    result_ctx_c38 = read_ctx_c38;
+    if (result_perr_c38) begin
+      result_ctx_c38.action = ActTrap;
+      result_ctx_c38.reason = RsnParity;
+    end else if (read_trie_c38) begin
+      result_ctx_c38 = route_ctx(read_ctx_c38, result_fwd_c38, SrcTrie, read_ctx_c38.match_len);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctx_valid_o    <= 1'b0;
-      perr_valid_c38 <= 1'b0;
+      perr_valid_c39 <= 1'b0;
     end else begin
-      ctx_valid_o    <= read_valid_c37;
-      perr_valid_c38 <= result_perr_c37;
+      ctx_valid_o    <= read_valid_c38;
+      perr_valid_c39 <= result_perr_c38;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctx_o <= '0;
-    end else if (read_valid_c37) begin
-      ctx_o <= result_ctx_c37;
+    end else if (read_valid_c38) begin
+      ctx_o <= result_ctx_c38;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      perr_word_c38 <= '0;
-    end else if (result_perr_c37) begin
-      perr_word_c38 <= read_word_c37;
+      perr_word_c39 <= '0;
+    end else if (result_perr_c38) begin
+      perr_word_c39 <= read_word_c38;
     end
   end
 
-  assign perr_o.valid    = perr_valid_c38;
+  assign perr_o.valid    = perr_valid_c39;
   assign perr_o.table_id = TblResult;
-  assign perr_o.addr     = MntAddrWidth'(perr_word_c38);
+  assign perr_o.addr     = MntAddrWidth'(perr_word_c39);
 
 endmodule

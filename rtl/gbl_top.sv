@@ -220,8 +220,8 @@ module gbl_top
   logic                                  init_done;
   logic                                  admit_lk_valid_c1;
   gbl_key_t                              admit_lk_key_c1;
-  logic                                  nh_admit_valid_c53;
-  gbl_fifo_entry_t                       nh_admit_entry_c53;
+  logic                                  nh_admit_valid_c54;
+  gbl_fifo_entry_t                       nh_admit_entry_c54;
   logic            [DrainCountWidth-1:0] admit_cmd_admit_count;
   logic            [DrainCountWidth-1:0] admit_cmd_retire_count;
 
@@ -234,8 +234,8 @@ module gbl_top
       .key_data_i    (key_data_i),
       .lk_valid_o    (admit_lk_valid_c1),
       .lk_key_o      (admit_lk_key_c1),
-      .fifo_valid_i  (nh_admit_valid_c53),
-      .fifo_entry_i  (nh_admit_entry_c53),
+      .fifo_valid_i  (nh_admit_valid_c54),
+      .fifo_entry_i  (nh_admit_entry_c54),
       .port_live_i   (mac_admit_live),
       .res_valid_o   (res_valid_o),
       .res_ready_i   (res_ready_i),
@@ -341,8 +341,8 @@ module gbl_top
   gbl_lp_res_t                              lp_merge_res_c35;
   logic                                     regs_merge_miss_trap;
   logic         [         7:0]              regs_merge_miss_code;
-  logic                                     merge_ovl_valid_c38;
-  gbl_lk_ctx_t                              merge_ovl_ctx_c38;
+  logic                                     merge_ovl_valid_c39;
+  gbl_lk_ctx_t                              merge_ovl_ctx_c39;
 
   // Long-prefix unit, beside the walk
   logic                                     lp_merge_valid_c35;
@@ -404,8 +404,8 @@ module gbl_top
       .result_mnt_gnt_o(mnt_gnt[TblResult]),
       .result_mnt_rsp_o(mnt_rsp[TblResult]),
       .perr_o          (unit_regs_perr[PerrSrcMerge]),
-      .ctx_valid_o     (merge_ovl_valid_c38),
-      .ctx_o           (merge_ovl_ctx_c38)
+      .ctx_valid_o     (merge_ovl_valid_c39),
+      .ctx_o           (merge_ovl_ctx_c39)
   );
 
   logic         [ActTimeWidth-1:0] regs_ecmp_time;
@@ -413,10 +413,10 @@ module gbl_top
   gbl_down_wr_t                    group_ovl_down_wr;
   gbl_hit_t                        ovl_grp_hit;
   gbl_hit_t                        und_grp_hit;
-  logic                            ovl_und_valid_c44;
-  gbl_lk_ctx_t                     ovl_und_ctx_c44;
-  logic                            und_nh_valid_c50;
-  gbl_lk_ctx_t                     und_nh_ctx_c50;
+  logic                            ovl_und_valid_c45;
+  gbl_lk_ctx_t                     ovl_und_ctx_c45;
+  logic                            und_nh_valid_c51;
+  gbl_lk_ctx_t                     und_nh_ctx_c51;
 
   gbl_ecmp_select #(
       .Overlay    (1'b1),
@@ -428,8 +428,8 @@ module gbl_top
   ) u_overlay (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
-      .ctx_valid_i       (merge_ovl_valid_c38),
-      .ctx_i             (merge_ovl_ctx_c38),
+      .ctx_valid_i       (merge_ovl_valid_c39),
+      .ctx_i             (merge_ovl_ctx_c39),
       .act_time_i        (regs_ecmp_time),
       .down_wr_i         (cmd_ovl_down_wr),
       .eng_down_wr_i     (group_ovl_down_wr),
@@ -444,8 +444,8 @@ module gbl_top
       .activity_mnt_rsp_o(mnt_rsp[TblOvlActivity]),
       .hit_o             (ovl_grp_hit),
       .perr_o            (unit_regs_perr[PerrSrcOverlay]),
-      .ctx_valid_o       (ovl_und_valid_c44),
-      .ctx_o             (ovl_und_ctx_c44)
+      .ctx_valid_o       (ovl_und_valid_c45),
+      .ctx_o             (ovl_und_ctx_c45)
   );
 
   gbl_ecmp_select #(
@@ -458,8 +458,8 @@ module gbl_top
   ) u_underlay (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
-      .ctx_valid_i       (ovl_und_valid_c44),
-      .ctx_i             (ovl_und_ctx_c44),
+      .ctx_valid_i       (ovl_und_valid_c45),
+      .ctx_i             (ovl_und_ctx_c45),
       .act_time_i        (regs_ecmp_time),
       .down_wr_i         ('0),
       .eng_down_wr_i     ('0),
@@ -474,8 +474,8 @@ module gbl_top
       .activity_mnt_rsp_o(mnt_rsp[TblUndActivity]),
       .hit_o             (und_grp_hit),
       .perr_o            (unit_regs_perr[PerrSrcUnderlay]),
-      .ctx_valid_o       (und_nh_valid_c50),
-      .ctx_o             (und_nh_ctx_c50)
+      .ctx_valid_o       (und_nh_valid_c51),
+      .ctx_o             (und_nh_ctx_c51)
   );
 
   // ---------------------------------------------------------------------------
@@ -485,14 +485,14 @@ module gbl_top
   gbl_nexthop u_nexthop (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
-      .ctx_valid_i (und_nh_valid_c50),
-      .ctx_i       (und_nh_ctx_c50),
+      .ctx_valid_i (und_nh_valid_c51),
+      .ctx_i       (und_nh_ctx_c51),
       .nh_mnt_req_i(mnt_req[TblNexthopA+:2]),
       .nh_mnt_gnt_o(mnt_gnt[TblNexthopA+:2]),
       .nh_mnt_rsp_o(mnt_rsp[TblNexthopA+:2]),
       .perr_o      (unit_regs_perr[PerrSrcNexthop]),
-      .fifo_valid_o(nh_admit_valid_c53),
-      .fifo_entry_o(nh_admit_entry_c53)
+      .fifo_valid_o(nh_admit_valid_c54),
+      .fifo_entry_o(nh_admit_entry_c54)
   );
 
   // ---------------------------------------------------------------------------

@@ -60,7 +60,7 @@ module gbl_result_merge_chk
   a_ctx_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctx_valid_o == valid_history_q[MergeClocks-1])
-  else $error("ctx_valid_o not exactly three clocks after walk_valid_i");
+  else $error("ctx_valid_o not exactly MergeClocks clocks after walk_valid_i");
 
   a_ctx_identity :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_valid_o |-> (ctx_o.key_id == $past(

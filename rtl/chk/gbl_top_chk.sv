@@ -10,10 +10,10 @@ module gbl_top_chk
     input logic                   key_dly_valid_c35,
     input logic                   hash_dly_valid_c35,
     input logic                   walk_merge_valid_c35,
-    input logic                   merge_ovl_valid_c38,
-    input logic                   ovl_und_valid_c44,
-    input logic                   und_nh_valid_c50,
-    input logic                   nh_admit_valid_c53,
+    input logic                   merge_ovl_valid_c39,
+    input logic                   ovl_und_valid_c45,
+    input logic                   und_nh_valid_c51,
+    input logic                   nh_admit_valid_c54,
     input logic [LookupPorts-1:0] lookup_req
 );
 
@@ -29,19 +29,19 @@ module gbl_top_chk
 
   a_merge_follows_walk :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-                   walk_merge_valid_c35 |-> ##3 merge_ovl_valid_c38);
+                   walk_merge_valid_c35 |-> ##(ClkMergeOut - ClkWalkOut) merge_ovl_valid_c39);
 
   a_overlay_follows_merge :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-                   merge_ovl_valid_c38 |-> ##6 ovl_und_valid_c44);
+                   merge_ovl_valid_c39 |-> ##6 ovl_und_valid_c45);
 
   a_underlay_follows_overlay :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-                   ovl_und_valid_c44 |-> ##6 und_nh_valid_c50);
+                   ovl_und_valid_c45 |-> ##6 und_nh_valid_c51);
 
   a_fifo_follows_underlay :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-                   und_nh_valid_c50 |-> ##(ClkFifoWrite - ClkUnderlayOut) nh_admit_valid_c53);
+                   und_nh_valid_c51 |-> ##(ClkFifoWrite - ClkUnderlayOut) nh_admit_valid_c54);
 
   // Every table that lookups use is left free at least one clock in 16
   localparam int unsigned BusyLimit = 15;
@@ -76,10 +76,10 @@ bind gbl_top gbl_top_chk #(
     .key_dly_valid_c35(key_dly_valid_c35),
     .hash_dly_valid_c35(hash_dly_valid_c35),
     .walk_merge_valid_c35(walk_merge_valid_c35),
-    .merge_ovl_valid_c38(merge_ovl_valid_c38),
-    .ovl_und_valid_c44(ovl_und_valid_c44),
-    .und_nh_valid_c50(und_nh_valid_c50),
-    .nh_admit_valid_c53(nh_admit_valid_c53),
+    .merge_ovl_valid_c39(merge_ovl_valid_c39),
+    .ovl_und_valid_c45(ovl_und_valid_c45),
+    .und_nh_valid_c51(und_nh_valid_c51),
+    .nh_admit_valid_c54(nh_admit_valid_c54),
     .lookup_req({
       u_key_hash.key_arb_req_c1,
       u_trie_walk.level_lk_req,
