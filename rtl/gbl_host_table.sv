@@ -3,7 +3,8 @@
 // An IPv6 lookup asks for its set in every way of both banks in clock 1, and
 // the RAM wrappers' registers read it in clock 2, so all eight tables are busy
 // or free together and no maintenance input reaches a macro without a register
-// between. The words return in clock 4, where the eight ways are compared with
+// between. A maintenance read's word leaves a register of its own before the
+// ports, a clock after the wrapper gives it. The words return in clock 4, where the eight ways are compared with
 // the key in one clock, and in clock 5 we pick the lowest hitting way and the
 // first way with bad parity. Clock numbers count from the key handshake.
 module gbl_host_table
@@ -49,9 +50,10 @@ module gbl_host_table
     logic [WordWidth-1:0] arb_sram_wdata;
 
     gbl_port_arbiter #(
-        .Depth       (HostSets),
-        .Width       (WordWidth),
-        .RequestEarly(1'b1)
+        .Depth           (HostSets),
+        .Width           (WordWidth),
+        .RequestEarly    (1'b1),
+        .ResponseRegister(1'b1)
     ) u_arbiter (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),

@@ -3,7 +3,9 @@
 // We walk every row of every table in a fixed order and raise the next read once
 // scrub_interval_i clocks have passed since the last grant, so at interval 1 a
 // read can be granted every clock. Each word that comes back with odd parity is
-// reported on perr_o for one clock with its table and row.
+// reported on perr_o for one clock with its table and row. A table whose word
+// returns a clock later is followed by no grant in the next clock, so that two
+// words never return together.
 module gbl_scrubber
   import gbl_pkg::*;
 (
@@ -46,6 +48,16 @@ module gbl_scrubber
     return next;
   endfunction
 
+  // Tables whose word returns a clock after the others'
+  function automatic logic [TableCount-1:0] late_tables();
+    logic [TableCount-1:0] late;
+    for (int tbl = 0; tbl < TableCount; tbl++) begin
+      late[tbl] = gbl_response_latency(TableIdWidth'(tbl)) > SramReadLatency;
+    end
+    return late;
+  endfunction
+
+  localparam logic [TableCount-1:0] LateReturn = late_tables();
   localparam row_table_t RowLast = last_rows();
   localparam id_table_t TableNext = next_tables();
   localparam logic [TableIdWidth-1:0] TableFirst = TableNext[TableCount-1];
@@ -69,12 +81,29 @@ module gbl_scrubber
   logic         [ TableIdWidth-1:0] table_next;
   read_t                            read_c1;
   read_t                            read_c2;
+  read_t                            read_c3;
+  logic                             rsp_from_c2;
+  logic                             rsp_from_c3;
+  read_t                            rsp_read;
+  logic                             req_blocked;
   gbl_mnt_rsp_t                     rsp_word;
   logic                             rsp_arrived;
   gbl_perr_t                        perr_q;
 
   // Only the table being read sees a request, so any grant is ours
-  assign req_granted = req_valid_q && (scrub_mnt_gnt_i != '0);
+  assign req_granted = req_valid_q && !req_blocked && (scrub_mnt_gnt_i != '0);
+
+  // No grant right after a late-returning read, unless it returns late too
+  assign req_blocked = read_c1.valid && LateReturn[read_c1.table_id] && !LateReturn[table_q];
+
+  // The read whose word returns in this clock
+  assign rsp_from_c2 = read_c2.valid && !LateReturn[read_c2.table_id];
+  assign rsp_from_c3 = read_c3.valid && LateReturn[read_c3.table_id];
+
+  always_comb begin
+    rsp_read       = rsp_from_c3 ? read_c3 : read_c2;
+    rsp_read.valid = rsp_from_c2 || rsp_from_c3;
+  end
 
   // Selects by table. Codes of absent tables select nothing.
   always_comb begin
@@ -82,7 +111,7 @@ module gbl_scrubber
     row_last   = '0;
     table_next = TableFirst;
     for (int tbl = 0; tbl < TableCount; tbl++) begin
-      if (read_c2.table_id == TableIdWidth'(tbl)) begin
+      if (rsp_read.table_id == TableIdWidth'(tbl)) begin
         rsp_word = scrub_mnt_rsp_i[tbl];
       end
       if (table_q == TableIdWidth'(tbl)) begin
@@ -127,7 +156,7 @@ module gbl_scrubber
   always_comb begin
     for (int tbl = 0; tbl < TableCount; tbl++) begin
       scrub_mnt_req_o[tbl]       = '0;
-      scrub_mnt_req_o[tbl].valid = req_valid_q && (table_q == TableIdWidth'(tbl));
+      scrub_mnt_req_o[tbl].valid = req_valid_q && !req_blocked && (table_q == TableIdWidth'(tbl));
       scrub_mnt_req_o[tbl].addr  = row_q;
     end
   end
@@ -147,14 +176,26 @@ module gbl_scrubber
     end
   end
 
-  // Reads in flight, the word returning two clocks after the grant
+  // Reads in flight, the word returning two or three clocks after the grant
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_c1.valid <= 1'b0;
       read_c2.valid <= 1'b0;
+      read_c3.valid <= 1'b0;
     end else begin
       read_c1.valid <= req_granted;
       read_c2.valid <= read_c1.valid;
+      read_c3.valid <= read_c2.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_c3.table_id <= '0;
+      read_c3.row      <= '0;
+    end else if (read_c2.valid) begin
+      read_c3.table_id <= read_c2.table_id;
+      read_c3.row      <= read_c2.row;
     end
   end
 
@@ -178,7 +219,7 @@ module gbl_scrubber
     end
   end
 
-  assign rsp_arrived = read_c2.valid && rsp_word.rvalid;
+  assign rsp_arrived = rsp_read.valid && rsp_word.rvalid;
 
   // Parity check
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -194,8 +235,8 @@ module gbl_scrubber
       perr_q.table_id <= '0;
       perr_q.addr     <= '0;
     end else if (rsp_arrived) begin
-      perr_q.table_id <= read_c2.table_id;
-      perr_q.addr     <= read_c2.row;
+      perr_q.table_id <= rsp_read.table_id;
+      perr_q.addr     <= rsp_read.row;
     end
   end
 

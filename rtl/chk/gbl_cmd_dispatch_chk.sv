@@ -250,8 +250,9 @@ module gbl_cmd_dispatch_chk
 
     a_raw_read_return :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        raw_grant[tbl] && !raw_mnt_req_o[tbl].we |-> ##2 raw_mnt_rsp_i[tbl].rvalid)
-    else $error("environment: raw read word not returned two clocks after its grant");
+        raw_grant[tbl] && !raw_mnt_req_o[tbl].we |->
+        ##(gbl_response_latency(TableIdWidth'(tbl))) raw_mnt_rsp_i[tbl].rvalid)
+    else $error("environment: raw read word not returned in its table's response latency");
   end
 
   assign write_grant = ((raw_grant & raw_req_we) != '0) || (eng_grant != '0);

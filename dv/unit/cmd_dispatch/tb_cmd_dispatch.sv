@@ -371,8 +371,10 @@ module tb_cmd_dispatch;
   logic        [TableCount-1:0] eng_allow;
   logic        [TableCount-1:0] rd_valid_c1;
   logic        [TableCount-1:0] rd_valid_c2;
+  logic        [TableCount-1:0] rd_valid_c3;
   word_t                        rd_data_c1  [TableCount];
   word_t                        rd_data_c2  [TableCount];
+  word_t                        rd_data_c3  [TableCount];
   word_t                        rsp_junk;
 
   function automatic bit grant_draw();
@@ -404,11 +406,13 @@ module tb_cmd_dispatch;
     end
   end
 
-  // Read words come back two clocks after the grant; rdata is junk otherwise
+  // Read words come back two clocks after the grant, three on a host table way;
+  // rdata is junk otherwise
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_valid_c1 <= '0;
       rd_valid_c2 <= '0;
+      rd_valid_c3 <= '0;
     end else begin
       // A loop, not a copy of the table model for every table
       /*verilator unroll_disable*/
@@ -416,15 +420,22 @@ module tb_cmd_dispatch;
         rd_valid_c1[tbl] <= raw_gnt[tbl] && !raw_req[tbl].we;
         rd_data_c1[tbl]  <= port_read(tbl, raw_req[tbl].addr);
         rd_data_c2[tbl]  <= rd_data_c1[tbl];
+        rd_data_c3[tbl]  <= rd_data_c2[tbl];
       end
       rd_valid_c2 <= rd_valid_c1;
+      rd_valid_c3 <= rd_valid_c2;
     end
   end
 
   always_comb begin
     for (int tbl = 0; tbl < TableCount; tbl++) begin
-      raw_rsp[tbl].rvalid = rd_valid_c2[tbl];
-      raw_rsp[tbl].rdata  = rd_valid_c2[tbl] ? rd_data_c2[tbl] : rsp_junk;
+      if (gbl_response_latency(TableIdWidth'(tbl)) > SramReadLatency) begin
+        raw_rsp[tbl].rvalid = rd_valid_c3[tbl];
+        raw_rsp[tbl].rdata  = rd_valid_c3[tbl] ? rd_data_c3[tbl] : rsp_junk;
+      end else begin
+        raw_rsp[tbl].rvalid = rd_valid_c2[tbl];
+        raw_rsp[tbl].rdata  = rd_valid_c2[tbl] ? rd_data_c2[tbl] : rsp_junk;
+      end
       eng_rsp[tbl].rvalid = 1'b0;
       eng_rsp[tbl].rdata  = rsp_junk;
     end

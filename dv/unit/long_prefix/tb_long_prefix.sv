@@ -507,7 +507,9 @@ module tb_long_prefix;
     mnt_req[slot][req] <= '0;
     rdata = '0;
     if (!we) begin
-      repeat (ReadLatency - 1) @(posedge clk);
+      // Host table ways register their responses, a clock after the ternary table
+      repeat (((slot == TernarySlot) ? ReadLatency :
+               gbl_response_latency(TblHost0 + TableIdWidth'(slot))) - 1) @(posedge clk);
       @(negedge clk);
       if (mnt_rsp_copy[slot][req].rvalid !== 1'b1)
         $fatal(1, "slot %0d requester %0d: no read data", slot, req);
