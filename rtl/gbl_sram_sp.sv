@@ -97,13 +97,15 @@ module gbl_sram_sp
         end
       end
 
+      // Loaded in every clock, because an enable would hang thousands of
+      // register bits in every group on the one request net
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           we_q    <= 1'b0;
           fill_q  <= 1'b0;
           addr_q  <= '0;
           wdata_q <= '0;
-        end else if (req_i) begin
+        end else begin
           we_q    <= we_i;
           fill_q  <= fill_i;
           addr_q  <= addr_i;
