@@ -2327,11 +2327,140 @@ endtask
 `GBL_LK_TEST(lookup_symmetric, lk_test_symmetric())
 `GBL_LK_TEST(lookup_vrf_seeds, lk_test_vrf_seeds())
 `GBL_LK_TEST(lookup_crc, lk_test_crc())
+// ---------------------------------------------------------------------------
+// Next level's request decided in the compute clock
+// ---------------------------------------------------------------------------
+
+// Row of the next level that a node's child count points at for a chunk,
+// child or not, as the image places a node's children
+function automatic int unsigned lk_child_row(input int unsigned level, input gbl_node_t node,
+                                             input int unsigned chunk);
+  int unsigned below;
+  int unsigned row;
+  below = 0;
+  for (int c = 0; c < int'(chunk); c++) below += node.child_bitmap[c];
+  row = node.child_leaf ? (int'(node.child_base) + below) / 2 : int'(node.child_base) / 2 + below;
+  return row % NodeRows[level+1];
+endfunction
+
+// Address with the chunk of one level replaced
+function automatic bit [127:0] lk_with_chunk(input bit family, input bit [127:0] addr,
+                                             input int unsigned level, input int unsigned chunk);
+  bit [127:0] bits;
+  bit [127:0] field;
+  bits  = ref_key_bits(family, addr);
+  field = 128'((1 << Stride) - 1) << (128 - (level + 1) * Stride);
+  bits  = (bits & ~field) | ((128'(chunk) << (128 - (level + 1) * Stride)) & field);
+  return (family == FamilyV6) ? (bits << V6Pad) : (128'(bits >> (96 - V4Pad)) & 128'hFFFF_FFFF);
+endfunction
+
+// Full node of the IPv6 path of 2001:db8:1:2::/64 at the level nearest 3
+function automatic int lk_v6_full_level(output gbl_image_node_loc_t loc);
+  bit [127:0] addr;
+  addr = 128'h2001_0DB8_0001_0002 << 64;
+  for (int pick = 0; pick < int'(V6Levels); pick++) begin
+    int level;
+    level = (pick % 2 == 0) ? 3 + pick / 2 : 3 - (pick + 1) / 2;
+    if (level < 1 || level + 1 >= int'(V6Levels)) continue;
+    loc = lk_image.find_node(0, FamilyV6, level, addr);
+    if (loc.found && !loc.leaf) return level;
+  end
+  return -1;
+endfunction
+
+// A walk that ends in a level's compute clock, because its chunk has no
+// child, must not read the row its child count points at: a parity error
+// planted there gives no trap and no log
+task automatic lk_test_walk_end_parity();
+  gbl_image_node_loc_t loc;
+  gbl_node_t           node;
+  bit          [127:0] addr;
+  int                  level;
+  int                  chunk;
+  int unsigned         row;
+  word_t               word;
+  logic        [ 31:0] value;
+  lk_parity_routes();
+  lk_use_image = 1'b1;
+  lk_load("parity routes");
+  level = lk_v6_full_level(loc);
+  if (level < 0) begin
+    lk_fail("walk end: no full node with children on the IPv6 path");
+    return;
+  end
+  node = gbl_node_t'(lk_image.node_row[level][loc.row][NodeWidth-1:0]);
+  chunk = -1;
+  for (int c = ChildBits - 1; c >= 0; c--) begin
+    if (chunk < 0 && !node.child_bitmap[c]) chunk = c;
+  end
+  if (chunk < 0 || node.child_bitmap == '0) begin
+    lk_fail($sformatf("walk end: level %0d node has no free chunk or no child", level));
+    return;
+  end
+  addr = lk_with_chunk(FamilyV6, 128'h2001_0DB8_0001_0002 << 64, level, chunk);
+  row = lk_child_row(level, node, chunk);
+  word = (lk_image.node_row.exists(level + 1) && lk_image.node_row[level+1].exists(row)) ?
+      lk_image.node_row[level+1][row] : tb_set_parity('0, RowWidth);
+  tb_info($sformatf(
+          "walk end: %h ends at level %0d, chunk %0d; flipping parity of level %0d row %0d",
+          addr, level, chunk, level + 1, row));
+  lk_queue_raw(int'(TblNode0) + level + 1, row, word, RawParityFlip);
+  lk_run_cmds("bad row past the walk's end");
+  for (int k = 0; k < 40; k++) void'(lk_send(lk_key(0, FamilyV6, addr), "walk ends above a bad row"));
+  lk_wait();
+  lk_reg_read(RegPerrLog, value);
+  lk_check(value[31] == 1'b0, $sformatf("walk end: PERR_LOG %08h, expected no log", value));
+  lk_reg_read(RegPerrCount, value);
+  lk_check(value == 0, $sformatf("walk end: PERR_COUNT %0d, expected 0", value));
+  lk_require(RsnNone, 40, "walk end");
+endtask
+
+// A lookup trapped on a level's word reads no further level: with a second
+// error planted in the child row that word points at, one lookup logs one
+// error, at the first level's row
+task automatic lk_test_trap_second_parity();
+  gbl_image_node_loc_t loc;
+  gbl_image_node_loc_t child_loc;
+  bit          [127:0] addr;
+  int                  level;
+  logic        [ 31:0] value;
+  lk_parity_routes();
+  lk_use_image = 1'b1;
+  lk_load("parity routes");
+  addr  = 128'h2001_0DB8_0001_0002 << 64;
+  level = lk_v6_full_level(loc);
+  if (level < 0) begin
+    lk_fail("second error: no full node with children on the IPv6 path");
+    return;
+  end
+  child_loc = lk_image.find_node(0, FamilyV6, level + 1, addr);
+  if (!child_loc.found) begin
+    lk_fail($sformatf("second error: no level %0d node on the path", level + 1));
+    return;
+  end
+  tb_info($sformatf("second error: flipping level %0d row %0d and level %0d row %0d", level,
+                    loc.row, level + 1, child_loc.row));
+  lk_queue_raw(loc.table_id, loc.row, lk_image.node_row[level][loc.row], RawParityFlip);
+  lk_queue_raw(child_loc.table_id, child_loc.row, lk_image.node_row[level+1][child_loc.row],
+               RawParityFlip);
+  lk_run_cmds("two bad rows on one path");
+  lk_model.mark_bad_node(0, FamilyV6, level, addr);
+  void'(lk_send(lk_key(0, FamilyV6, addr), "trapped above a second bad row"));
+  lk_wait();
+  lk_reg_read(RegPerrCount, value);
+  lk_check(value == 1, $sformatf("second error: PERR_COUNT %0d after one lookup, expected 1",
+                                 value));
+  lk_check_perr_log(loc.table_id, loc.row, "second error");
+  lk_require(RsnParity, 1, "second error");
+endtask
+
 `GBL_LK_TEST(lookup_parity_node, lk_test_parity_node())
 `GBL_LK_TEST(lookup_parity_leaf, lk_test_parity_leaf())
 `GBL_LK_TEST(lookup_parity_result, lk_test_parity_result())
 `GBL_LK_TEST(lookup_parity_bucket, lk_test_parity_bucket())
 `GBL_LK_TEST(lookup_parity_group, lk_test_parity_group())
+`GBL_LK_TEST(lookup_walk_end_parity, lk_test_walk_end_parity())
+`GBL_LK_TEST(lookup_trap_second_parity, lk_test_trap_second_parity())
 `GBL_LK_TEST(lookup_parity_nexthop, lk_test_parity_nexthop())
 `GBL_LK_TEST(lookup_latency, lk_test_latency())
 `GBL_LK_TEST(lookup_bucket_empty, lk_test_bucket_empty())

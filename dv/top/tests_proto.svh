@@ -1838,6 +1838,84 @@ task automatic test_reset_first_cycle();
   first_cycle_round("second reset");
 endtask
 
+// Initialization has every table to itself. The scrubber at its fastest rate
+// and raw writes presented in the first clock after reset, to the last row
+// that initialization writes in an early-choice table and in one chosen in
+// the access clock, must neither log a parity error nor lose the write.
+task automatic test_init_alone();
+  int unsigned     tables     [2];
+  int unsigned     rows       [2];
+  word_t           words      [2];
+  logic     [ 7:0] tags       [2];
+  logic     [63:0] payload    [$];
+  logic     [31:0] value;
+  logic     [ 1:0] resp;
+  tb_cpl           packet;
+  longint          irq_cycle;
+  longint          init_clocks_seen;
+
+  tables = '{TblNexthopA, TblResult};
+  reset_assert();
+  wait_clocks(3);
+  ctrl_shadow = '0;
+  foreach (tables[i]) begin
+    rows[i]  = tb_table_rows(tables[i]) - 1;
+    words[i] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    tags[i]  = next_tag();
+    payload.delete();
+    raw_payload(words[i], payload);
+    cmd_push(tb_header(OpRawWrite, tags[i], 1'b0, tb_raw_arg(tables[i], rows[i], RawParityCompute)),
+             payload);
+  end
+  reset_release();
+  irq_cycle = -1;
+  fork
+    begin
+      axil_write(RegScrubInterval, 32'd1, 4'hF, resp, 0, 0, 0);
+      tb_check(resp == AxiRespOkay, "init alone: scrub interval write refused");
+      axil_write(RegIntEnable, 32'h7, 4'hF, resp, 0, 0, 0);
+      tb_check(resp == AxiRespOkay, "init alone: interrupt enable write refused");
+    end
+    begin
+      while (init_done_cycle < 0 && cycle - reset_release_cycle < init_bound()) begin
+        @(posedge clk_i);
+        if (irq_o === 1'b1 && irq_cycle < 0) irq_cycle = cycle;
+      end
+    end
+  join
+  tb_check(init_done_cycle >= 0, "init alone: initialization did not finish");
+  tb_check(irq_cycle < 0, $sformatf(
+           "init alone: irq_o rose %0d clocks after reset, during initialization",
+           irq_cycle - reset_release_cycle));
+  init_clocks_seen = init_done_cycle - reset_release_cycle;
+  tb_info($sformatf("init alone: initialization took %0d clocks", init_clocks_seen));
+  tb_check(init_clocks_seen <= 2100, $sformatf(
+           "init alone: initialization took %0d clocks, more than one row per clock allows",
+           init_clocks_seen));
+
+  // The writes wait for the command port, which opens after initialization
+  foreach (tables[i]) begin
+    cpl_expect(OpRawWrite, tags[i], StOk, $sformatf("init alone: raw write to table %0d",
+                                                     tables[i]), packet);
+    tb_check(cmd_ready_first_cycle >= init_done_cycle, $sformatf(
+             "init alone: command port opened at %0d, before initialization ended at %0d",
+             cmd_ready_first_cycle, init_done_cycle));
+  end
+  wait_clocks(4000);
+  foreach (tables[i]) begin
+    raw_check(tables[i], rows[i], tb_set_parity(words[i], tb_table_width(tables[i])), $sformatf(
+              "init alone: row %0d of table %0d after initialization", rows[i], tables[i]));
+  end
+  reg_read(RegPerrLog, value);
+  tb_check(value[31] == 1'b0, $sformatf("init alone: PERR_LOG %08h after initialization", value));
+  reg_read(RegPerrCount, value);
+  tb_check(value == 0, $sformatf("init alone: PERR_COUNT %0d after initialization", value));
+  reg_read(RegIntStatus, value);
+  tb_check(value[2] == 1'b0, $sformatf("init alone: INT_STATUS %08h", value));
+  tb_check(irq_o === 1'b0, "init alone: irq_o high after initialization");
+  reg_write(RegScrubInterval, 32'd0);
+endtask
+
 // ---------------------------------------------------------------------------
 // Completion flow control and fences
 // ---------------------------------------------------------------------------
@@ -2061,6 +2139,7 @@ endfunction
 `GBL_TB_TEST(raw_progress)
 `GBL_TB_TEST(reset_traffic)
 `GBL_TB_TEST(reset_first_cycle)
+`GBL_TB_TEST(init_alone)
 `GBL_TB_TEST(cpl_backpressure)
 `GBL_TB_TEST(fence)
 `GBL_TB_TEST(rate)
