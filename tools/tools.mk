@@ -78,7 +78,8 @@ PNR_BUILD ?= large
 PNR_UNITS ?= gbl_port_arbiter gbl_admit gbl_key_hash gbl_nexthop gbl_cmd_dispatch gbl_regs \
              gbl_ecmp_select:small gbl_scrubber gbl_mem_init gbl_long_prefix_engine \
              gbl_ternary_table gbl_host_table:small gbl_result_merge:small \
-             gbl_group_engine:small gbl_trie_walk:formal gbl_route_unit:formal
+             gbl_group_engine:small gbl_trie_walk:formal gbl_route_unit:formal \
+             gbl_trie_stage
 PNR_CORES ?= 2
 PNR_JOBS  ?= 1
 PNR_GATE_TEST ?= lookup_one_group
