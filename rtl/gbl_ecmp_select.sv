@@ -270,13 +270,17 @@ module gbl_ecmp_select
     end
   end
 
-  // Requests a clock before the access, as these tables span many tiles
-  gbl_activity_t                     activity_c2;
-  logic          [ActivityWidth-1:0] lk_activity_wdata_c2;
+  logic          [BucketAddrWidth-1:0] lk_bucket_addr_c3;
+  gbl_activity_t                       activity_c3;
+  logic          [  ActivityWidth-1:0] lk_activity_wdata_c3;
 
-  assign activity_c2.idle_mark = 1'b0;
-  assign activity_c2.stamp     = act_time_i;
-  assign lk_activity_wdata_c2  = {^activity_c2, activity_c2};
+  assign lk_bucket_addr_c3     = bucket_c3[BucketAddrWidth-1:0];
+  assign activity_c3.idle_mark = 1'b0;
+  assign activity_c3.stamp     = act_time_i;
+  assign lk_activity_wdata_c3  = {^activity_c3, activity_c3};
+
+  assign hit_o.valid           = lk_bucket_req_c3;
+  assign hit_o.bucket          = bucket_c3;
 
   // Bucket memory
   logic                       bucket_arb_ram_req;
@@ -287,15 +291,14 @@ module gbl_ecmp_select
   logic [    BucketWidth-1:0] bucket_ram_rdata;
 
   gbl_port_arbiter #(
-      .Depth       (BucketCount),
-      .Width       (BucketWidth),
-      .RequestEarly(1'b1)
+      .Depth(BucketCount),
+      .Width(BucketWidth)
   ) u_bucket_arbiter (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .lk_req_i    (bucket_rd_next_c2),
+      .lk_req_i    (lk_bucket_req_c3),
       .lk_we_i     (1'b0),
-      .lk_addr_i   (bucket_sum_c2[BucketAddrWidth-1:0]),
+      .lk_addr_i   (lk_bucket_addr_c3),
       .lk_wdata_i  ('0),
       .mnt_req_i   (bucket_mnt_req_i),
       .mnt_gnt_o   (bucket_mnt_gnt_o),
@@ -309,9 +312,8 @@ module gbl_ecmp_select
   );
 
   gbl_sram_sp #(
-      .Depth       (BucketCount),
-      .Width       (BucketWidth),
-      .RequestEarly(1'b1)
+      .Depth(BucketCount),
+      .Width(BucketWidth)
   ) u_bucket_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -332,16 +334,15 @@ module gbl_ecmp_select
   logic [  ActivityWidth-1:0] activity_ram_rdata;
 
   gbl_port_arbiter #(
-      .Depth       (BucketCount),
-      .Width       (ActivityWidth),
-      .RequestEarly(1'b1)
+      .Depth(BucketCount),
+      .Width(ActivityWidth)
   ) u_activity_arbiter (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .lk_req_i    (bucket_rd_next_c2),
+      .lk_req_i    (lk_bucket_req_c3),
       .lk_we_i     (1'b1),
-      .lk_addr_i   (bucket_sum_c2[BucketAddrWidth-1:0]),
-      .lk_wdata_i  (lk_activity_wdata_c2),
+      .lk_addr_i   (lk_bucket_addr_c3),
+      .lk_wdata_i  (lk_activity_wdata_c3),
       .mnt_req_i   (activity_mnt_req_i),
       .mnt_gnt_o   (activity_mnt_gnt_o),
       .mnt_rsp_o   (activity_mnt_rsp_o),
@@ -354,9 +355,8 @@ module gbl_ecmp_select
   );
 
   gbl_sram_sp #(
-      .Depth       (BucketCount),
-      .Width       (ActivityWidth),
-      .RequestEarly(1'b1)
+      .Depth(BucketCount),
+      .Width(ActivityWidth)
   ) u_activity_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -498,9 +498,6 @@ module gbl_ecmp_select
   // ---------------------------------------------------------------------------
   // Clock 6: output and parity report
   // ---------------------------------------------------------------------------
-
-  assign hit_o.valid  = lk_bucket_req_c3;
-  assign hit_o.bucket = bucket_c3;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -32,9 +32,8 @@ module gbl_ecmp_select_chk
     input gbl_lk_ctx_t                       ctx_o,
     input logic                              lk_group_req_c0,
     input logic        [ GroupAddrWidth-1:0] lk_group_addr_c0,
-    input logic                              bucket_rd_next_c2,
-    input logic        [BucketAddrWidth-1:0] lk_bucket_addr_c2,
     input logic                              lk_bucket_req_c3,
+    input logic        [BucketAddrWidth-1:0] lk_bucket_addr_c3,
     input logic                              group_arb_ram_req,
     input logic                              group_arb_ram_we,
     input logic        [ GroupAddrWidth-1:0] group_arb_ram_addr,
@@ -52,18 +51,8 @@ module gbl_ecmp_select_chk
   localparam gbl_fwd_type_e LevelType = Overlay ? FwdOverlay : FwdUnderlay;
   localparam int unsigned Latency = 6;
 
-  logic                       act_c0;
-  logic                       group_in_range_c0;
-  logic [BucketAddrWidth-1:0] lk_bucket_addr_c3;
-
-  // The bucket and activity tables take their request a clock before the access
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lk_bucket_addr_c3 <= '0;
-    end else begin
-      lk_bucket_addr_c3 <= lk_bucket_addr_c2;
-    end
-  end
+  logic act_c0;
+  logic group_in_range_c0;
 
   assign act_c0 = ctx_valid_i && (ctx_i.action == ActForward) && (ctx_i.fwd.type_sel == LevelType);
   assign group_in_range_c0 = 32'(ctx_i.fwd.index) < GroupCount;
@@ -177,19 +166,15 @@ module gbl_ecmp_select_chk
 
   a_bucket_ram :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bucket_rd_next_c2 |->
-      bucket_arb_ram_req && !bucket_arb_ram_we && bucket_arb_ram_addr == lk_bucket_addr_c2);
-
-  a_bucket_access :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lk_bucket_req_c3 == $past(bucket_rd_next_c2));
+      lk_bucket_req_c3 |->
+      bucket_arb_ram_req && !bucket_arb_ram_we && bucket_arb_ram_addr == lk_bucket_addr_c3);
 
   // Activity stamp and hit with every bucket read
   a_activity_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bucket_rd_next_c2 |->
+      lk_bucket_req_c3 |->
       activity_arb_ram_req && activity_arb_ram_we &&
-      activity_arb_ram_addr == lk_bucket_addr_c2 && !(^activity_arb_ram_wdata) &&
+      activity_arb_ram_addr == lk_bucket_addr_c3 && !(^activity_arb_ram_wdata) &&
       activity_arb_ram_wdata[ActivityWidth-2:0] == {1'b0, act_time_i});
 
   a_hit :
@@ -239,7 +224,4 @@ bind gbl_ecmp_select gbl_ecmp_select_chk #(
     .BucketCount(BucketCount),
     .TblGroup   (TblGroup),
     .TblBucket  (TblBucket)
-) u_ecmp_select_chk (
-    .*,
-    .lk_bucket_addr_c2(bucket_sum_c2[BucketAddrWidth-1:0])
-);
+) u_ecmp_select_chk (.*);
