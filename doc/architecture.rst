@@ -3,7 +3,7 @@ Gable-ECMP microarchitecture
 
 Gable-ECMP is one synchronous block on a single 333 MHz clock. A lookup enters
 as a packed key, walks a fixed-latency pipeline of single-port SRAM stages and
-leaves as a result 55 clocks later. The pipeline never stalls. Keys are only
+leaves as a result 56 clocks later. The pipeline never stalls. Keys are only
 admitted when a credit guarantees a place in the result FIFO, and one input
 slot in 16 is left empty, so every SRAM sees at least one free cycle in 16 for
 maintenance. Software changes tables through engines that use those free
@@ -88,21 +88,24 @@ Clocks    Step
 0         key accepted
 1 to 33   trie levels 0 to 10, level 0 being the root table
 34        result address of the best trie match
-35 to 37  result memory read, merge and decode
-38 to 43  overlay group table, then overlay bucket
-44 to 49  underlay group table, then underlay bucket
-50 to 53  both next-hop copies, asked for in clock 50 and read in clock 51
-54        written into the result FIFO
-55        visible at the output
+35 to 38  result memory, asked for in clock 35 and read in clock 36, merge and decode
+39 to 44  overlay group table, then overlay bucket
+45 to 50  underlay group table, then underlay bucket
+51 to 54  both next-hop copies, asked for in clock 51 and read in clock 52
+55        written into the result FIFO
+56        visible at the output
 ========  =======================================================
 
 IPv4 and IPv6 take the same path and the same latency, so results stay in
 order without a reorder buffer. An IPv4 key, or any walk that ends early, leaves
 later level stages idle, and their RAMs serve maintenance instead. The seed read
 and both hashes finish by clock 7 and ride in a delay line to clock 35, beside
-the key's identifier. A lookup that has already been trapped or dropped makes no
-further table reads, and a lookup whose match came from an inline prefix part
-does not read the result memory.
+the key's identifier. A lookup that has been trapped or dropped by the end of a
+clock asks no table for a read in any later clock, and a lookup whose match
+came from an inline prefix part does not read the result memory. Where a table
+is asked a clock ahead of its access, the request is decided from the same
+results that trap the lookup or end its walk in that clock, so this also holds
+for the read that such a table would have begun in the next clock.
 
 The level's compute clock is the tightest path. We build the key's bit masks a
 clock early and fold the child base into the carry-save popcount, so one
@@ -245,12 +248,13 @@ clocks, 312.2 M lookups per second.
 ``gbl_admit`` also counts lookups admitted and retired (written into the FIFO).
 When a command's last table write is granted, the dispatcher records the
 admission count as a drain mark. The mark has passed when the retirement count
-reaches it, at most 54 clocks later, and only then is the command's completion
+reaches it, at most 55 clocks later, and only then is the command's completion
 sent.
 
 Each table's ``gbl_port_arbiter`` gives the port to the lookup stage whenever
-it holds a lookup. Otherwise initialization wins, and the owning engine, raw
-access and the scrubber share the free cycles round-robin. The scrubber is
+it holds a lookup. Otherwise initialization wins, and once it has written the
+table the owning engine, raw access and the scrubber share the free cycles
+round-robin. Until then their requests are held back, whatever their priority. The scrubber is
 further paced by its interval register, so no requester can starve another.
 
 Commands
@@ -717,7 +721,10 @@ only registers cross the field.
   its own registers for the address, the enable of each tile row, the write
   enable, the fill flag and the write data. They are loaded in the clock before
   the access and marked to stay separate through synthesis, so that the layout
-  can place each copy beside its group.
+  can place each copy beside its group. Only the tile-row enables are reset
+  and follow the request. The other registers load in every clock, because an
+  enable on them would hang every register bit of every group on the one
+  request net.
 * The tile row's enable is decoded before these registers, from the address
   that the client presents one clock early. A client that knows its next
   address a clock ahead, as a trie level does in its compute clock, loses no
@@ -727,7 +734,10 @@ only registers cross the field.
   known a clock ahead and wins as before, and the maintenance grant leaves a
   register in the access clock, so a grant still returns its word two clocks
   later. A requester granted in one clock is not chosen again for the next,
-  because its next request is not yet known.
+  because its next request is not yet known. Initialization is the exception:
+  it gets its grant in the choosing clock, so its row counter presents the next
+  row in time and it writes one row per clock. Until it has written the table,
+  no other requester is granted there.
 * The read select is split. In the clock after the access each group selects
   its tile row and ends the macros' clock in a group register beside the group.
   The last select, between groups, moves into the clock that uses the word,
@@ -735,13 +745,110 @@ only registers cross the field.
 
 The read latency, from the access clock to the clock that uses the word, is
 ``SramReadLatency`` in the main package, two clocks, and every client and the
-arbiter's response take it from there. The trie keeps its three clocks per
-level: the request moves into the previous level's compute clock and the last
-select into the compute clock. A table whose client cannot give its address a
-clock early adds one clock on the lookup path, within the latency budget of
-56 clocks.
+arbiter's response take it from there. The host table's ways add a register
+before the unit's ports on their maintenance responses, so a maintenance read
+there returns its word a clock later (``gbl_response_latency``). With the early
+choice a held maintenance request waits at most 48 clocks for its grant, one
+more than with a choice in the access clock.
+
+The table shows where each table of the lookup path and the engines is asked.
+Tiles are counted at the large build's sizes. A table of one group has no
+field to cross beyond its own group, and stays asked in its access clock.
+
+==========================  =======  ============================================
+Table                       Tiles    Request
+==========================  =======  ============================================
+root table                  5        access clock, one group
+node banks, levels 1 to 10  20-320   previous level's compute clock
+result memory               128      ranking in clock 35, a clock of latency
+group tables                2, 4     access clock, one group
+bucket tables               16, 128  clock of the bucket add
+activity tables             8, 64    clock of the bucket add, with the stamp
+next-hop copies             32, 32   clock the context enters the unit
+host table ways             8 x 10   clock 1, from the key's hashes, for clock 2
+member tables               16, 128  engine's request, registered a clock early
+seed table                  2        access clock, one group
+ternary table               5        access clock, one group
+==========================  =======  ============================================
+
+The trie keeps its three clocks per level: the request moves into the previous
+level's compute clock and the last select into the compute clock. The result
+memory's request is decided from registers of the walk, the long-prefix unit
+and the context, so it costs a clock, which brings the latency to 56 clocks,
+the limit. No other stage of the lookup path may take a clock.
+
+An array of 4,096 bits or less, such as the small build's seed table, stays a
+flop array. It keeps the wrapper's port, the parity bit, the arbitration, the
+read latency and the scrubber's reads, so both builds behave alike. This is a
+waiver against every table being a single-port SRAM macro, because one macro
+tile holds 79,872 bits.
+
+Since the next level's request is decided in a level's compute clock, the
+decision uses that clock's own results: the child bit for the key's chunk, the
+word's parity and the node's kind. A walk that ends there, or a lookup trapped
+there on parity, does not ask the next bank, so a bad word in the row that its
+child count points at can neither trap it nor log an error. The bucket and
+activity tables are asked only after a good group word in the same way, so a
+trapped lookup stamps no bucket as active. The cost is that the parity tree
+and the child bit sit on the request's path.
+
+Layout of one trie level
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``gbl_trie_stage`` holds one level's compute stage, its bank's arbiter and its
+RAM wrapper, and is the unit that ``gbl_trie_walk`` repeats. Its default level
+is 4, the large build's largest bank: 131,072 rows of 166 bits in 320 macros
+and 16 groups. Its request enters at a port, as it comes from the previous
+level's compute clock, and the next level's request leaves at a port, so the
+two halves of a compute clock's path meet at the ports' budgets of 600 ps.
+
+Synthesis (``make pnr-rows`` with ``PNR_UNITS=gbl_trie_stage``, 27,027 cells
+with 6,608 registers) puts the compute clock at +29 ps by its estimate of the
+layout. The path runs from the group register of the last select through a
+fan-out of 166 to the row's bits, then the child count, the add and the row's
+high bits, and leaves at the next level's row output at 2,134 ps of the
+2,163 ps allowed. So the next bank's decode, arbiter and crossing must fit in
+the 600 ps that the port leaves, which a crossing of a field this size does
+not.
+
+We laid the stage out twice on four cores, and it does not meet. Both runs put
+the 320 macros on a die of 1.65 mm by 1.65 mm (2.7 mm²) at 40 % utilization,
+and both were stopped before routing, so neither reached the BC corner or the
+router. The first, with the group registers loaded under the request's
+enable, had 27,027 cells. After the clock tree the clock reached the
+registers about 2.0 ns after its source, and the hold repair added 27,175
+buffers. The worst setup path at WC then missed by 3,272 ps, from the
+request input to a far group's write-data register, whose enable the request
+drove. The table splits it. Of its 153 cells, 6 are logic and 147 are
+repeaters and hold buffers that carry the one net across the field. The
+path's clock skew is 19 ps, so the crossing is the miss. After the setup and hold repair at the global route the worst path was
+the compute clock's, from a group register to the next level's row output,
+at -461 ps, when the run was ended for lack of memory at 10.5 GB.
+
+==========================  =====  ======  =========  =====  ====  ======
+Path at WC after the tree   Slack  Logic   Repeaters  Wires  Skew  Stages
+==========================  =====  ======  =========  =====  ====  ======
+request to far write data   -3272  286     3652       1698   19    153
+==========================  =====  ======  =========  =====  ====  ======
+
+Times are in ps. The path starts at the input port, 2,676 ps after the port
+clock's source (2,064 ps of tree and the port's 600 ps), and its capture clock
+reaches the far register 2,045 ps after the source.
+
+The second run loaded the group registers in every clock, which took the
+request off their enables (23,943 cells). The data then came through the
+arbiter's mux, which the request selects, so the same crossing moved to the
+write data: after the clock tree the setup repair ended at -4,250 ps on a far
+group's write-data register, and the run was stopped during the hold repair.
+A level's compute clock therefore still holds two crossings of its field, as
+the review said. The fixes not yet built are to take the tile row out of the
+add, so that the row enables decode from the child base in parallel with the
+count, to keep the maintenance write data out of the early clock by loading
+it from the held request rather than from the arbiter's mux, and to cap the
+span of a bank or split the level-4 bank.
 
 Builds
+------Builds
 ------
 
 Every size is a parameter of one configuration package per build, and each

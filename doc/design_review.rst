@@ -562,3 +562,128 @@ who had no part in them.
      - low
      - The example is corrected.
      - text only
+
+Review of the RAM wrapper's group registers
+-------------------------------------------
+
+The RAM wrapper was then given per-group request registers, the tile-row
+enable decoded a clock early and the read select split in two. The new text
+of the wrapper section was given with the requirements to a reviewer who had
+no part in it, and who read no RTL and ran nothing. We then checked each case
+against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-44
+     - A trie level's compute clock now holds both crossings of the macro
+       field: the last select out of its own bank and the drive into the
+       next bank's group registers, after the child count, the add and the
+       arbiter. At the level-4 bank's size one crossing may cost more than a
+       nanosecond.
+     - medium-high
+     - A layout top for one level stage with its bank, ``gbl_trie_stage``,
+       laid out at the large build's full size (level 4, 320 macros). The
+       request no longer enables the group registers, which load in every
+       clock. The tile row is still taken from the add. The result and its
+       split are in the architecture's wrapper section, and the stage is a
+       known issue until it meets.
+     - ``make pnr-rows`` with ``PNR_UNITS=gbl_trie_stage`` (outside CI)
+   * - DR-45
+     - A walk that ends, or a lookup that is trapped, in a level's compute
+       clock may still read the next level, because that level's request is
+       decided in the same clock. A bad word there could trap a good lookup
+       or log a second error.
+     - medium
+     - None needed in the RTL: the next level's request is the compute
+       clock's descend decision, which already needs a set child bit, good
+       parity, a node and a level before the family's last, so such a lookup
+       reads nothing more. The same holds for the result memory (asked only
+       for a forwarded lookup whose trie match is used), the group tables
+       (asked only for a forwarded context) and the bucket and activity
+       tables (asked only after a good group word). The architecture's
+       sentence on trapped lookups is reworded to what holds. The cost is
+       that parity and the child bit sit on the request path of DR-44.
+     - ``top small lookup_walk_end_parity``, ``top small
+       lookup_trap_second_parity``; the result memory and group table case
+       has no test of its own
+   * - DR-46
+     - The root table gets its address from the input port, so by the
+       wrapper's own rule it needs a clock, which leaves no spare clock in
+       the budget of 56.
+     - medium
+     - The root table is one tile row of 2,048 rows (five macros in the large
+       build), one group, and stays asked in its access clock. The one spare
+       clock went to the result memory, so the latency is now 56, the
+       requirement's limit, and no stage of the lookup path may take another.
+     - ``top small rate``, ``top large rate``, ``top small lookup_latency``,
+       ``top large lookup_latency``
+   * - DR-47
+     - A requester granted in one clock is not chosen in the next, so
+       initialization held an early-choice table only every other clock. In
+       the clocks between, the round robin could grant the engine, raw
+       access or the scrubber before the table was written.
+     - medium
+     - Initialization is never held out and gets its grant in the choosing
+       clock, so its row counter steps in time: one row per clock on every
+       table again. The engine, raw access and the scrubber are not granted
+       on a table while initialization asks for it, asserted by the arbiter's
+       checker. Commands were already held on the command port, and the
+       scrubber already waited for the end of initialization.
+     - ``top small init_alone``, ``top large init_alone``,
+       ``init_scrub small all`` (early-choice arbiters, one clock per row)
+   * - DR-48
+     - The routed next-hop table missed hold by 7 ps at BC on its result
+       output, which the wrapper's new rules do not touch.
+     - low
+     - The large next-hop table was laid out again before this review and
+       met hold at both corners. It was not laid out again after the changes
+       below, which reach it only through the arbiter.
+     - ``make pnr`` row of ``gbl_nexthop`` (earlier tree)
+   * - DR-49
+     - Arrays of 4,096 bits or less, such as the small build's seed table,
+       stay flops with no stated port behaviour.
+     - low
+     - Stated in the architecture: such an array keeps the wrapper's port,
+       parity bit, arbitration and read latency, and is scrubbed like any
+       other table. It is a waiver against "every table is a single-port
+       SRAM macro", because a macro tile holds 79,872 bits.
+     - ``top small lookup_parity_group`` (seed part), ``top small
+       raw_tables``; not run on the large build's seed table
+   * - DR-50
+     - The arbiter's checker allowed 64 clocks of grant wait on early-choice
+       tables where the interface states 48.
+     - medium
+     - The bound is derived again: the early choice only delays the grant by
+       the register, so a held request is granted within 49 clocks there
+       (98 through the next-hop share). The interface states it, and the
+       command bounds follow. The checker asserts 49.
+     - ``gbl_port_grant prove_early`` (``make formal``), the arbiter's
+       checker in every simulation
+   * - DR-51
+     - The result memory, the ECMP tables, the seed table and the group
+       engine's tables still drive every tile from one point.
+     - medium
+     - The result memory is asked from the ranking in clock 35, a clock ahead
+       of its access, which costs the one spare clock. The bucket and
+       activity tables are asked in the clock of the bucket add, and the
+       member tables take the engine's request a clock early, both at no
+       clock of latency. The group tables, the seed table and the ternary
+       table are one group each and stay asked in the access clock.
+     - every top test, ``group_engine`` unit bench
+   * - DR-52
+     - The host table's responses left from the wrapper's group registers
+       with no register before the unit's ports.
+     - low
+     - Each way's arbiter registers its response, so a read of a host way
+       returns its word three clocks after the grant. The scrubber takes
+       that word a clock later and grants no read in the clock after a host
+       read, so two words never return together.
+     - ``top small scrub_parity``, ``top small raw_tables``, ``init_scrub
+       small all``, ``long_prefix`` unit bench

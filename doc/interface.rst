@@ -119,8 +119,8 @@ Lookup timing and flow control
 ------------------------------
 
 A key is accepted in clock 0. Its result is written into the result FIFO in
-clock 54 and is on ``res_valid_o`` in clock 55 when the FIFO is empty and the
-consumer is ready, so the latency is 55 clocks for both families. Results leave
+clock 55 and is on ``res_valid_o`` in clock 56 when the FIFO is empty and the
+consumer is ready, so the latency is 56 clocks for both families. Results leave
 in key order, one per accepted key.
 
 ``key_ready_o`` is low in one clock of every 16 (the reserved slot), before
@@ -827,6 +827,11 @@ valid and ready is low. After ``rst_ni`` rises the block leaves reset two
 clocks later. The register port accepts transfers from then on. The block then
 writes the empty value into every word of every table. ``STATUS`` bit 0 rises
 when it is done, and only then do ``key_ready_o`` and ``cmd_tready_o`` rise.
+A command presented earlier, such as a raw write in the first clock after
+reset, is therefore held on the command port until initialization has ended,
+and then executed as usual. The scrubber starts only after initialization, so
+``SCRUB_INTERVAL`` may be written at any time without a read of an unwritten
+word.
 
 A table deeper than 2,048 rows is written 2,048 rows at a time, one row of
 every 2,048-row part in each clock, so every table is empty after at most
@@ -845,27 +850,34 @@ Concurrent access
 Lookups always win a table's port. Maintenance (initialization, commands and
 the scrubber) uses the cycles that lookups leave free, at least one in 16 on
 every table. Among the owning engine, raw access and the scrubber the free
-cycles go round-robin, so none can starve another. Once initialization has
+cycles go round-robin, so none can starve another. Until initialization has
+written a table, no other request is granted on it. Once initialization has
 finished, a maintenance request that is held is therefore granted within 48
-clocks (three free cycles), whatever the lookups do. Next-hop copy A has one
-engine slot for the dispatcher's next-hop writes and the group engine's reads,
-and a request there is granted within 96 clocks, because the other side's
-request may already be waiting for its grant.
+clocks (three free cycles), whatever the lookups do. A table whose port is
+chosen a clock before its access gives the grant a clock after the choice, so
+there the bound is 49 clocks. These are the trie's node banks below the root,
+the result memory, the bucket and activity tables, the next-hop copies, the
+host table's ways and the member tables. Next-hop copy A has one engine slot
+for the dispatcher's next-hop writes and the group engine's reads, and a
+request there is granted within 98 clocks, because the other side's request
+may already be waiting for its grant. A read of a host table way returns its
+word three clocks after the grant, and a read of any other table two clocks
+after it.
 
 A command that the dispatcher executes itself, arriving well formed when every
 earlier command's completion has been transferred, offers its completion
 header within the bound below after its last command beat, whatever the
 engines and the scrubber are doing. ``L`` is the clock in which a key's result
-is written into the result FIFO (54 in the large and small builds, 45 in the
+is written into the result FIFO (55 in the large and small builds, 46 in the
 formal build), which bounds every drain mark. The bound holds for every status
 of the command.
 
 ===================================  ===========  ============  ========
 Command                              Bound        large, small  formal
 ===================================  ===========  ============  ========
-no operation, group down             ``L + 5``    59            50
-raw read, raw write, seed write      ``L + 53``   107           98
-next-hop write                       ``L + 149``  203           194
+no operation, group down             ``L + 5``    60            51
+raw read, raw write, seed write      ``L + 55``   110           101
+next-hop write                       ``L + 152``  207           198
 ===================================  ===========  ============  ========
 
 =========================================  ====================================

@@ -59,6 +59,10 @@ the testbench's own walk of the image
 first; unused result words with bad
 parity never read (DR-21, DR-22)
 activity written on every hit            top lookup_activity
+a walk that ends, or a lookup trapped,   top lookup_walk_end_parity,
+in a compute clock reads no further      lookup_trap_second_parity
+level: no trap or second log from a bad
+row it would have read (DR-45)
 CRC-32 and CRC-16 against Python         top lookup_crc, key_hash vectors
 symmetric hashing, per-VRF seeds         top lookup_symmetric, lookup_vrf_seeds
 =======================================  ============================================
@@ -85,7 +89,7 @@ Flow control, commands and registers
 =======================================  ============================================
 Case                                     Tests
 =======================================  ============================================
-15 keys in 16 clocks, latency 55         top rate, lookup_latency, admit full_rate,
+15 keys in 16 clocks, latency 56         top rate, lookup_latency, admit full_rate,
                                          admit latency
 output backpressure, no loss             top backpressure, lookup_random_backpressure,
                                          admit backpressure, admit credits
@@ -103,6 +107,10 @@ scrubber finds a bad word                top scrub_parity, lookup_random_scrub,
                                          init_scrub all
 reset in mid-traffic, first cycle after  top reset_traffic, reset_first_cycle,
 reset                                    admit reset, key_hash reset
+initialization alone on every table,     top init_alone (both builds),
+one row per clock, with the scrubber at  init_scrub all; gbl_port_arbiter_chk
+its fastest and a raw write waiting      a_init_first, a_init_alone
+from the first clock (DR-47)
 =======================================  ============================================
 
 Route updates
@@ -310,13 +318,14 @@ result, in order                         gbl_top with free table data and free
                                          gbl_admit_chk a_one_result_in_order,
                                          a_fifo_write_timing
 each key reaches the result FIFO         ``gbl_lookup_order`` pipe, unbounded;
-exactly 45 clocks (formal build) after   gbl_admit_chk a_fifo_write_timing,
+exactly 46 clocks (formal build) after   gbl_admit_chk a_fifo_write_timing,
 acceptance, which bounds every drain     gbl_top_chk alignment assertions
 lookups leave every table free at least  ``gbl_lookup_order`` pipe a_slot_free,
 one clock in 16                          unbounded; gbl_top_chk a_slot_free
-a held maintenance request is granted    ``gbl_port_grant`` prove, unbounded;
-within 48 clocks, 96 through the         gbl_port_arbiter_chk a_grant_wait,
-next-hop share                           a_round_robin; gbl_mnt_share_chk
+a held maintenance request is granted    ``gbl_port_grant`` prove and
+within 48 clocks, 96 through the         prove_early, unbounded;
+next-hop share, and within 49 and 98     gbl_port_arbiter_chk a_grant_wait,
+where the port is chosen a clock early   a_round_robin; gbl_mnt_share_chk
                                          a_one_turn
 no operation, raw read and write,        ``gbl_cmd_bound`` prove, unbounded, with
 next-hop, seed and group down commands   the grant and drain waits above;

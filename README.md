@@ -140,10 +140,11 @@ units cut away, which keeps both tasks short.
 
 | task | property | mode | wall, CPU |
 | --- | --- | --- | --- |
-| `gbl_lookup_order` pipe | each key reaches the result FIFO exactly 45 clocks after acceptance with its own key id, and lookups leave every table one clock in 16 | k-induction | 61 s, 48 s |
+| `gbl_lookup_order` pipe | each key reaches the result FIFO exactly 46 clocks after acceptance with its own key id, and lookups leave every table one clock in 16 | k-induction | 61 s, 48 s |
 | `gbl_lookup_order` order | every accepted key yields exactly one result, in order, through admission, credits, the FIFO and output backpressure | k-induction | 23 s, 20 s |
 | `gbl_admit_order` prove | the same on `gbl_admit` alone with any in-order pipeline | k-induction | 20 s, 18 s |
 | `gbl_port_grant` prove | a held maintenance request is granted within 48 clocks, 96 through the next-hop share | property-directed reachability | 24 s, 22 s |
+| `gbl_port_grant` prove_early | the same within 49 and 98 clocks where the port is chosen a clock early | property-directed reachability | 216 s, 55 s, run alone |
 | `gbl_cmd_bound` prove | every command the dispatcher executes completes within the bound of the interface specification | k-induction | 243 s, 242 s |
 | `gbl_group_keep` keep | a member add, remove or weight pass keeps every surviving owner | k-induction | 3 s, 3 s |
 | `gbl_group_keep` aging | an aging visit moves only a bucket that was idle with no hit up to its write | k-induction | 2 s, 1 s |
@@ -161,13 +162,13 @@ share wait of 95 clocks, a next-hop write's completion and a moved bucket.
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | lookup rate, IPv4 and IPv6, output always ready | 312 M/s | 0.9375 per clock = 312.2 M/s at 333 MHz | `make test` (`top small rate`) |
-| latency, both families | at most 56 clocks | 55 clocks (54 before the next-hop table's reads went through the RAM wrapper's group registers) | `make test` (`top small rate`, `top large lookup_latency`) |
+| latency, both families | at most 56 clocks | 56 clocks (55 before the result memory's request moved a clock ahead of its access, 54 before the next-hop table's) | `make test` (`top small rate`, `top large lookup_latency`) |
 | failover after a liveness fall | within 16 clocks | 3 to 4 clocks (4 in the last CI run) | `make test` (`top small lookup_failover`) |
 | route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 101 to 104 clocks per update, inline writing on | `make test` (`route_engine small rate`, `route_engine large rate`) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
 | worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +35 ps by the layout estimate, but -152 ps by ideal-clock timing (513,465 cells, five failing endpoints, -412 ps in all), every failing path ending at a tail-piece base of the allocator's slots, the worst in the level-10 node pool | `make synth` |
 | worst setup slack of each unit alone, large build, slow corner | at least 0 at 3.0 ns | see the table below | `make synth-units` |
-| unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | every unit top laid out meets every figure: the large build's next-hop table (64 RAM macros) and the host table on the tree with the RAM wrapper's group registers, the group engine at the small build's sizes and the trie walk and route unit at the formal build's on the tree before it, and the other 11 unit tops on earlier trees, not laid out again (see Layout); no trie level stage with its bank has been laid out | `make pnr`, the rows of single units by `make pnr-rows` |
+| unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | every unit top laid out meets every figure: the large build's next-hop table (64 RAM macros) and the host table on the tree with the RAM wrapper's group registers, the group engine at the small build's sizes and the trie walk and route unit at the formal build's on the tree before it, and the other 11 unit tops on earlier trees, not laid out again (see Layout); the trie's level-4 stage with its bank misses setup at WC by 3,272 ps after the clock tree at best, in two attempts (see the known issues) | `make pnr`, the rows of single units by `make pnr-rows` |
 | small build's synthesized top in one top-level test, from unknown register values | passes, control outputs known | `top small lookup_one_group` passes, control outputs known in every clock out of reset | `make pnr` |
 | member remove in a 4,096-bucket group of 512 members under full lookup load | within the specification's bound (427,008 clocks) | 136,385 clocks | `make test-long` (`top large group_remove_bound`) |
 | initialization after reset | none set | 4,138 clocks (large), 4,131 (small); 2,089 and 2,083 before the tables that choose a clock early took initialization every other clock | `make test` (every top-level log) |
@@ -187,26 +188,27 @@ unit's register and the wire (`syn/gbl.sdc`). The first slack is the
 synthesis tool's estimate of the layout and the second is ideal-clock timing
 of the netlist. Figures from `make synth-units`, large build. The trie walk,
 the result merge, the ECMP selector, the next-hop table, the port arbiter, the
-long-prefix unit and the key unit were taken after the RAM wrapper's group
-registers, the route unit and the group engine on the tree just before them,
-and the rest on earlier trees.
+scrubber, the long-prefix unit and the group engine were taken on this tree,
+after the result memory's early request and the host table's response
+registers, the key unit after the RAM wrapper's group registers, the route
+unit on the tree just before them, and the rest on earlier trees.
 
 | unit | cells | estimate ps | ideal clock ps | worst path |
 | --- | ---: | ---: | ---: | --- |
 | `gbl_admit` | 32,727 | +348 | +770 | result store read pointer to result data |
 | `gbl_key_hash` | 8,372 | +323 | +992 | lookup valid input to seed port grant output |
-| `gbl_trie_walk` | 123,116 | +202 | +123 | a level's group select through the child row into the next level's early row enable, after the node banks moved to early requests and per-group registers (before them: 70,353 cells, +584 and +647) |
-| `gbl_result_merge` | 9,170 | +551 | +718 | walk valid input to a read row register of the result memory's group (before the group registers: 5,587 cells, +618 and +784) |
-| `gbl_ecmp_select` | 11,883 | +893 | +774 | context input to the group table's grant output (before the group registers: 8,612 cells, +934 and +1,038) |
-| `gbl_nexthop` | 8,499 | +1,204 | +875 | context valid input to a group's write-data register (before the early requests: 4,131 cells, +1,076 and +1,049) |
+| `gbl_trie_walk` | 117,785 | +22 | +99 | level 8's half-row flag through its word's parity and level 9's lookup request into level 9's initialization grant output, which initialization now gets in the choosing clock (before: 123,116 cells, +202 and +123) |
+| `gbl_result_merge` | 13,529 | +538 | +340 | walk valid input to a row enable register of one of the result memory's 32 groups, asked a clock ahead (before: 9,170 cells, +551 and +718) |
+| `gbl_ecmp_select` | 11,904 | +985 | +906 | bucket table's maintenance request input to a group's read row register; with the bucket and activity tables asked a clock early, in the clock of the bucket add, it was 15,537 cells, +291 and -211 from the group word through the add into a bucket group's row enable, so they stay asked in the access clock (before: 11,883 cells, +893 and +774) |
+| `gbl_nexthop` | 7,683 | +1,225 | +825 | context valid input to a group's row enable register (before the group registers loaded in every clock: 8,499 cells, +1,204 and +875) |
 | `gbl_cmd_dispatch` | 28,533 | +503 | +996 | slot word to the raw request output |
 | `gbl_regs` | 5,009 | +1,028 | +1,121 | write strobe to a counter |
-| `gbl_scrubber` | 10,390 | +996 | +1,164 | response input to the parity report |
+| `gbl_scrubber` | 10,557 | +875 | +999 | a read in flight to the parity report, with the host table's late words (before: 10,390 cells, +996 and +1,164) |
 | `gbl_mem_init` | 8,110 | +1,939 | +1,899 | grant input to a row counter |
-| `gbl_port_arbiter` | 894 | +878 | +783 | lookup request input to the RAM write enable |
-| `gbl_long_prefix` | 81,973 | +194 | +212 | engine's way word to its write data (before the host table's early requests: 79,126 cells, +284 and +760) |
+| `gbl_port_arbiter` | 892 | +1,215 | +1,195 | lookup request input to the RAM write enable |
+| `gbl_long_prefix` | 86,513 | +169 | +636 | engine's way word to its walk's path register, after the host ways' response registers (before: 81,973 cells, +194 and +212) |
 | `gbl_route_unit` | 222,335 | +26 | +54 | an allocator pool's next-block register to the unit's maintenance request output |
-| `gbl_group_engine` | 55,952 | +163 | +317 | the job's level to the below-quota bits of the bucket unit's quota map |
+| `gbl_group_engine` | 62,178 | +160 | +152 | aging interval input to the aging tick, after the member tables moved to early requests (before: 55,952 cells, +163 and +317) |
 
 The group engine's paths within 150 ps have been pipelined. The unbalanced
 count is only as wide as the number of groups, which took its carry chain,
@@ -287,6 +289,7 @@ rewrites only their rows below.
 | `gbl_group_engine` | small | 23,646 | 664 | 65 | 1158 | 28 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_trie_walk` | formal | 29,640 | 295 | 44 | 996 | 19 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_route_unit` | formal | 39,853 | 1233 | 33 | 1742 | 20 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_trie_stage` | large | failed: step layout failed |
 
 | gate-level run | size | test |
 | --- | ---: | --- |
@@ -466,31 +469,49 @@ rewrites only their rows below.
   hold repair at 3,866 endpoints took back setup slack. The run was stopped
   before routing. As in the large next-hop table below, the path runs from a
   port to a macro pin in one clock across a die of this size.
-- No trie level stage with its bank has been laid out at the large build's
-  size: the level-4 bank holds about 320 RAM macros, and no layout top for one
-  level stage exists yet. Neither have the result memory (128 macros) or the
-  ECMP selector at the large build's sizes.
+- The largest trie level stage with its bank, `gbl_trie_stage` at level 4 of
+  the large build (320 RAM macros, 2.7 mm²), does not meet timing after two
+  attempts of `make pnr-rows` with `PNR_UNITS=gbl_trie_stage` on four cores.
+  The first missed setup at WC by 3,272 ps after the clock tree, from the
+  request input to a far group's write-data register, and by 461 ps on the
+  compute clock's path to the next level's row after the global route's
+  repair, when it was ended for lack of memory. The second, with the group
+  registers loaded in every clock, missed by 4,250 ps after the clock tree on
+  the same crossing through the arbiter's write-data mux, and was stopped.
+  Neither reached routing, the BC corner or the router's checks, so the stage
+  has no hold, DRC or equivalence figures. The paths are split in the
+  architecture document's wrapper section, with the fixes not yet built. No
+  smaller bank was laid out in their place.
+- The result memory (128 macros) and the ECMP selector have not been laid out
+  at the large build's sizes.
 - The large build's next-hop table, 64 RAM macros, meets every figure laid
   out alone (`make pnr`: setup +611 ps at WC, hold +20 ps at WC and +15 ps at
   BC). Before its reads went through the RAM wrapper's group registers the
   same flow gave setup +396 ps and hold -7 ps at BC, with 680 to 810 ps of hold
   buffers on the maintenance inputs into the macros (see the architecture
   document's section on the RAM wrapper). It now asks its reads in the clock
-  the lookup enters, which made the latency 55 clocks.
-- Tables whose arbiter chooses one clock early (the next-hop copies, the host
-  table ways and the trie's node banks) grant a requester at most every other
-  clock, because a request granted in one clock is not known to be followed by
-  another. A requester alone on such a table, such as initialization, runs at
-  half rate there, so initialization of these tables takes up to twice as
-  long. A request raised in a free clock also misses it, so the bound that
-  the arbiter's checker asserts on these tables is 64 clocks where the
-  interface specification states 48 (96 through the next-hop share). The
-  grant proof covers the arbiter without the early choice only, and no proof
-  or test measures the wait on these tables against the stated 48.
-- The result memory, the ECMP selector's tables, the key unit's seed table,
-  the ternary table and the group engine's tables still take their request in
-  the access clock. Their reads end in the group registers, but their
-  address, enable and write data still run from one point to every tile.
+  the lookup enters, which made the latency 55 clocks. It was not laid out
+  again after the arbiter's and the wrapper's later changes.
+- Tables whose arbiter chooses one clock early (the trie's node banks, the
+  result memory, the bucket and activity tables, the next-hop copies, the host
+  table ways and the member tables) grant the engine, raw access or the
+  scrubber at most every other clock, because a request granted in one clock
+  is not known to be followed by another. Such a requester alone on the table
+  runs at half rate there, as the scrubber does at interval 1.
+  Initialization is exempt and writes one row per clock. On these tables a
+  held request is granted within 49 clocks (98 through the next-hop share),
+  one more than elsewhere, as the interface specification now states, and the
+  command bounds rose with it to ``L + 55`` and ``L + 152``.
+- The `gbl_cmd_bound` proof still models every table read as returning two
+  clocks after its grant and every grant within 48 clocks (96 through the
+  share), so it proves the earlier bounds under assumptions that no longer
+  hold for the early-choice tables and the host table ways. The raised bounds
+  of the interface specification are checked only in simulation, by the
+  dispatcher's bound checker against the measured waits.
+- The group tables, the key unit's seed table and the ternary table still
+  take their request in the access clock and drive their tiles from one
+  point. Each is one group of at most four tile rows (two to five macros), so
+  no path of theirs crosses more than one group's field.
 - The layout reads the RAM macro's only Liberty view, at the typical corner,
   for both the slow and the fast corner.
 - The host table (small build, 40 RAM macros) missed hold after two earlier
@@ -498,8 +519,9 @@ rewrites only their rows below.
   macro's write data and on a response output. Its sets are now asked a clock
   early, so every maintenance input reaches the macros through the RAM
   wrapper's registers, and it meets every figure (`make pnr`: hold +31 ps at
-  WC and +19 ps at BC). Its responses still leave from the wrapper's group
-  registers, as before, with no register of their own before the ports.
+  WC and +19 ps at BC). Its maintenance responses now leave a register of
+  their own before the ports, a clock later, and it has not been laid out
+  again since.
 - The synthesis library for the RAM macros exists only at the typical corner,
   so macro timing is not at the slow corner.
 - The gate-level run covers one top-level test, `top small lookup_one_group`
