@@ -543,4 +543,9 @@ module gbl_key_hash
     end
   end
 
+  // The stages above are built for the wrapper's read latency
+  if (SramReadLatency != 2) begin : g_read_latency
+    $error("the read stages are built for a read latency of two clocks");
+  end
+
 endmodule

@@ -467,4 +467,9 @@ module gbl_trie_level
   assign best_bitmap_o = lookup_c3.bitmap;
   assign best_base_o   = lookup_c3.base;
 
+  // The stages above are built for the wrapper's read latency
+  if (SramReadLatency != 2) begin : g_read_latency
+    $error("the read stages are built for a read latency of two clocks");
+  end
+
 endmodule
