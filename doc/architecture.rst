@@ -762,8 +762,8 @@ root table                  5        access clock, one group
 node banks, levels 1 to 10  20-320   previous level's compute clock
 result memory               128      ranking in clock 35, a clock of latency
 group tables                2, 4     access clock, one group
-bucket tables               16, 128  clock of the bucket add
-activity tables             8, 64    clock of the bucket add, with the stamp
+bucket tables               16, 128  access clock, from the bucket add's register
+activity tables             8, 64    access clock, from the bucket add's register
 next-hop copies             32, 32   clock the context enters the unit
 host table ways             8 x 10   clock 1, from the key's hashes, for clock 2
 member tables               16, 128  engine's request, registered a clock early
@@ -772,7 +772,11 @@ ternary table               5        access clock, one group
 ==========================  =======  ============================================
 
 The trie keeps its three clocks per level: the request moves into the previous
-level's compute clock and the last select into the compute clock. The result
+level's compute clock and the last select into the compute clock. The bucket
+and activity tables were asked in the clock of the bucket add for a while,
+but the add and the row decode of 64 tile rows then missed that clock by
+211 ps (``make synth-units``), so they take their request in the access clock
+again and still drive their tiles from one point. The result
 memory's request is decided from registers of the walk, the long-prefix unit
 and the context, so it costs a clock, which brings the latency to 56 clocks,
 the limit. No other stage of the lookup path may take a clock.

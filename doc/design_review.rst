@@ -671,12 +671,15 @@ against the RTL.
        engine's tables still drive every tile from one point.
      - medium
      - The result memory is asked from the ranking in clock 35, a clock ahead
-       of its access, which costs the one spare clock. The bucket and
-       activity tables are asked in the clock of the bucket add, and the
-       member tables take the engine's request a clock early, both at no
-       clock of latency. The group tables, the seed table and the ternary
-       table are one group each and stay asked in the access clock.
-     - every top test, ``group_engine`` unit bench
+       of its access, which costs the one spare clock. The member tables take
+       the engine's request a clock early, at no clock of latency. The group
+       tables, the seed table and the ternary table are one group each and
+       stay asked in the access clock. The bucket and activity tables were
+       moved to the clock of the bucket add, but that missed the clock by
+       211 ps by ideal-clock timing, so they are back in the access clock and
+       still drive 64 tile rows from one point: not fixed.
+     - every top test, ``group_engine`` unit bench; ``make synth-units`` for
+       the bucket tables' miss
    * - DR-52
      - The host table's responses left from the wrapper's group registers
        with no register before the unit's ports.

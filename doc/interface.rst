@@ -856,8 +856,8 @@ finished, a maintenance request that is held is therefore granted within 48
 clocks (three free cycles), whatever the lookups do. A table whose port is
 chosen a clock before its access gives the grant a clock after the choice, so
 there the bound is 49 clocks. These are the trie's node banks below the root,
-the result memory, the bucket and activity tables, the next-hop copies, the
-host table's ways and the member tables. Next-hop copy A has one engine slot
+the result memory, the next-hop copies, the host table's ways and the member
+tables. Next-hop copy A has one engine slot
 for the dispatcher's next-hop writes and the group engine's reads, and a
 request there is granted within 98 clocks, because the other side's request
 may already be waiting for its grant. A read of a host table way returns its

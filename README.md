@@ -493,8 +493,8 @@ rewrites only their rows below.
   the lookup enters, which made the latency 55 clocks. It was not laid out
   again after the arbiter's and the wrapper's later changes.
 - Tables whose arbiter chooses one clock early (the trie's node banks, the
-  result memory, the bucket and activity tables, the next-hop copies, the host
-  table ways and the member tables) grant the engine, raw access or the
+  result memory, the next-hop copies, the host table ways and the member
+  tables) grant the engine, raw access or the
   scrubber at most every other clock, because a request granted in one clock
   is not known to be followed by another. Such a requester alone on the table
   runs at half rate there, as the scrubber does at interval 1.
@@ -508,10 +508,15 @@ rewrites only their rows below.
   hold for the early-choice tables and the host table ways. The raised bounds
   of the interface specification are checked only in simulation, by the
   dispatcher's bound checker against the measured waits.
-- The group tables, the key unit's seed table and the ternary table still
-  take their request in the access clock and drive their tiles from one
-  point. Each is one group of at most four tile rows (two to five macros), so
-  no path of theirs crosses more than one group's field.
+- The ECMP selector's bucket and activity tables (128 and 64 RAM macros in
+  the large build) still take their request in the access clock and drive
+  their tiles from one point. Asked in the clock of the bucket add instead,
+  the add and the decode of 64 tile rows missed the clock by 211 ps by
+  ideal-clock timing (`make synth-units`), and the latency budget has no
+  clock left for them. The group tables, the key unit's seed table and the
+  ternary table also take their request in the access clock, but each is one
+  group of at most four tile rows (two to five macros), so no path of theirs
+  crosses more than one group's field.
 - The layout reads the RAM macro's only Liberty view, at the typical corner,
   for both the slow and the fast corner.
 - The host table (small build, 40 RAM macros) missed hold after two earlier
