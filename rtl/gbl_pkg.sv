@@ -325,6 +325,15 @@ package gbl_pkg;
     return 1'b1;
   endfunction
 
+  // Tables whose port is chosen a clock before the access, so that their
+  // maintenance grant comes a clock after the choice
+  function automatic bit gbl_request_early(input logic [TableIdWidth-1:0] table_id);
+    if (table_id > TblNode0 && table_id < TblResult) return 1'b1;
+    return (table_id == TblResult) || (table_id == TblNexthopA) || (table_id == TblNexthopB) ||
+        (table_id >= TblHost0 && table_id < TblOvlMember) || (table_id == TblOvlMember) ||
+        (table_id == TblUndMember);
+  endfunction
+
   // Clocks from a maintenance grant to its read word. The host table's ways
   // register their responses before the unit's ports, which costs a clock.
   function automatic int unsigned gbl_response_latency(input logic [TableIdWidth-1:0] table_id);

@@ -5,7 +5,8 @@
 // read can be granted every clock. Each word that comes back with odd parity is
 // reported on perr_o for one clock with its table and row. A table whose word
 // returns a clock later is followed by no grant in the next clock, so that two
-// words never return together.
+// words never return together. A table chosen a clock early grants a clock after
+// the choice, so a request to it is raised a clock sooner.
 module gbl_scrubber
   import gbl_pkg::*;
 (
@@ -57,7 +58,14 @@ module gbl_scrubber
     return late;
   endfunction
 
+  function automatic logic [TableCount-1:0] early_tables();
+    logic [TableCount-1:0] early;
+    for (int tbl = 0; tbl < TableCount; tbl++) early[tbl] = gbl_request_early(TableIdWidth'(tbl));
+    return early;
+  endfunction
+
   localparam logic [TableCount-1:0] LateReturn = late_tables();
+  localparam logic [TableCount-1:0] EarlyChoice = early_tables();
   localparam row_table_t RowLast = last_rows();
   localparam id_table_t TableNext = next_tables();
   localparam logic [TableIdWidth-1:0] TableFirst = TableNext[TableCount-1];
@@ -75,6 +83,7 @@ module gbl_scrubber
   logic                             req_granted;
   logic                             req_hold;
   logic                             req_due;
+  logic         [ TableIdWidth-1:0] table_ask;
   logic         [IntervalWidth-1:0] elapsed_q;
   logic         [IntervalWidth-1:0] elapsed_d;
   logic         [ MntAddrWidth-1:0] row_last;
@@ -134,7 +143,9 @@ module gbl_scrubber
   end
 
   assign req_hold = req_valid_q && !req_granted;
-  assign req_due  = init_done_i && (scrub_interval_i != '0) && (elapsed_d >= scrub_interval_i);
+  assign table_ask = (req_granted && (row_q == row_last)) ? table_next : table_q;
+  assign req_due = init_done_i && (scrub_interval_i != '0) &&
+      ({1'b0, elapsed_d} + (IntervalWidth + 1)'(EarlyChoice[table_ask]) >= {1'b0, scrub_interval_i});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

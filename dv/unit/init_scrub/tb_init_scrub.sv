@@ -80,9 +80,7 @@ module tb_init_scrub;
       localparam int unsigned Width = gbl_table_width(TableIdWidth'(tbl));
       localparam int unsigned AddrBits = (Rows > 1) ? $clog2(Rows) : 1;
       // The tables that gbl_top asks a clock early
-      localparam bit Early = ((tbl > int'(TblNode0)) && (tbl < int'(TblNode0) + Levels)) ||
-          (tbl == int'(TblNexthopA)) || (tbl == int'(TblNexthopB)) ||
-          ((tbl >= int'(TblHost0)) && (tbl < int'(TblHost0) + HostTables));
+      localparam bit Early = gbl_request_early(TableIdWidth'(tbl));
       gbl_mnt_req_t [MntReqs-1:0] req;
       logic [MntReqs-1:0] gnt;
       gbl_mnt_rsp_t [MntReqs-1:0] rsp;
