@@ -835,7 +835,7 @@ word.
 
 A table deeper than 2,048 rows is written 2,048 rows at a time, one row of
 every 2,048-row part in each clock, so every table is empty after at most
-2,048 writes. ``STATUS`` bit 0 rises about 2,090 clocks after ``rst_ni``
+2,048 writes. ``STATUS`` bit 0 rises about 2,120 clocks after ``rst_ni``
 rises in both builds.
 
 Reset discards every lookup in flight and every queued result, and every

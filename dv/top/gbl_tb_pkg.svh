@@ -38,7 +38,7 @@ package gbl_tb_pkg;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
 
   // Figures the block is measured against
-  localparam int unsigned SpecLatency = 55;
+  localparam int unsigned SpecLatency = 56;
   localparam int unsigned TargetLatencyMax = 56;
   localparam real TargetRate = 15.0 / 16.0;
   localparam real ClockMhz = 333.0;

@@ -47,6 +47,7 @@ module gbl_cmd_dispatch_bound_chk
   logic                               cpl_offered;
   logic                               track_own;
   logic         [                7:0] track_op_q;
+  logic                               track_late_q;
   logic         [                2:0] track_beats;
   logic                               port_wait;
   logic                               drain_wait;
@@ -103,11 +104,15 @@ module gbl_cmd_dispatch_bound_chk
       track_state_q <= TrackIdle;
       track_left_q  <= '0;
       track_op_q    <= '0;
+      track_late_q  <= 1'b0;
     end else begin
       case (track_state_q)
         TrackIdle: begin
           if (header_accept && track_own && (owed_q == '0)) begin
             track_op_q <= beat_hdr.opcode;
+            // A raw read of a host table way returns its word a clock later
+            track_late_q <= (beat_hdr.opcode == OpRawRead) &&
+                (gbl_response_latency(beat_hdr.arg[36:32]) > SramReadLatency);
             if (cmd_tlast_i) begin
               track_state_q <= (track_beats == 3'd1) ? TrackWait : TrackIdle;
             end else begin
@@ -168,7 +173,8 @@ module gbl_cmd_dispatch_bound_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (track_state_q == TrackWait) |->
       (32'(elapsed_q) <= 32'(grant_wait_q) + 32'(drain_wait_q) + SlackClocks +
-      32'(track_op_q inside {OpRawRead, OpRawWrite, OpSeedWrite, OpNexthopWrite})))
+      32'(track_op_q inside {OpRawRead, OpRawWrite, OpSeedWrite, OpNexthopWrite}) +
+      32'(track_late_q)))
   else $error("command completion offered later than its grant and drain waits allow");
 
 endmodule

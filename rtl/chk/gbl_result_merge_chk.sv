@@ -91,9 +91,10 @@ module gbl_result_merge_chk
                        lp_host_hit_i || lp_ternary_hit_i) |-> !walk_arb_req_c35)
   else $error("result read although the trie's match is not used");
 
+  // The read is asked a clock ahead of its access, where the grant shows
   a_result_port_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      walk_arb_req_c35 |-> result_mnt_gnt_o == '0)
+      walk_arb_req_c35 |=> result_mnt_gnt_o == '0)
   else $error("maintenance granted in a lookup's result read clock");
 
   a_result_grant_onehot :

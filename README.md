@@ -171,7 +171,7 @@ share wait of 95 clocks, a next-hop write's completion and a moved bucket.
 | unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | every unit top laid out meets every figure: the large build's next-hop table (64 RAM macros) and the host table on the tree with the RAM wrapper's group registers, the group engine at the small build's sizes and the trie walk and route unit at the formal build's on the tree before it, and the other 11 unit tops on earlier trees, not laid out again (see Layout); the trie's level-4 stage with its bank misses setup at WC by 3,272 ps after the clock tree at best, in two attempts (see the known issues) | `make pnr`, the rows of single units by `make pnr-rows` |
 | small build's synthesized top in one top-level test, from unknown register values | passes, control outputs known | `top small lookup_one_group` passes, control outputs known in every clock out of reset | `make pnr` |
 | member remove in a 4,096-bucket group of 512 members under full lookup load | within the specification's bound (427,008 clocks) | 136,385 clocks | `make test-long` (`top large group_remove_bound`) |
-| initialization after reset | none set | 4,138 clocks (large), 4,131 (small); 2,089 and 2,083 before the tables that choose a clock early took initialization every other clock | `make test` (every top-level log) |
+| initialization after reset | none set | 2,124 clocks (large), 2,112 (small): the 2,048 rows at one a clock (2,050 clocks in `init_scrub small all`), then the allocator's build of its free lists, whose writes take every other clock on the node banks that choose a clock early; 4,138 and 4,131 while initialization too took every other clock there, 2,089 and 2,083 before any table chose early | `make test` (every top-level log) |
 | line and branch coverage of `rtl/` with the listed exclusions, checkers' cover points | 90 %, 90 %, every point | 99.3 % of lines, 97.6 % of branches, 17 of 17 points, on commit 61c9c51 | `make test` |
 | bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 87.7 on this tree, but 692 of the 262,144 adds are refused with no space, so the run fails (see the known issues); 122.2 with all placed before the inline prefix parts and the exact-size allocator; the small build's 16K load places all 16,384 at 91.3 on this tree | `make measure` (`top large measure_bits`, `top small measure_bits`) |
 | stated load of the small build (16K IPv4, 4K IPv6, 2K host), random order, then a lookup of every route | all placed and found | 22,528 of 22,528 placed, every lookup matching the model, fullest pool 61 % (level 6, 2,482 of 4,096 half rows) | `make measure` (`top small measure_capacity`) |
