@@ -502,6 +502,13 @@ rewrites only their rows below.
   held request is granted within 49 clocks (98 through the next-hop share),
   one more than elsewhere, as the interface specification now states, and the
   command bounds rose with it to ``L + 55`` and ``L + 152``.
+- Initialization's grant on a table chosen a clock early is now given in the
+  choosing clock, so it depends on the lookup's early request. In the trie
+  walk this makes the path from a level's word through the next bank's
+  request into that bank's initialization grant output the worst, at +22 ps
+  by the layout estimate and +99 ps by ideal-clock timing (`make
+  synth-units`). In the top that output runs on to the initialization unit's
+  row counters, which are not near the banks.
 - The `gbl_cmd_bound` proof still models every table read as returning two
   clocks after its grant and every grant within 48 clocks (96 through the
   share), so it proves the earlier bounds under assumptions that no longer
