@@ -144,7 +144,7 @@ units cut away, which keeps both tasks short.
 | `gbl_lookup_order` order | every accepted key yields exactly one result, in order, through admission, credits, the FIFO and output backpressure | k-induction | 23 s, 20 s |
 | `gbl_admit_order` prove | the same on `gbl_admit` alone with any in-order pipeline | k-induction | 20 s, 18 s |
 | `gbl_port_grant` prove | a held maintenance request is granted within 48 clocks, 96 through the next-hop share | property-directed reachability | 24 s, 22 s |
-| `gbl_port_grant` prove_early | the same within 49 and 98 clocks where the port is chosen a clock early | property-directed reachability | 216 s, 55 s, run alone |
+| `gbl_port_grant` prove_early | the same within 49 and 98 clocks where the port is chosen a clock early | property-directed reachability | 216 s, 55 s, see below |
 | `gbl_cmd_bound` prove | every command the dispatcher executes completes within the bound of the interface specification | k-induction | 243 s, 242 s |
 | `gbl_group_keep` keep | a member add, remove or weight pass keeps every surviving owner | k-induction | 3 s, 3 s |
 | `gbl_group_keep` aging | an aging visit moves only a bucket that was idle with no hit up to its write | k-induction | 2 s, 1 s |
@@ -156,6 +156,12 @@ time and 4.8 CPU-minutes, one task at a time. The bounded tasks `gbl_group_keep`
 bmc (depth 16) and scan (depth 20) and every cover task stay in their `.sby`
 files and are run by hand. The cover tasks reach a tagged result (step 48), a
 share wait of 95 clocks, a next-hop write's completion and a moved bucket.
+After the result memory's request moved a clock ahead and the arbiter's early
+choice got its own proof, `gbl_lookup_order` pipe (68 s, 48 s of CPU) and
+order (138 s, 28 s), and `gbl_port_grant` prove (159 s, 31 s) and prove_early
+(216 s, 55 s) were run again, each alone by SymbiYosys with a load average
+near 20, and passed. The other tasks were not run again, and the cover task
+of the early choice, `gbl_port_grant` cover_early, was not run.
 
 ## Measured results
 
