@@ -721,10 +721,9 @@ only registers cross the field.
   its own registers for the address, the enable of each tile row, the write
   enable, the fill flag and the write data. They are loaded in the clock before
   the access and marked to stay separate through synthesis, so that the layout
-  can place each copy beside its group. Only the tile-row enables are reset
-  and follow the request. The other registers load in every clock, because an
-  enable on them would hang every register bit of every group on the one
-  request net.
+  can place each copy beside its group. The tile-row enables carry the
+  request, and the other registers load in every clock, because an enable on
+  them would hang every register bit of every group on the one request net.
 * The tile row's enable is decoded before these registers, from the address
   that the client presents one clock early. A client that knows its next
   address a clock ahead, as a trie level does in its compute clock, loses no
