@@ -157,7 +157,7 @@ module gbl_ecmp_select
 
   gbl_delay #(
       .Width (FrontWidth),
-      .Stages(1)
+      .Stages(SramReadLatency - 1)
   ) u_front_delay (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -381,7 +381,7 @@ module gbl_ecmp_select
 
   gbl_delay #(
       .Width (BackWidth),
-      .Stages(2)
+      .Stages(SramReadLatency)
   ) u_back_delay (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -325,6 +325,22 @@ package gbl_pkg;
     return 1'b1;
   endfunction
 
+  // Tables whose port is chosen a clock before the access, so that their
+  // maintenance grant comes a clock after the choice
+  function automatic bit gbl_request_early(input logic [TableIdWidth-1:0] table_id);
+    if (table_id > TblNode0 && table_id < TblResult) return 1'b1;
+    return (table_id == TblResult) || (table_id == TblNexthopA) || (table_id == TblNexthopB) ||
+        (table_id >= TblHost0 && table_id < TblOvlMember) || (table_id == TblOvlMember) ||
+        (table_id == TblUndMember);
+  endfunction
+
+  // Clocks from a maintenance grant to its read word. The host table's ways
+  // register their responses before the unit's ports, which costs a clock.
+  function automatic int unsigned gbl_response_latency(input logic [TableIdWidth-1:0] table_id);
+    if (table_id >= TblHost0 && table_id < TblOvlMember) return SramReadLatency + 1;
+    return SramReadLatency;
+  endfunction
+
   function automatic int unsigned gbl_table_rows(input logic [TableIdWidth-1:0] table_id);
     int unsigned id;
     id = 32'(table_id);
@@ -375,7 +391,7 @@ package gbl_pkg;
   localparam int unsigned LevelClocks = 3;
   localparam int unsigned ClkWalkIn = 1;
   localparam int unsigned ClkWalkOut = ClkWalkIn + LevelClocks * Levels + 1;
-  localparam int unsigned ClkMergeOut = ClkWalkOut + 3;
+  localparam int unsigned ClkMergeOut = ClkWalkOut + SramReadLatency + 2;
   localparam int unsigned ClkOverlayOut = ClkMergeOut + 6;
   localparam int unsigned ClkUnderlayOut = ClkOverlayOut + 6;
   localparam int unsigned ClkFifoWrite = ClkUnderlayOut + SramReadLatency + 2;
