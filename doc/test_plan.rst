@@ -20,7 +20,8 @@ build's ``group_weight_few_idle``, ``group_hit_cancel``, ``group_raw_progress``,
 ``group_remove_parity`` and ``long_capacity``, ``group_remove_bound`` and
 ``group_remove_bound_load`` in both builds, the small build's
 ``group_hit_cancel_held``, ``route_update_rate`` and ``route_churn`` in both
-builds, and the small build's ``route_churn_full``. The long
+builds, and the small build's ``route_churn_full`` and
+``route_delete_reserve_sequence``. The long
 loads that measure memory per prefix, capacity and the update rate are in
 ``dv/top/measure.list`` (``make measure``). The requirements' corner cases and the review findings
 map to tests as below. A case whose unit is not built yet is kept here with
@@ -150,7 +151,7 @@ blocks still given to adds, a refused
 add waiting for limbo
 an odd node block whose last unit holds  node_alloc stale_last_row
 half of an old full node
-no block handed out while a live path   formal gbl_alloc_pool node, result (depth 32),
+no block handed out while a live path    formal gbl_alloc_pool node, result (depth 32),
 or an unretired lookup can reach it      node_reach, result_reach; checker
                                          a_alloc_not_reachable in every run
 reset in mid-command                     top route_reset; route_engine reset_mid
@@ -192,8 +193,9 @@ pools back to their figure before the
 adds
 inline prefix parts: one to five         route_engine inline
 prefixes and back, a leaf gaining a
-child beside inline siblings, last-level
-full-length prefixes, modify, prune, a
+child beside inline siblings,
+last-level full-length prefixes,
+modify, prune, a
 bad inline leaf, lookups across each
 commit
 a stale walk that read a bad word which  route_engine stale_parity
@@ -246,10 +248,12 @@ unit. The list is ``dv/top/tests_churn.list``, run in CI.
 =======================================  ============================================
 Case                                     Tests
 =======================================  ============================================
-3/16 of the small build's stated table   top route_churn (small); the large build's
-loaded (3,072 IPv4, 768 IPv6, 384 host   run (four rounds) and ``route_churn_full``,
-routes), then ten rounds that each       the small build's whole stated table, are
-                                         in ``dv/top/long.list``
+1/16 of the small build's stated table   top route_churn (small, 1,024 IPv4, 256
+loaded (1,024 IPv4, 256 IPv6, 128 host   IPv6, 128 host routes); the 3/16 run, the
+routes), then ten rounds that each       large build's run (four rounds) and
+                                         ``route_churn_full``, the small build's
+                                         whole stated table, are in
+                                         ``dv/top/long.list``
 delete a random quarter of the trie
 routes and add a quarter not in
 the table, lookups at full rate checked
@@ -263,7 +267,8 @@ whose level-3 node has bad parity:
 units the bad word names and reaches,
 every other block comes back, the bad
 word's row is logged
-on a full result memory, a delete that   top route_delete_reserve_sequence
+on a full result memory, a delete that   top route_delete_reserve_sequence (small,
+                                         in ``dv/top/long.list``)
 splits the reserve block for a small
 array, an add that takes a split-off
 piece, then a delete that needs a whole
