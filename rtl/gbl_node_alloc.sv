@@ -11,10 +11,10 @@
 // Blocks. A request asks for a number of units and gets the first units of
 // the smallest free block that holds them, split as far as the order that
 // holds them; the rest of that block goes back onto the lists as its aligned
-// power-of-two pieces. A free of n units frees the aligned pieces of n. Each
-// pool is built as the binary decomposition of its size below its reserved
-// last unit, and keeps a reserve: a request without the reserve bit may not
-// take the last free block of the order of the pool's largest array.
+// power-of-two pieces. A free of n units, rounded as its request was, frees
+// the aligned pieces of the result. Each pool is built zone by zone from its
+// units below its reserved last unit, and keeps a reserve: a request without
+// the reserve bit may not take the last free block of its largest order.
 //
 // Free records. A free block's first unit holds a tag, its order and the prev
 // and next links of its order's list; a null link is all ones and a link is as

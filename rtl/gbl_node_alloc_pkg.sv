@@ -1,6 +1,7 @@
 // Node allocator pool sequence states and counter steps
 package gbl_node_alloc_pkg;
   import gbl_pkg::*;
+  import gbl_cfg_pkg::*;
 
   typedef enum logic [3:0] {
     SeqBuild,
@@ -70,13 +71,51 @@ package gbl_node_alloc_pkg;
   // Largest request handed out at its exact size
   localparam int unsigned ExactUnitsMax = 32;
 
-  // A node pool's zones, split by the top bits of its unit address: blocks
-  // held at their exact size come from the low end, larger ones from the high
-  // end. The result pool is one zone, which keeps its reserve simple.
+  // A node pool's zones: blocks held at their exact size come from the low
+  // end, larger ones from the high end. The result pool is one zone, which
+  // keeps its reserve simple, and so is a node pool whose quarter is smaller
+  // than its largest request.
   localparam int unsigned NodeZoneBits = 2;
 
-  function automatic int unsigned gbl_alloc_zone_bits(input int unsigned pool);
-    return (pool == PoolResult) ? 0 : NodeZoneBits;
+  // Largest request of a pool, as an order: 2 x ChildBits half rows or
+  // ChildBits result words, less in a pool too small for it
+  function automatic int unsigned gbl_alloc_largest_order(input int unsigned pool,
+                                                          input int unsigned unit_count);
+    int unsigned usable;
+    int unsigned top_order;
+    usable = unit_count - (gbl_alloc_pair(pool, unit_count) ? 2 : 1);
+    top_order = $clog2(usable + 1) - 1;
+    if (pool == PoolResult) return (Stride < top_order) ? Stride : top_order;
+    return (Stride + 1 < top_order) ? Stride + 1 : top_order;
+  endfunction
+
+  function automatic int unsigned gbl_alloc_zone_bits(input int unsigned pool,
+                                                      input int unsigned unit_count);
+    int unsigned usable;
+    if (pool == PoolResult) return 0;
+    usable = unit_count - (gbl_alloc_pair(pool, unit_count) ? 2 : 1);
+    return ((usable >> NodeZoneBits) < (1 << gbl_alloc_largest_order(
+        pool, unit_count
+    ))) ? 0 : NodeZoneBits;
+  endfunction
+
+  // First unit of a zone: its share of the usable units, rounded to the
+  // nearest block of the largest request, so that no block of that order or
+  // below straddles two zones, and a pool of a power of two keeps the bounds
+  // of its top address bits. Zone 0 starts at unit 0, and the index of the
+  // zone count gives the end of the last zone.
+  function automatic int unsigned gbl_alloc_zone_start(
+      input int unsigned pool, input int unsigned unit_count, input int unsigned zone);
+    int unsigned usable;
+    int unsigned zones;
+    int unsigned align;
+    longint unsigned share;
+    usable = unit_count - (gbl_alloc_pair(pool, unit_count) ? 2 : 1);
+    zones  = 1 << gbl_alloc_zone_bits(pool, unit_count);
+    align  = gbl_alloc_largest_order(pool, unit_count);
+    if (zone >= zones) return usable;
+    share = longint'(usable) * longint'(zone) / longint'(zones);
+    return int'(((share + (longint'(1) << align) / 2) >> align) << align);
   endfunction
 
   // Smallest order whose block holds the units

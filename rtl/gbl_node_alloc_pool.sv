@@ -1,8 +1,8 @@
 // One binary buddy pool of the node allocator
 //
-// We keep one doubly linked free list per order, threaded through the first
-// unit of every free block in the pool's own table, with the heads and block
-// counts in flops. One operation runs at a time on the table (the initial list
+// We keep one doubly linked free list per order and zone, threaded through the
+// first unit of every free block in the pool's own table, with the heads and
+// block counts in flops. One operation runs at a time on the table (the initial list
 // build, an allocation with its tail give-back, or one piece of a free with its
 // buddy merges), and its accesses are issued back to back wherever they do not
 // depend on a read. A list head may carry a stale prev link, because the head
@@ -51,14 +51,16 @@ module gbl_node_alloc_pool
   localparam int unsigned MinOrder = Pair ? 1 : 0;
   localparam int unsigned Usable = Units - (1 << MinOrder);
   localparam int unsigned TopOrder = $clog2(Usable + 1) - 1;
-  localparam int unsigned LargestWanted = IsResult ? Stride : Stride + 1;
-  localparam int unsigned LargestOrder = (LargestWanted < TopOrder) ? LargestWanted : TopOrder;
+  localparam int unsigned LargestOrder = gbl_alloc_largest_order(Pool, Units);
   localparam int unsigned StepWidth = 2;
   localparam int unsigned OrderIdxWidth = (UnitBits > 1) ? $clog2(UnitBits) : 1;
-  localparam int unsigned ZoneBits = gbl_alloc_zone_bits(Pool);
+  localparam int unsigned ZoneBits = gbl_alloc_zone_bits(Pool, Units);
   localparam int unsigned Zones = 1 << ZoneBits;
-  localparam int unsigned ZoneShift = UnitBits - ZoneBits;
   localparam int unsigned ZoneIdxWidth = (ZoneBits > 0) ? ZoneBits : 1;
+  localparam int unsigned ZoneStart1 = gbl_alloc_zone_start(Pool, Units, 1);
+  localparam int unsigned ZoneStart2 = gbl_alloc_zone_start(Pool, Units, 2);
+  localparam int unsigned ZoneStart3 = gbl_alloc_zone_start(Pool, Units, 3);
+  localparam int unsigned FirstBuildOrder = $clog2(ZoneStart1 + 1) - 1;
 
   typedef logic [MntDataWidth-1:0] word_t;
   typedef logic [UnitBits-1:0] unit_t;
@@ -96,9 +98,11 @@ module gbl_node_alloc_pool
     return IsResult ? MntAddrWidth'(unit) : MntAddrWidth'(unit >> 1);
   endfunction
 
-  // A block's lists are those of the zone that holds its first unit
-  function automatic zone_t zone_of(input unit_t unit);
-    return (ZoneBits > 0) ? zone_t'(unit >> ZoneShift) : '0;
+  // Zone bounds are elaboration constants, so a zone is three compares
+  function automatic zone_t zone_of(input logic [UnitBits:0] unit);
+    logic [1:0] zone;
+    zone = 2'(unit >= (UnitBits + 1)'(ZoneStart1)) + 2'(unit >= (UnitBits + 1)'(ZoneStart2));
+    return (ZoneBits == 0) ? '0 : zone_t'(zone + 2'(unit >= (UnitBits + 1)'(ZoneStart3)));
   endfunction
 
   // Orders above the top list never reach here. The clamp only keeps the list
@@ -121,7 +125,7 @@ module gbl_node_alloc_pool
   unit_t                               count_d           [Zones][UnitBits];
   lists_t                              list_valid_q;
   lists_t                              list_valid_d;
-  logic             [    UnitBits-1:0] stray_q;
+  lists_t                              stray_q;
   unit_t                               op_base_q;
   unit_t                               op_base_d;
   order_t                              op_order_q;
@@ -184,21 +188,22 @@ module gbl_node_alloc_pool
 
   unit_t                               order_bit;
   unit_t                               buddy;
-  logic                                buddy_off_end;
-  unit_t                               build_base;
-  logic                                build_more;
-  order_t                              build_next;
+  logic                                buddy_out;
+  unit_t                               merge_first;
+  unit_t                               merge_last;
+  logic                                build_last_q;
+  logic                                build_gap;
+  unit_t                               build_base_q;
+  order_t                              build_order_q;
   unit_t                               split_unit;
   order_t                              split_lowest;
   zone_t                               op_zone;
-  zone_t                               buddy_zone;
+  zone_t                               op_zone_q;
+  zone_t                               op_zone_d;
   zone_t                               search_zone;
   unit_t                               head_of_order;
   logic                                list_of_order;
   unit_t                               count_of_order;
-  unit_t                               buddy_head;
-  logic                                buddy_listed;
-  unit_t                               buddy_count;
   logic                                rd_done;
   logic                                check_go;
   logic                                check_settled;
@@ -238,9 +243,6 @@ module gbl_node_alloc_pool
       .op_target_i     (op_target_q),
       .op_mask_i       (order_mask(op_order_q)),
       .buddy_i         (buddy),
-      .build_base_o    (build_base),
-      .build_more_o    (build_more),
-      .build_next_o    (build_next),
       .split_unit_i    (split_unit),
       .split_order_i   (split_order_q),
       .split_clear_i   (split_clear_q),
@@ -249,12 +251,12 @@ module gbl_node_alloc_pool
       .next_valid_i    (next_valid_q),
       .next_i          (next_q),
       .head_i          (head_of_order),
-      .buddy_head_i    (buddy_head),
-      .list_i          (buddy_listed),
-      .stray_i         (stray_q[order_idx(op_order_q)]),
-      .count_i         (buddy_count),
+      .list_i          (list_of_order),
+      .stray_i         (stray_q[op_zone][order_idx(op_order_q)]),
+      .count_i         (count_of_order),
       .keep_row_load_i (keep_row_load),
       .keep_row_read_i (keep_row_read),
+      .build_gap_i     (build_gap),
       .mnt_rsp_i       (mnt_rsp_i),
       .rd_issued_i     (rd_issued_q),
       .rd_issued_next_i(rd_issued_d),
@@ -303,6 +305,7 @@ module gbl_node_alloc_pool
     count_d       = count_q;
     list_valid_d  = list_valid_q;
     op_base_d     = op_base_q;
+    op_zone_d     = op_zone;
     op_order_d    = op_order_q;
     op_target_d   = op_target_q;
     split_order_d = split_order_q;
@@ -335,17 +338,18 @@ module gbl_node_alloc_pool
     unique case (state_q)
       SeqBuild: begin
         if (req_grant && req_last) begin
-          head_d[zone_of(build_base)][order_idx(split_order_q)]       = build_base;
-          count_d[zone_of(build_base)][order_idx(split_order_q)]      = unit_t'(1);
-          list_valid_d[zone_of(build_base)][order_idx(split_order_q)] = 1'b1;
-          stat_step_d.kind                                            = StatFreeUp;
-          stat_step_d.order                                           = split_order_q;
-          step_d                                                      = '0;
-          if (!build_more) begin
+          head_d[op_zone][order_idx(op_order_q)] = op_base_q;
+          count_d[op_zone][order_idx(op_order_q)] = list_of_order ? count_of_order + unit_t'(1) :
+              unit_t'(1);
+          list_valid_d[op_zone][order_idx(op_order_q)] = 1'b1;
+          stat_step_d.kind = StatFreeUp;
+          step_d = '0;
+          op_base_d = build_base_q;
+          op_zone_d = zone_of((UnitBits + 1)'(build_base_q));
+          op_order_d = build_order_q;
+          if (build_last_q) begin
             built_d = 1'b1;
             state_d = SeqIdle;
-          end else begin
-            split_order_d = build_next;
           end
         end
       end
@@ -358,6 +362,7 @@ module gbl_node_alloc_pool
         end else if (alloc_live && search_found && !reserve_short
             && !(free_valid && prefer_free_q)) begin
           op_base_d     = head_q[search_zone][order_idx(search_order)];
+          op_zone_d     = search_zone;
           op_order_d    = search_order;
           op_target_d   = alloc_order;
           prefer_free_d = 1'b1;
@@ -365,6 +370,7 @@ module gbl_node_alloc_pool
         end else if (free_valid) begin
           free_take     = 1'b1;
           op_base_d     = free_base;
+          op_zone_d     = zone_of((UnitBits + 1)'(free_base));
           op_order_d    = free_order;
           keep_row_load = 1'b1;
           prefer_free_d = 1'b0;
@@ -407,11 +413,11 @@ module gbl_node_alloc_pool
         if (req_grant && req_last) begin
           step_d = '0;
           if (!split_clear_q) begin
-            head_d[zone_of(split_unit)][order_idx(split_order_q)]       = split_unit;
-            count_d[zone_of(split_unit)][order_idx(split_order_q)]      = unit_t'(1);
-            list_valid_d[zone_of(split_unit)][order_idx(split_order_q)] = 1'b1;
-            stat_step_d.kind                                            = StatFreeUp;
-            stat_step_d.order                                           = split_order_q;
+            head_d[op_zone][order_idx(split_order_q)]       = split_unit;
+            count_d[op_zone][order_idx(split_order_q)]      = unit_t'(1);
+            list_valid_d[op_zone][order_idx(split_order_q)] = 1'b1;
+            stat_step_d.kind                                = StatFreeUp;
+            stat_step_d.order                               = split_order_q;
             if (split_order_q == split_lowest) split_clear_d = 1'b1;
             else split_order_d = split_order_q - order_t'(1);
           end else begin
@@ -435,8 +441,8 @@ module gbl_node_alloc_pool
       SeqFreeStep: begin
         step_d      = '0;
         rd_issued_d = '0;
-        state_d     = free_step_state(buddy_off_end, list_of_order);
-        if (buddy_off_end && !list_of_order) begin
+        state_d     = free_step_state(buddy_out, list_of_order);
+        if (buddy_out && !list_of_order) begin
           next_valid_d = 1'b0;
           step_d       = 2'd1;
         end
@@ -463,11 +469,11 @@ module gbl_node_alloc_pool
               next_valid_d = 1'b0;
               step_d       = 2'd1;
             end
-          end else if (check.buddy_links_ok && buddy_listed && check.head_is_buddy) begin
-            head_d[buddy_zone][order_idx(op_order_q)]       = unit_t'(first_next);
-            list_valid_d[buddy_zone][order_idx(op_order_q)] = first_next != NullLink;
-            step_d                                          = 2'd2;
-            state_d                                         = SeqUnlinkWrite;
+          end else if (check.buddy_links_ok && list_of_order && check.head_is_buddy) begin
+            head_d[op_zone][order_idx(op_order_q)]       = unit_t'(first_next);
+            list_valid_d[op_zone][order_idx(op_order_q)] = first_next != NullLink;
+            step_d                                       = 2'd2;
+            state_d                                      = SeqUnlinkWrite;
           end else if (check.buddy_links_ok && check.buddy_shape_ok) begin
             prev_d       = first_prev;
             next_valid_d = first_next != NullLink;
@@ -475,15 +481,15 @@ module gbl_node_alloc_pool
             state_d      = SeqUnlinkRead;
           end else if (check.head_is_buddy) begin
             // The head comes from the flops, so its bad links mean the list itself is damaged
-            list_valid_d[buddy_zone][order_idx(op_order_q)] = 1'b0;
-            count_d[buddy_zone][order_idx(op_order_q)] = '0;
+            list_valid_d[op_zone][order_idx(op_order_q)] = 1'b0;
+            count_d[op_zone][order_idx(op_order_q)] = '0;
             stat_step_d.kind = StatLeak;
-            stat_step_d.blocks = PoolAddrWidth'(buddy_count);
+            stat_step_d.blocks = PoolAddrWidth'(count_of_order);
             perr_raise = 1'b1;
             perr_row = row_of(buddy);
             next_valid_d = 1'b0;
             step_d = 2'd1;
-            state_d = ((buddy_zone == op_zone) || !list_of_order) ? SeqInsertWrite : SeqInsertRead;
+            state_d = SeqInsertWrite;
           end else begin
             // A buddy that does not fit the list may be left from an abandoned
             // one. We leave it and its list alone and free the block by itself.
@@ -521,8 +527,8 @@ module gbl_node_alloc_pool
       SeqUnlinkWrite: begin
         if (req_grant && (step_q == '0) && !next_valid_q) step_d = 2'd2;
         if (req_grant && req_last) begin
-          count_d[buddy_zone][order_idx(op_order_q)] = (buddy_count == '0) ? '0 :
-              buddy_count - unit_t'(1);
+          count_d[op_zone][order_idx(op_order_q)] = (count_of_order == '0) ? '0 :
+              count_of_order - unit_t'(1);
           stat_step_d.kind = StatFreeDown;
           op_base_d = op_base_q & ~order_bit;
           op_order_d = op_order_q + order_t'(1);
@@ -583,7 +589,7 @@ module gbl_node_alloc_pool
         keep_row_load = 1'b1;
         op_base_d     = tail_base;
         op_order_d    = tail_order;
-        if (list_valid_q[zone_of(tail_base)][order_idx(tail_order)]) begin
+        if (list_valid_q[op_zone][order_idx(tail_order)]) begin
           state_d = SeqInsertRead;
         end else begin
           next_valid_d = 1'b0;
@@ -607,18 +613,91 @@ module gbl_node_alloc_pool
   // Current block, its buddy and their lists
   assign order_bit = order_mask(op_order_q) + unit_t'(1);
   assign buddy = op_base_q ^ order_bit;
-  assign buddy_off_end = (UnitBits + 1)'(buddy | order_mask(op_order_q)) >= (UnitBits + 1)'(Usable);
+  assign merge_first = op_base_q & ~order_bit;
+  assign merge_last = op_base_q | order_bit | order_mask(op_order_q);
+  // A buddy past the end of the pool is never free, and a merge never takes
+  // a block into another zone, so every free block lies in one zone and its
+  // buddy is on its own zone's lists. Both are decided by address alone.
+  assign buddy_out = ((UnitBits + 1)'(buddy | order_mask(
+      op_order_q
+  )) >= (UnitBits + 1)'(Usable)) || (zone_of(
+      (UnitBits + 1)'(merge_first)
+  ) != zone_of(
+      (UnitBits + 1)'(merge_last)
+  ));
   assign split_unit = op_base_q | (order_mask(split_order_q) + unit_t'(1));
   assign split_lowest = (!IsResult && !Pair && (op_target_q == '0)) ? order_t'(1) : op_target_q;
-  assign op_zone = zone_of(op_base_q);
-  assign buddy_zone = zone_of(buddy);
+  assign op_zone = op_zone_q;
   assign head_of_order = head_q[op_zone][order_idx(op_order_q)];
   assign list_of_order = list_valid_q[op_zone][order_idx(op_order_q)];
   assign count_of_order = count_q[op_zone][order_idx(op_order_q)];
-  assign buddy_head = head_q[buddy_zone][order_idx(op_order_q)];
-  assign buddy_listed = list_valid_q[buddy_zone][order_idx(op_order_q)];
-  assign buddy_count = count_q[buddy_zone][order_idx(op_order_q)];
   assign check_go = rd_done && check_settled && !perr_valid;
+
+  // Initial lists: each zone's units as their aligned power-of-two blocks,
+  // rising from the zone's first unit and falling to its end, so an order
+  // occurs at most twice in a zone. A block's order is that of the lowest set
+  // bit of its base or of the highest set bit of the units left in its zone,
+  // whichever is lower. The next block is worked out from the current one in
+  // three registered steps, and the table request pauses three clocks after
+  // reset and after each block, so all steps have caught up when the next
+  // block is written.
+  logic   [UnitBits:0] build_after;
+  logic   [UnitBits:0] build_left;
+  logic                build_last;
+  unit_t               build_base;
+  order_t              build_order;
+  logic   [UnitBits:0] build_after_q;
+  logic   [UnitBits:0] build_left_q;
+  logic   [       1:0] build_wait_q;
+
+  always_comb begin
+    logic   [UnitBits:0] build_end;
+    order_t              rise_order;
+    order_t              fall_order;
+    build_after = (UnitBits + 1)'(op_base_q) + ((UnitBits + 1)'(1) << op_order_q);
+    build_end   = (UnitBits + 1)'(Usable);
+    if (build_after_q < (UnitBits + 1)'(ZoneStart3)) build_end = (UnitBits + 1)'(ZoneStart3);
+    if (build_after_q < (UnitBits + 1)'(ZoneStart2)) build_end = (UnitBits + 1)'(ZoneStart2);
+    if (build_after_q < (UnitBits + 1)'(ZoneStart1)) build_end = (UnitBits + 1)'(ZoneStart1);
+    build_left = build_end - build_after_q;
+    rise_order = order_t'(UnitBits);
+    for (int bit_index = UnitBits; bit_index >= 0; bit_index--) begin
+      if (build_after_q[bit_index]) rise_order = order_t'(bit_index);
+    end
+    fall_order = '0;
+    for (int bit_index = 0; bit_index <= UnitBits; bit_index++) begin
+      if (build_left_q[bit_index]) fall_order = order_t'(bit_index);
+    end
+    build_order = (rise_order < fall_order) ? rise_order : fall_order;
+    build_base  = unit_t'(build_after_q);
+    build_last  = build_after_q >= (UnitBits + 1)'(Usable);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      build_after_q <= '0;
+      build_left_q  <= '0;
+      build_last_q  <= 1'b0;
+      build_base_q  <= '0;
+      build_order_q <= '0;
+    end else if (state_q == SeqBuild) begin
+      build_after_q <= build_after;
+      build_left_q  <= build_left;
+      build_last_q  <= build_last;
+      build_base_q  <= build_base;
+      build_order_q <= build_order;
+    end
+  end
+
+  assign build_gap = ((state_q == SeqBuild) && req_grant && req_last) || (build_wait_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      build_wait_q <= '1;
+    end else begin
+      build_wait_q <= {build_wait_q[0], (state_q == SeqBuild) && req_grant && req_last};
+    end
+  end
 
   always_comb begin
     for (int order = 0; order < UnitBits; order++) begin
@@ -641,6 +720,66 @@ module gbl_node_alloc_pool
   assign tail_load = (state_q == SeqSplit) && split_clear_q;
 
   // ---------------------------------------------------------------------------
+  // Zone sizes
+  // ---------------------------------------------------------------------------
+
+  function automatic int unsigned zone_end(input int unsigned zone);
+    return gbl_alloc_zone_start(Pool, Units, zone + 1);
+  endfunction
+
+  // Blocks stay inside their zone, so a list of a zone holds no block above
+  // the zone's size, and at most the zone's units of its order. The flops
+  // outside these bounds, and the low head bits below a block's alignment,
+  // hold zero.
+  function automatic int unsigned zone_units(input int unsigned zone);
+    return zone_end(zone) - gbl_alloc_zone_start(Pool, Units, zone);
+  endfunction
+
+  function automatic logic list_kept(input int unsigned zone, input int unsigned order);
+    return (zone_units(zone) >> order) != 0;
+  endfunction
+
+  function automatic unit_t head_kept(input int unsigned zone, input int unsigned order);
+    return list_kept(zone, order) ? ~order_mask(order_t'(order)) : '0;
+  endfunction
+
+  typedef logic [Zones-1:0][UnitBits-1:0][UnitBits-1:0] list_masks_t;
+
+  function automatic lists_t lists_kept();
+    lists_t kept;
+    for (int zone = 0; zone < Zones; zone++) begin
+      for (int order = 0; order < UnitBits; order++) kept[zone][order] = list_kept(zone, order);
+    end
+    return kept;
+  endfunction
+
+  function automatic list_masks_t heads_kept();
+    list_masks_t kept;
+    for (int zone = 0; zone < Zones; zone++) begin
+      for (int order = 0; order < UnitBits; order++) kept[zone][order] = head_kept(zone, order);
+    end
+    return kept;
+  endfunction
+
+  function automatic unit_t count_kept(input int unsigned zone, input int unsigned order);
+    int unsigned count_bits;
+    count_bits = $clog2((zone_units(zone) >> order) + 1);
+    return unit_t'((64'(1) << count_bits) - 64'(1));
+  endfunction
+
+  function automatic list_masks_t counts_kept();
+    list_masks_t kept;
+    for (int zone = 0; zone < Zones; zone++) begin
+      for (int order = 0; order < UnitBits; order++) kept[zone][order] = count_kept(zone, order);
+    end
+    return kept;
+  endfunction
+
+  localparam lists_t ListsKept = lists_kept();
+  localparam list_masks_t HeadsKept = heads_kept();
+  localparam list_masks_t CountsKept = counts_kept();
+
+  // ---------------------------------------------------------------------------
   // Flops
   // ---------------------------------------------------------------------------
 
@@ -650,7 +789,8 @@ module gbl_node_alloc_pool
       built_q       <= 1'b0;
       list_valid_q  <= '0;
       op_base_q     <= '0;
-      op_order_q    <= '0;
+      op_zone_q     <= '0;
+      op_order_q    <= order_t'(FirstBuildOrder);
       op_target_q   <= '0;
       split_order_q <= order_t'(TopOrder);
       split_clear_q <= 1'b0;
@@ -666,8 +806,9 @@ module gbl_node_alloc_pool
     end else begin
       state_q       <= state_d;
       built_q       <= built_d;
-      list_valid_q  <= list_valid_d;
+      list_valid_q  <= list_valid_d & ListsKept;
       op_base_q     <= op_base_d;
+      op_zone_q     <= op_zone_d;
       op_order_q    <= op_order_d;
       op_target_q   <= op_target_d;
       split_order_q <= split_order_d;
@@ -684,14 +825,15 @@ module gbl_node_alloc_pool
     end
   end
 
-  // Orders whose list has been abandoned. The blocks behind the bad record keep
+  // Lists that have been abandoned. The blocks behind the bad record keep
   // their records, which nothing tells apart from those of the refilled list,
-  // so frees at such an order merge only with the list head until reset.
+  // so a merge step at such a list merges only with its head until reset. The
+  // flag is tested at every merge step, at the order of that step.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stray_q <= '0;
     end else if (stat_step_d.kind == StatLeak) begin
-      stray_q[order_idx(op_order_q)] <= 1'b1;
+      stray_q[op_zone][order_idx(op_order_q)] <= 1'b1;
     end
   end
 
@@ -705,8 +847,12 @@ module gbl_node_alloc_pool
         end
       end
     end else begin
-      head_q  <= head_d;
-      count_q <= count_d;
+      for (int zone = 0; zone < Zones; zone++) begin
+        for (int order = 0; order < UnitBits; order++) begin
+          head_q[zone][order]  <= head_d[zone][order] & HeadsKept[zone][order];
+          count_q[zone][order] <= count_d[zone][order] & CountsKept[zone][order];
+        end
+      end
     end
   end
 

@@ -28,9 +28,6 @@ module gbl_node_alloc_port
     input  logic             [OrderWidth-1:0] op_target_i,
     input  logic             [  UnitBits-1:0] op_mask_i,
     input  logic             [  UnitBits-1:0] buddy_i,
-    output logic             [  UnitBits-1:0] build_base_o,
-    output logic                              build_more_o,
-    output logic             [OrderWidth-1:0] build_next_o,
     input  logic             [  UnitBits-1:0] split_unit_i,
     input  logic             [OrderWidth-1:0] split_order_i,
     input  logic                              split_clear_i,
@@ -39,12 +36,12 @@ module gbl_node_alloc_port
     input  logic                              next_valid_i,
     input  logic             [  UnitBits-1:0] next_i,
     input  logic             [  UnitBits-1:0] head_i,
-    input  logic             [  UnitBits-1:0] buddy_head_i,
     input  logic                              list_i,
     input  logic                              stray_i,
     input  logic             [  UnitBits-1:0] count_i,
     input  logic                              keep_row_load_i,
     input  logic                              keep_row_read_i,
+    input  logic                              build_gap_i,
     input  gbl_mnt_rsp_t                      mnt_rsp_i,
     input  logic             [           1:0] rd_issued_i,
     input  logic             [           1:0] rd_issued_next_i,
@@ -318,18 +315,6 @@ module gbl_node_alloc_port
     end
   end
 
-  // Initial lists: the binary decomposition of the usable units, largest first
-  always_comb begin
-    build_base_o = unit_t'(Usable) & unit_t'({UnitBits{1'b1}} << (split_order_i + order_t'(1)));
-    build_more_o = (Usable & ((32'(1) << split_order_i) - 1)) != 0;
-    build_next_o = '0;
-    for (int unsigned bit_index = 0; bit_index < UnitBits; bit_index++) begin
-      if ((((Usable >> bit_index) & 1) == 1) && (bit_index < 32'(split_order_i))) begin
-        build_next_o = order_t'(bit_index);
-      end
-    end
-  end
-
   // The request valid leaves from a flop, because the share's grant to the
   // engine waits on it. The initial build asks once the tables are clear.
   logic req_valid_q;
@@ -340,7 +325,7 @@ module gbl_node_alloc_port
     end else begin
       req_valid_q <= (state_next_i inside {SeqPopRead, SeqSplit, SeqBuddyRead, SeqUnlinkRead,
           SeqUnlinkWrite, SeqInsertRead, SeqInsertWrite, SeqPadWrite})
-          || ((state_next_i == SeqBuild) && init_done_i);
+          || ((state_next_i == SeqBuild) && init_done_i && !build_gap_i);
     end
   end
 
@@ -415,7 +400,7 @@ module gbl_node_alloc_port
   // Once an order has had its list abandoned, a tagged buddy off the head may
   // be a block left behind, so only the head is then taken as a member
   assign off_head_member = !stray_i && (count_i != unit_t'(1));
-  assign buddy_member = buddy_free && list_i && ((buddy_head_i == buddy_i) || off_head_member);
+  assign buddy_member = buddy_free && list_i && ((head_i == buddy_i) || off_head_member);
 
   // A head's next may not lead back into the pair being merged
   assign next_apart = (first_next == NullLink) || ((unit_t'(first_next) != buddy_i)
@@ -473,7 +458,7 @@ module gbl_node_alloc_port
           buddy_member: buddy_member,
           buddy_links_ok: buddy_links_ok,
           buddy_shape_ok: buddy_shape_ok,
-          head_is_buddy: buddy_head_i == buddy_i,
+          head_is_buddy: head_i == buddy_i,
           pop_ok: pop_ok,
           prev_record_ok: prev_record_ok,
           next_record_ok: next_record_ok,
@@ -487,7 +472,7 @@ module gbl_node_alloc_port
   // A new free block's record: its first row, then for a result block of order
   // one or more the second row
   function automatic gbl_mnt_req_t new_block_write(input unit_t base, input order_t order,
-                                                   input logic second);
+                                                   input link_t next, input logic second);
     gbl_mnt_req_t req;
     req       = '0;
     req.valid = 1'b1;
@@ -497,7 +482,7 @@ module gbl_node_alloc_port
       req.wdata = record_second(order);
     end else begin
       req.addr  = row_of(base);
-      req.wdata = row_with('0, base, order, record_new(order, NullLink));
+      req.wdata = row_with('0, base, order, record_new(order, next));
     end
     return req;
   endfunction
@@ -510,15 +495,39 @@ module gbl_node_alloc_port
   // Table request
   // ---------------------------------------------------------------------------
 
+  logic [StepWidth-1:0] build_step;
+
+  assign build_step = step_i + StepWidth'(!list_i);
+
   always_comb begin
     mnt_req_o  = '0;
     req_lock_o = 1'b0;
     req_last_o = 1'b0;
     unique case (state_i)
-      // Initial lists: one block of every order, the largest first
+      // Initial lists. A block whose list already holds one first links that
+      // one back to it, then writes its own record as the new head.
       SeqBuild: begin
-        mnt_req_o  = new_block_write(build_base_o, split_order_i, step_i[0]);
-        req_last_o = new_block_last(split_order_i, step_i[0]);
+        mnt_req_o.we = 1'b1;
+        unique case (build_step)
+          2'd0: begin
+            mnt_req_o.addr = row_of(head_i);
+            mnt_req_o.wdata = row_with(
+              '0,
+              head_i,
+              op_order_i,
+              record_with_prev(
+                record_new(op_order_i, NullLink), link_of(1'b1, op_base_i))
+            );
+          end
+          2'd1: begin
+            mnt_req_o  = new_block_write(op_base_i, op_order_i, link_of(list_i, head_i), 1'b0);
+            req_last_o = new_block_last(op_order_i, 1'b0);
+          end
+          default: begin
+            mnt_req_o  = new_block_write(op_base_i, op_order_i, NullLink, 1'b1);
+            req_last_o = 1'b1;
+          end
+        endcase
       end
 
       SeqPopRead: begin
@@ -531,7 +540,7 @@ module gbl_node_alloc_port
       SeqSplit: begin
         mnt_req_o.we = 1'b1;
         if (!split_clear_i) begin
-          mnt_req_o  = new_block_write(split_unit_i, split_order_i, step_i[0]);
+          mnt_req_o  = new_block_write(split_unit_i, split_order_i, NullLink, step_i[0]);
           req_last_o = new_block_last(split_order_i, step_i[0]);
         end else begin
           mnt_req_o.addr = row_of(op_base_i);
