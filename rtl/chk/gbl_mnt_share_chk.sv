@@ -74,8 +74,24 @@ module gbl_mnt_share_chk
     else $error("requester %0d passed over twice", side);
   end
 
-  logic unused_lock;
-  assign unused_lock = ^lock_i;
+  // A read-modify-write is open from its locked read's grant until its lock
+  // drops. Two open on the table at once would let one write back a row the
+  // other has changed, so the other side's record or leaf would be lost.
+  logic [1:0] rmw_open_q;
+
+  for (genvar side = 0; side < 2; side++) begin : g_rmw
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rmw_open_q[side] <= 1'b0;
+      end else begin
+        rmw_open_q[side] <= lock_i[side] && (rmw_open_q[side] || (gnt_o[side] && !req_i[side].we));
+      end
+    end
+  end
+
+  a_one_rmw_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(&rmw_open_q))
+  else $error("two read-modify-writes open on one table");
 
 endmodule
 

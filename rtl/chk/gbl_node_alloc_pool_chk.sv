@@ -4,25 +4,29 @@ module gbl_node_alloc_pool_chk
   import gbl_cfg_pkg::*;
   import gbl_node_alloc_pkg::*;
 #(
-    parameter  int unsigned Pool     = 0,
-    parameter  int unsigned Units    = gbl_pool_units(Pool),
-    localparam int unsigned UnitBits = $clog2(Units),
-    localparam int unsigned Zones    = 1 << gbl_alloc_zone_bits(Pool)
+    parameter  int unsigned Pool         = 0,
+    parameter  int unsigned Units        = gbl_pool_units(Pool),
+    localparam int unsigned UnitBits     = $clog2(Units),
+    localparam int unsigned Zones        = 1 << gbl_alloc_zone_bits(Pool, Units),
+    localparam int unsigned ZoneIdxWidth = (Zones > 1) ? $clog2(Zones) : 1
 ) (
-    input logic                                                clk_i,
-    input logic                                                rst_ni,
-    input gbl_alloc_seq_e                                      state_q,
-    input logic                 [OrderWidth-1:0]               op_order_q,
-    input logic                 [OrderWidth-1:0]               split_order_q,
-    input logic                                                split_clear_q,
-    input logic                 [  UnitBits-1:0]               buddy,
-    input logic                 [  UnitBits-1:0]               buddy_head,
-    input logic                 [     Zones-1:0][UnitBits-1:0] list_valid_q,
-    input logic                 [     Zones-1:0][UnitBits-1:0] list_valid_d,
-    input logic                 [  UnitBits-1:0]               stray_q,
-    input gbl_alloc_stat_step_t                                stat_step_d,
-    input logic                                                init_done_i,
-    input gbl_mnt_req_t                                        req
+    input logic                                                  clk_i,
+    input logic                                                  rst_ni,
+    input gbl_alloc_seq_e                                        state_q,
+    input logic                 [  OrderWidth-1:0]               op_order_q,
+    input logic                 [    UnitBits-1:0]               op_base_q,
+    input logic                 [ZoneIdxWidth-1:0]               op_zone,
+    input logic                 [    UnitBits-1:0]               head_q       [Zones][UnitBits],
+    input logic                 [  OrderWidth-1:0]               split_order_q,
+    input logic                                                  split_clear_q,
+    input logic                 [    UnitBits-1:0]               buddy,
+    input logic                 [    UnitBits-1:0]               head_of_order,
+    input logic                 [       Zones-1:0][UnitBits-1:0] list_valid_q,
+    input logic                 [       Zones-1:0][UnitBits-1:0] list_valid_d,
+    input logic                 [       Zones-1:0][UnitBits-1:0] stray_q,
+    input gbl_alloc_stat_step_t                                  stat_step_d,
+    input logic                                                  init_done_i,
+    input gbl_mnt_req_t                                          req
 );
 
   logic abandon;
@@ -36,7 +40,7 @@ module gbl_node_alloc_pool_chk
 
   a_split_order_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q == SeqBuild) || ((state_q == SeqSplit) && !split_clear_q) |->
+      (state_q == SeqSplit) && !split_clear_q |->
       32'(split_order_q) < UnitBits)
   else $error("pool %0d split order beyond its top list", Pool);
 
@@ -44,7 +48,7 @@ module gbl_node_alloc_pool_chk
   a_abandon_from_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       abandon |-> (state_q == SeqPopCheck) || (state_q == SeqInsertCheck)
-      || ((state_q == SeqBuddyCheck) && (buddy_head == buddy)))
+      || ((state_q == SeqBuddyCheck) && (head_of_order == buddy)))
   else $error("pool %0d abandoned a list for a record off its head", Pool);
 
   a_unlink_keeps_lists :
@@ -67,8 +71,53 @@ module gbl_node_alloc_pool_chk
   // After an abandon, blocks off the head may be left behind and are never unlinked
   a_stray_head_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q == SeqUnlinkRead) && (32'(op_order_q) < UnitBits) |-> !stray_q[op_order_q])
+      (state_q == SeqUnlinkRead) && (32'(op_order_q) < UnitBits) |-> !stray_q[op_zone][op_order_q])
   else $error("pool %0d unlinks a buddy off the head of an abandoned order", Pool);
+
+  // Every free block lies inside one zone: each block put on a list, and
+  // each list head
+  localparam longint unsigned ZoneStart1 = gbl_alloc_zone_start(Pool, Units, 1);
+  localparam longint unsigned ZoneStart2 = gbl_alloc_zone_start(Pool, Units, 2);
+  localparam longint unsigned ZoneStart3 = gbl_alloc_zone_start(Pool, Units, 3);
+
+  function automatic int unsigned zone_of(input longint unsigned unit);
+    if (Zones == 1) return 0;
+    return int'(unit >= ZoneStart1) + int'(unit >= ZoneStart2) + int'(unit >= ZoneStart3);
+  endfunction
+
+  function automatic longint unsigned last_unit(input logic [UnitBits-1:0] base,
+                                                input logic [OrderWidth-1:0] order);
+    return longint'(base) + (longint'(1) << order) - 1;
+  endfunction
+
+  // The zone register follows the current block, which merges and tail
+  // pieces keep in the zone it had
+  a_zone_register :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) zone_of(op_base_q) == 32'(op_zone))
+  else $error("pool %0d zone register disagrees with its block", Pool);
+
+  a_insert_in_zone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q inside {SeqInsertWrite, SeqBuild} |->
+      (zone_of(
+      op_base_q
+  ) == 32'(op_zone)) && (zone_of(
+      last_unit(op_base_q, op_order_q)
+  ) == 32'(op_zone)))
+  else $error("pool %0d lists a block that leaves its zone", Pool);
+
+  for (genvar zone = 0; zone < Zones; zone++) begin : g_zone
+    for (genvar order = 0; order < UnitBits; order++) begin : g_order
+      a_head_in_zone :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          list_valid_q[zone][order] |-> (zone_of(
+          head_q[zone][order]
+      ) == zone) && (zone_of(
+          last_unit(head_q[zone][order], OrderWidth'(order))
+      ) == zone))
+      else $error("pool %0d zone %0d order %0d: head outside the zone", Pool, zone, order);
+    end
+  end
 
 endmodule
 
