@@ -1,11 +1,11 @@
 # The allocator never hands out a block that a live path or an unretired
 # lookup can reach, on one pool at a time: the formal build's level-1 node pool
 # (16 half rows, two-unit records) and its result pool (8 words). The node and
-# result tasks are bounded checks to depth 32. That depth holds the lists'
-# build, an allocation, its free, the free's drain and the reuse of the same
-# units: the reach tasks assert that no drained unit is handed out again and
-# are expected to fail, which they do at step 27 in the node pool and at step
-# 29 in the result pool.
+# result tasks are bounded checks to depth 40. That depth holds the lists'
+# build, which pauses three clocks after each initial block, an allocation,
+# its free, the free's drain and the reuse of the same units: the reach tasks
+# assert that no drained unit is handed out again and are expected to fail,
+# which they do at step 35 in the node pool and at step 37 in the result pool.
 [tasks]
 node
 result
@@ -14,7 +14,7 @@ result_reach
 
 [options]
 mode bmc
-depth 32
+depth 40
 node_reach: expect fail
 result_reach: expect fail
 
