@@ -7,14 +7,15 @@ module tb_node_alloc;
   localparam int unsigned LimboDepth = 32;
   localparam int unsigned RetireDelay = 54;
 
-  // Pool 1 takes seven eighths of its bank and the result pool one unit less,
-  // so the bench runs pools of even and odd unit counts that are not powers of
-  // two
+  // Pool 1 takes seven eighths of its bank, pool 2 just over half of its
+  // bank and the result pool one unit less, so the bench runs pools of even
+  // and odd unit counts that are not powers of two
   function automatic logic [PoolCount-1:0][31:0] bench_units();
     logic [PoolCount-1:0][31:0] unit_count;
     for (int unsigned pool = 0; pool < PoolCount; pool++) begin
       unit_count[pool] = gbl_pool_units(pool);
       if (pool == 1) unit_count[pool] = unit_count[pool] - unit_count[pool] / 8;
+      if (pool == 2) unit_count[pool] = unit_count[pool] / 2 + unit_count[pool] / 16;
       if (pool == PoolResult) unit_count[pool] = unit_count[pool] - unit_count[pool] / 8 - 1;
     end
     return unit_count;
@@ -186,20 +187,78 @@ module tb_node_alloc;
     return (unit_count + granule(pool) - 1) / granule(pool) * granule(pool);
   endfunction
 
-  // Base of the smallest block of the initial lists
-  function automatic int unsigned smallest_initial(int unsigned pool);
-    int unsigned usable = usable_units(pool);
-    for (int unsigned order = 0; order < 32; order++) begin
-      if ((usable >> order) & 1) return usable & ~((2 << order) - 1);
-    end
-    return 0;
+  // A node pool has four zones, each a quarter of its usable units rounded
+  // to the nearest block of its largest request, or one zone where a quarter is
+  // smaller than that block. The result pool is one zone.
+  function automatic int unsigned zone_count(int unsigned pool);
+    if (pool == PoolResult) return 1;
+    return ((usable_units(pool) / 4) >= (1 << largest_order(pool))) ? 4 : 1;
   endfunction
 
-  // Base of the block of an order in the initial lists, or -1 when there is none
-  function automatic int initial_block(int unsigned pool, int unsigned order);
-    int unsigned usable = usable_units(pool);
-    if (((usable >> order) & 1) == 0) return -1;
-    return usable & ~((2 << order) - 1);
+  function automatic int unsigned zone_bound(int unsigned pool, int unsigned zone);
+    longint unsigned share;
+    if (zone >= zone_count(pool)) return usable_units(pool);
+    share = longint'(usable_units(pool)) * zone / zone_count(pool);
+    share += (1 << largest_order(pool)) / 2;
+    return int'(share / (1 << largest_order(pool)) * (1 << largest_order(pool)));
+  endfunction
+
+  // Zone bounds of every pool, worked out once
+  int unsigned zone_starts[PoolCount][5];
+
+  initial begin
+    for (int unsigned pool = 0; pool < PoolCount; pool++) begin
+      for (int unsigned zone = 0; zone < 5; zone++) zone_starts[pool][zone] = zone_bound(pool, zone);
+    end
+  end
+
+  function automatic int unsigned zone_start(int unsigned pool, int unsigned zone);
+    return zone_starts[pool][(zone < 4) ? zone : 4];
+  endfunction
+
+  function automatic int unsigned zone_of(int unsigned pool, int unsigned unit);
+    return int'(unit >= zone_starts[pool][1]) + int'(unit >= zone_starts[pool][2])
+        + int'(unit >= zone_starts[pool][3]);
+  endfunction
+
+  function automatic bit in_one_zone(int unsigned pool, int unsigned base, int unsigned order);
+    return zone_of(pool, base) == zone_of(pool, base + (1 << order) - 1);
+  endfunction
+
+  // Initial free blocks: each zone's units as its maximal aligned blocks
+  typedef struct {
+    int unsigned base;
+    int unsigned order;
+  } initial_block_t;
+
+  function automatic void initial_blocks(int unsigned pool, ref initial_block_t blocks[$]);
+    blocks.delete();
+    for (int unsigned zone = 0; zone < zone_count(pool); zone++) begin
+      int unsigned unit = zone_start(pool, zone);
+      int unsigned last = zone_start(pool, zone + 1);
+      while (unit < last) begin
+        int unsigned order = 0;
+        while (((unit >> (order + 1)) << (order + 1)) == unit && unit + (2 << order) <= last)
+          order++;
+        blocks.push_back('{base: unit, order: order});
+        unit += 1 << order;
+      end
+    end
+  endfunction
+
+  // Base of the block of an order that a pool fresh from its build holds at
+  // the head of a zone's list, the last one built, or -1 when there is none
+  function automatic int initial_block(int unsigned pool, int unsigned order,
+                                       int unsigned zone = 0);
+    initial_block_t blocks[$];
+    int base = -1;
+    initial_blocks(pool, blocks);
+    foreach (blocks[index]) begin
+      if (blocks[index].order == order && zone_of(pool, blocks[index].base) == zone) begin
+        base = blocks[index].base;
+      end
+    end
+    return base;
   endfunction
 
   function automatic logic [TableIdWidth-1:0] pool_table(int unsigned pool);
@@ -391,6 +450,26 @@ module tb_node_alloc;
     assign eng_rsp[pool]           = '{rvalid: share_rd_eng_q[1], rdata: arb_rsp[MntEngine].rdata};
     assign lock_overlap_seen[pool] = dut_lock[pool] && eng_lock[pool] && share_owner_valid_q;
 
+    // A read-modify-write is open from its locked read's grant until its lock
+    // drops, and no two are open on the table at once
+    logic dut_rmw_open_q;
+    logic eng_rmw_open_q;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        dut_rmw_open_q <= 1'b0;
+        eng_rmw_open_q <= 1'b0;
+      end else begin
+        dut_rmw_open_q <= dut_lock[pool]
+            && (dut_rmw_open_q || (dut_gnt[pool] && !dut_req[pool].we));
+        eng_rmw_open_q <= eng_lock[pool]
+            && (eng_rmw_open_q || (eng_gnt[pool] && !eng_req[pool].we));
+        if (dut_rmw_open_q && eng_rmw_open_q) begin
+          fail($sformatf("pool %0d: two read-modify-writes open", pool));
+        end
+      end
+    end
+
     assign arb_req[MntRaw]         = raw_req[pool];
     assign raw_gnt[pool]           = arb_gnt[MntRaw];
     assign raw_rsp[pool]           = arb_rsp[MntRaw];
@@ -503,13 +582,16 @@ module tb_node_alloc;
     return free_prefix[base+(1<<order)] - free_prefix[base] == (1 << order);
   endfunction
 
-  // A buddy system's free blocks are the maximal free aligned blocks. A block
-  // whose parent reaches past the pool's end is maximal.
+  // A buddy system's free blocks are the maximal free aligned blocks that lie
+  // in one zone. A block whose parent reaches past the pool's end or into
+  // another zone is maximal.
   function automatic bit block_maximal(int unsigned pool, int unsigned base, int unsigned order);
     int unsigned parent;
     if (base + (1 << order) > pool_units(pool) || !range_free(base, order)) return 1'b0;
+    if (!in_one_zone(pool, base, order)) return 1'b0;
     parent = base & ~((2 << order) - 1);
     if (parent + (2 << order) > pool_units(pool)) return 1'b1;
+    if (!in_one_zone(pool, parent, order + 1)) return 1'b1;
     return !range_free(parent, order + 1);
   endfunction
 
@@ -524,18 +606,9 @@ module tb_node_alloc;
     return -1;
   endfunction
 
-  // A node pool has four zones by the top two bits of its unit address. A
-  // request held at its exact size takes the lowest zone with a free block of
-  // its order or above, a larger one the highest, and the zone's smallest such
-  // block. Returns that order and sets the zone, or -1.
-  function automatic int unsigned zone_count(int unsigned pool);
-    return pool_is_result(pool) ? 1 : 4;
-  endfunction
-
-  function automatic int unsigned zone_of(int unsigned pool, int unsigned unit);
-    return (zone_count(pool) == 1) ? 0 : unit >> (pool_bits(pool) - 2);
-  endfunction
-
+  // A request held at its exact size takes the lowest zone with a free block
+  // of its order or above, a larger one the highest, and the zone's smallest
+  // such block. Returns that order and sets the zone, or -1.
   function automatic int expected_pick(int unsigned pool, int unsigned order, bit held_whole,
                                        output int unsigned zone);
     build_prefix(pool);
@@ -556,7 +629,7 @@ module tb_node_alloc;
                                                output int unsigned block_order);
     int unsigned zone;
     block_order = expected_pick(pool, order, (1 << order) > ExactLimit, zone);
-    return initial_block(pool, block_order);
+    return initial_block(pool, block_order, zone);
   endfunction
 
   function automatic int unsigned blocks_from(int unsigned pool, int unsigned order);
@@ -1599,6 +1672,242 @@ module tb_node_alloc;
     check_initial_lists(pool);
   endtask
 
+  // Fields of a one-unit node record
+  function automatic int unsigned record_link(int unsigned pool, word_t row, int unsigned unit,
+                                              bit next);
+    logic [HalfWidth-1:0] half = row[(unit%2)*HalfWidth+:HalfWidth];
+    int unsigned link = 0;
+    int unsigned lsb = ResultPtrWidth + OrderWidth + (next ? pool_bits(pool) : 0);
+    for (int unsigned bit_index = 0; bit_index < pool_bits(pool); bit_index++) begin
+      link |= int'(half[lsb+bit_index]) << bit_index;
+    end
+    return link;
+  endfunction
+
+  // The engine's read-modify-write of an odd array's last leaf holds the
+  // table while a lone unit leaves limbo and goes onto the order-0 list, whose
+  // head is the array's tail unit in the same row. The allocator's rewrite of
+  // that head's prev link is a read-modify-write under the same lock, so
+  // neither the leaf nor the link is lost.
+  task automatic test_rmw_race();
+    int unsigned pool = 0;
+    int unsigned three;
+    int unsigned lone;
+    int unsigned array;
+    int unsigned tail;
+    word_t leaf;
+    word_t rdata;
+    word_t unused;
+    strict_all = 1'b1;
+    // A lone unit whose buddy stays live, then an array of five
+    alloc_send(pool, 3, 1'b1);
+    wait_done();
+    three = last_base;
+    alloc_send(pool, 1, 1'b1);
+    wait_done();
+    lone = last_base;
+    if (lone != three + 3) fail($sformatf("lone unit at %0d, not after %0d", lone, three));
+    alloc_send(pool, 5, 1'b1);
+    wait_done();
+    array = last_base;
+    tail = array + 5;
+    engine_fill(pool, three);
+    engine_fill(pool, array);
+    // The lone unit goes to limbo, and the engine holds the last leaf's row
+    // until well after its mark has passed
+    engine_free(pool, lone, 1'b0);
+    while (eng_busy[pool]) @(negedge clk);
+    eng_busy[pool] = 1'b1;
+    leaf = live_pattern(pool);
+    eng_access(pool, 1'b0, unit_row(pool, array + 4), '0, 1'b1, 1'b1, rdata);
+    wait_clocks(8 * RetireDelay + 200);
+    rdata[((array+4)%2)*HalfWidth+:HalfWidth] = leaf[((array+4)%2)*HalfWidth+:HalfWidth];
+    eng_access(pool, 1'b1, unit_row(pool, array + 4), rdata, 1'b0, 1'b0, unused);
+    eng_busy[pool] = 1'b0;
+    live[pool][find_live(pool, array)].last_pattern = leaf;
+    wait_quiet();
+    check_stats("after the race");
+    raw_access(pool, 1'b0, unit_row(pool, tail), '0, rdata);
+    if (rdata[HalfWidth-1:0] != leaf[HalfWidth-1:0]) fail("the engine's leaf write was lost");
+    if (record_link(pool, rdata, tail, 1'b0) != lone) begin
+      fail($sformatf("tail record %0d links back to %0d, not to %0d", tail,
+                     record_link(pool, rdata, tail, 1'b0), lone));
+    end
+    check_block(pool, live[pool][find_live(pool, array)]);
+    free_all(1'b1);
+    wait_quiet();
+    check_stats("after frees");
+    check_initial_lists(pool);
+  endtask
+
+  // A pool just over half of a power of two keeps four zones of a quarter
+  // each. Large arrays lie in the top zone until it is full, and small ones
+  // in the bottom zone.
+  task automatic test_zone_fill();
+    int unsigned pool = 2;
+    int unsigned zone;
+    int unsigned large_ops = 0;
+    strict_all = 1'b1;
+    for (int unsigned index = 1; index < 4; index++) begin
+      if (zone_start(pool, index) <= zone_start(pool, index - 1)
+          || (usable_units(pool) - zone_start(pool, 3)) < usable_units(pool) / 8) begin
+        fail($sformatf("pool %0d of %0d units: zone %0d starts at %0d", pool, pool_units(pool),
+                       index, zone_start(pool, index)));
+      end
+    end
+    repeat (400) begin
+      bit large_array = $urandom_range(2, 0) == 0;
+      int unsigned unit_count = large_array ? $urandom_range(128, 33) : $urandom_range(32, 1);
+      int unsigned order = order_of(held_units(pool, unit_count));
+      int found = expected_pick(pool, order, large_array, zone);
+      alloc_send(pool, unit_count, 1'b1);
+      wait_done();
+      if (!last_ok) break;
+      if (found >= 0 && zone_of(pool, last_base) != zone) begin
+        fail($sformatf("pool %0d: %0d units in zone %0d with room in zone %0d", pool,
+                       unit_count, zone_of(pool, last_base), zone));
+      end
+      if (large_array && zone_of(pool, last_base) == 3) large_ops++;
+      // A free settles before the next request, so that the model knows
+      // every block the request may take
+      if ($urandom_range(3, 0) == 0 && live[pool].size() > 1) begin
+        engine_free(pool, live[pool][$urandom_range(live[pool].size() - 1, 0)].base, 1'b0);
+        wait_quiet();
+      end
+    end
+    if (large_ops == 0) fail("no large_array array in the top zone");
+    free_all(1'b0);
+    wait_quiet();
+    check_stats("after frees");
+    check_initial_lists(pool);
+  endtask
+
+  // Two adjacent zones freed whole stay two zones of free blocks: a large
+  // request then takes the upper of the two, and a small one the lower.
+  task automatic test_zone_merge();
+    int unsigned pool = 2;
+    int unsigned bases[$];
+    strict_all = 1'b1;
+    forever begin
+      alloc_send(pool, 128, 1'b1);
+      wait_done();
+      if (!last_ok) break;
+      bases.push_back(last_base);
+    end
+    foreach (bases[index]) begin
+      if (zone_of(pool, bases[index]) < 2) engine_free(pool, bases[index], 1'b1);
+    end
+    wait_quiet();
+    check_stats("after two zones freed");
+    alloc_send(pool, 128, 1'b1);
+    wait_done();
+    if (!last_ok || zone_of(pool, last_base) != 1) fail("a large request left zone 1");
+    alloc_send(pool, 1, 1'b1);
+    wait_done();
+    if (!last_ok || zone_of(pool, last_base) != 0) fail("a small request left zone 0");
+    free_all(1'b1);
+    wait_quiet();
+    check_stats("after frees");
+    check_initial_lists(pool);
+  endtask
+
+  // After an order's list is abandoned, a free that starts one order lower
+  // and merges into that order must not unlink a block left behind by it
+  task automatic test_bad_leftover_cascade();
+    int unsigned pool = random_pool(!pool_usable(0));
+    int unsigned order = 1;
+    int unsigned bases[$];
+    drop_list_with_leftovers(pool, order, bases);
+    engine_free(pool, bases[8], 1'b1);
+    wait_quiet();
+    // The two halves of the block whose buddy sits between two good
+    // left-behind blocks, upper first, so that the lower one merges into the
+    // abandoned order
+    live[pool].delete(find_live(pool, bases[3]));
+    free_send(pool, bases[3] + 1, 1, 1'b1);
+    wait_quiet();
+    free_send(pool, bases[3], 1, 1'b1);
+    wait_quiet();
+    check_reports(1, pool, unit_row(pool, bases[0]));
+    check_stats("after the cascade next to a left-behind block");
+    expect_alloc(pool, 1 << order, bases[3]);
+    expect_alloc(pool, 1 << order, bases[8]);
+    check_stats("list in service");
+    free_all(1'b1);
+    wait_quiet();
+    check_stats("after frees");
+  endtask
+
+  // Old full nodes leave halves of odd parity in rows that later hold small
+  // blocks. A one-unit array made by a split and the order-0 block next to
+  // the pool's never-used last unit are handed out with good parity, and keep
+  // it through the engine's read-modify-write.
+  task automatic test_stale_split();
+    int unsigned pool = 0;
+    int unsigned bases[$];
+    int unsigned last = usable_units(pool) - 1;
+    word_t row;
+    word_t rdata;
+    strict_all = 1'b1;
+    raw_access(pool, 1'b0, unit_row(pool, last), '0, rdata);
+    if ((^rdata[RowWidth-1:0]) || (last % 2 == 0 && rdata[HalfWidth+:HalfWidth] != '0)) begin
+      fail("the last row after the build has bad parity or a written last unit");
+    end
+    // Every whole block of 128 units written as full nodes
+    forever begin
+      alloc_send(pool, 128, 1'b1);
+      wait_done();
+      if (!last_ok) break;
+      bases.push_back(last_base);
+      row = '0;
+      row[RowWidth-2:0] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      if (!(^row[HalfWidth+:HalfWidth])) row[HalfWidth] = !row[HalfWidth];
+      row[RowWidth-1] = ^row[RowWidth-2:0];
+      for (int unsigned index = 0; index < 64; index++) begin
+        eng_access(pool, 1'b1, unit_row(pool, last_base) + index, row, 1'b0, 1'b0, rdata);
+      end
+      live[pool][find_live(pool, last_base)].filled  = 1'b1;
+      live[pool][find_live(pool, last_base)].pattern = row;
+    end
+    // The smaller blocks left, the last unit's block last
+    for (int order = int'(largest_order(pool)) - 1; order >= 0; order--) begin
+      forever begin
+        if (expected_order(pool, order) != order) break;
+        alloc_send(pool, 1 << order, 1'b1);
+        wait_done();
+        if (!last_ok) break;
+      end
+    end
+    if (find_live(pool, last) < 0) fail("the unit beside the last one was not handed out");
+    // One full-node block back, and a one-unit array split from it
+    live[pool].delete(find_live(pool, bases[0]));
+    free_send(pool, bases[0], 128, 1'b1);
+    wait_quiet();
+    alloc_send(pool, 1, 1'b1);
+    wait_done();
+    if (!last_ok || last_base != bases[0]) fail("the one-unit array did not split the freed block");
+    foreach (live[pool][idx]) begin
+      if (live[pool][idx].unit_count != 1) continue;
+      raw_access(pool, 1'b0, unit_row(pool, live[pool][idx].base), '0, rdata);
+      if (^rdata[(live[pool][idx].base%2)*HalfWidth+:HalfWidth] || ^rdata[RowWidth-1:0]) begin
+        fail($sformatf("pool %0d one-unit array %0d handed out with bad parity", pool,
+                       live[pool][idx].base));
+      end
+      helpers::write_half(pool, live[pool][idx].base, live_pattern(pool));
+      raw_access(pool, 1'b0, unit_row(pool, live[pool][idx].base), '0, rdata);
+      if (^rdata[RowWidth-1:0]) begin
+        fail($sformatf("pool %0d row of one-unit array %0d has bad parity after its write", pool,
+                       live[pool][idx].base));
+      end
+      live[pool][idx].filled = 1'b0;
+    end
+    check_reports(0, pool, 0);
+    free_all(1'b1);
+    wait_quiet();
+    check_stats("after frees");
+    check_initial_lists(pool);
+  endtask
+
   // Engine model fills live blocks in the background while the mix runs
   bit auto_fill = 1'b0;
 
@@ -1656,6 +1965,11 @@ module tb_node_alloc;
   `GBL_TB_TEST(reserve_wait)
   `GBL_TB_TEST(stale_last_row)
   `GBL_TB_TEST(odd_whole_block)
+  `GBL_TB_TEST(rmw_race)
+  `GBL_TB_TEST(zone_fill)
+  `GBL_TB_TEST(zone_merge)
+  `GBL_TB_TEST(bad_leftover_cascade)
+  `GBL_TB_TEST(stale_split)
 `ifdef GBL_TB_ONLY
   `include "tb_only.svh"
 `endif
@@ -1701,7 +2015,7 @@ module tb_node_alloc;
     else fail($sformatf("unknown test %s", test_name));
 
     if (!(test_name inside {"bad_link", "bad_head_link", "bad_neighbour", "bad_leftover",
-                            "bad_leftover_merge"})
+                            "bad_leftover_merge", "bad_leftover_cascade"})
         && perr_count != 0)
       fail($sformatf("%0d parity reports", perr_count));
     $display(
@@ -2134,21 +2448,31 @@ module tb_node_alloc;
       end
     endtask
 
-    // After everything is freed the lists are the initial ones again, the
-    // binary decomposition of the usable units. Blocks of the reserve order
-    // come out of the blocks at or above it, and then each smaller initial
-    // block comes out at its own base.
+    // After everything is freed the lists are the initial ones again, each
+    // zone's units as its aligned blocks. Blocks of the largest request's
+    // order come out of the blocks at or above it, and then each smaller
+    // initial block comes out whole, where the model expects it.
     static task automatic check_initial_lists(int unsigned pool);
+      initial_block_t blocks[$];
       int unsigned top = largest_order(pool);
-      int unsigned usable = usable_units(pool);
-      repeat (usable >> top) begin
-        alloc_send(pool, 1 << top, 1'b1);
-        wait_done();
-        if (!last_ok) fail($sformatf("pool %0d after full free: order %0d refused", pool, top));
+      initial_blocks(pool, blocks);
+      // Blocks of the largest request's order first, then the smaller
+      // initial blocks largest first, each a whole block
+      foreach (blocks[index]) begin
+        if (blocks[index].order < top) continue;
+        repeat (1 << (blocks[index].order - top)) begin
+          alloc_send(pool, 1 << top, 1'b1);
+          wait_done();
+          if (!last_ok) fail($sformatf("pool %0d after full free: order %0d refused", pool, top));
+        end
       end
       for (int order = int'(top) - 1; order >= 0; order--) begin
-        if (initial_block(pool, order) < 0) continue;
-        expect_alloc(pool, 1 << order, initial_block(pool, order));
+        foreach (blocks[index]) begin
+          if (blocks[index].order != order) continue;
+          alloc_send(pool, 1 << order, 1'b1);
+          wait_done();
+          if (!last_ok) fail($sformatf("pool %0d after full free: order %0d refused", pool, order));
+        end
       end
       alloc_send(pool, 1);
       wait_done();
