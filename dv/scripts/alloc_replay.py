@@ -1,9 +1,9 @@
 #!/usr/bin/env python3
 """Replay a node allocator trace (dv/top/tb_alloc_trace.sv) under placement rules.
 
-Each pool is a binary buddy pool built like gbl_node_alloc_pool: the binary
-decomposition of its units below the last one, free lists in last-in first-out
-order, exact-size blocks with their tails given back as aligned pieces, and the
+Each pool is a binary buddy pool built like gbl_node_alloc_pool: the aligned
+blocks of its units below the last one, zone by zone, free lists in last-in
+first-out order, exact-size blocks with their tails given back as aligned pieces, and the
 result pool's reserve. A request is placed when the design's sequencer starts
 it and a freed piece goes back when the sequencer takes it, so a rule that
 places blocks as the design does hands out the same bases (column "same"). A
@@ -54,13 +54,36 @@ class Pool:
         self.peak = 0
         self.largest = STRIDE if is_result else STRIDE + 1
         self.largest = min(self.largest, self.usable.bit_length() - 1)
-        base = 0
-        for order in range(self.bits, -1, -1):
-            if self.usable >> order & 1:
-                self.push(base, order)
-                base += 1 << order
+        # Zones of the design: each a share of the usable units rounded to the
+        # nearest block of the largest request, merges kept inside a zone, and
+        # one zone where a share is smaller than that block. Otherwise zones
+        # by the top address bits, as first built.
+        self.quarters = rule.get("quarters", False)
+        if self.quarters and self.usable // self.zones < 1 << self.largest:
+            self.zones = 1
+        align = 1 << self.largest
+        self.starts = [(self.usable * z // self.zones + align // 2) // align * align
+                       for z in range(self.zones)] + [self.usable]
+        self.starts[0] = 0
+        if self.quarters:
+            for z in range(self.zones):
+                base, end = self.starts[z], self.starts[z + 1]
+                while base < end:
+                    order = 0
+                    while base % (2 << order) == 0 and base + (2 << order) <= end:
+                        order += 1
+                    self.push(base, order)
+                    base += 1 << order
+        else:
+            base = 0
+            for order in range(self.bits, -1, -1):
+                if self.usable >> order & 1:
+                    self.push(base, order)
+                    base += 1 << order
 
     def zone(self, base):
+        if self.quarters:
+            return sum(1 for start in self.starts[1:self.zones] if base >= start)
         return base >> self.zone_shift if self.zones > 1 else 0
 
     def push(self, base, order):
@@ -149,6 +172,9 @@ class Pool:
         while True:
             buddy = base ^ (1 << order)
             if (buddy | ((1 << order) - 1)) >= self.usable or self.free_at.get(buddy) != order:
+                break
+            merged = base & ~(1 << order)
+            if self.quarters and self.zone(merged) != self.zone(merged + (2 << order) - 1):
                 break
             self.unlink(buddy, order)
             base &= ~(1 << order)
@@ -250,8 +276,10 @@ def replay_pool(path, units, is_result, rule):
     return pool, counts
 
 
-def replay(trace, build, rule, scale=1.0):
+def replay(trace, build, rule, scale=1.0, above=False):
     sizes = build_pools(build)
+    if above:
+        sizes = [units + units // 8 for units in sizes[:-1]] + sizes[-1:]
     sizes = [max(4, int(units * scale)) for units in sizes[:-1]] + sizes[-1:]
     pools = []
     totals = collections.Counter()
@@ -266,7 +294,8 @@ def replay(trace, build, rule, scale=1.0):
 # taken last in first out, by lowest address ("addr", with "ends" the largest
 # address for large requests) or oldest first ("fifo"), and "zones" zones per
 # node pool where small requests take the lowest zone with a block and large
-# ones the highest. "ends2" is two zones searched by order first.
+# ones the highest, by the top address bits or, with "quarters", by the
+# design's bounds. "ends2" is two zones searched by order first.
 RULES = {
     "exact32": {"zones": 1},
     "exact16": {"exact": 16},
@@ -280,6 +309,7 @@ RULES = {
     "ends2": {"zones": 2, "ends": True},
     "zones2": {"mode": "zones", "zones": 2},
     "zones4": {"mode": "zones", "zones": 4},
+    "zones4_quarters": {"mode": "zones", "zones": 4, "quarters": True},
     "zones8": {"mode": "zones", "zones": 8},
     "zones2_exact16": {"mode": "zones", "zones": 2, "exact": 16},
     "zones4_exact16": {"mode": "zones", "zones": 4, "exact": 16},
@@ -297,6 +327,8 @@ def main():
     parser.add_argument("--log", help="the run's log, for bits per prefix from its BITS line")
     parser.add_argument("--scale", type=float, default=1.0,
                         help="node pools cut to this share of their units, to compare margins")
+    parser.add_argument("--above", action="store_true",
+                        help="node pools one eighth over their bank's power of two, before --scale")
     options = parser.parse_args()
     prefixes = unit_bits = word_bits = 0
     if options.log:
@@ -309,14 +341,16 @@ def main():
     print(f"{'rule':<16} {'refused':>8} {'design':>7} {'same':>7} {'peak node':>10} "
           f"{'held node':>10} {'held result':>11} {'bits':>6}  notes")
     for name in options.rules.split(","):
-        pools, totals = replay(options.trace, options.build, RULES[name], options.scale)
+        pools, totals = replay(options.trace, options.build, RULES[name], options.scale,
+                               options.above)
         node = sum(p.allocated for p, _ in pools[:-1])
         peak = sum(p.peak for p, _ in pools[:-1])
         result = pools[-1][0].allocated
         bits = ""
+        # Bits per prefix divide the units held by every prefix of the load,
+        # placed or not, so that rules that refuse different adds compare
         if prefixes:
-            loaded = prefixes - totals["refused"]
-            bits = f"{(node * unit_bits + result * word_bits) / loaded:.1f}"
+            bits = f"{(node * unit_bits + result * word_bits) / prefixes:.1f}"
         notes = []
         fullest = max(range(len(pools) - 1), key=lambda i: pools[i][0].peak / pools[i][0].usable)
         notes.append(f"peak {100.0 * pools[fullest][0].peak / pools[fullest][0].usable:.0f} % "
