@@ -46,7 +46,8 @@ measure:
 	  --timeout 10800
 
 # Allocation traces of the measure loads, replayed under the placement rules
-# of dv/scripts/alloc_replay.py at full size and with node banks at 70 %. A
+# of dv/scripts/alloc_replay.py at full size and with node banks at 70 %, and
+# the same with every node bank one eighth over its power of two. A
 # load that refuses adds fails its run, and the replay still runs on its trace.
 alloc-replay:
 	-python3 dv/run_tests.py --jobs $(JOBS) --bench top --lists 'trace.list' --out build/trace \
@@ -55,6 +56,10 @@ alloc-replay:
 	  --log build/trace/logs/top_large_measure_bits.log
 	python3 dv/scripts/alloc_replay.py build/trace/large_measure_bits \
 	  --log build/trace/logs/top_large_measure_bits.log --scale 0.7
+	python3 dv/scripts/alloc_replay.py build/trace/large_measure_bits \
+	  --log build/trace/logs/top_large_measure_bits.log --above
+	python3 dv/scripts/alloc_replay.py build/trace/large_measure_bits \
+	  --log build/trace/logs/top_large_measure_bits.log --above --scale 0.7
 
 # The test stage measures and checks coverage itself
 coverage: test
