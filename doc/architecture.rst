@@ -495,9 +495,16 @@ and up and one for the result memory. Each pool runs on its own table port, so
 different pools work at once. A node pool counts half rows and the result pool
 counts result words. The last unit of every pool is never handed out (the last
 row, where a record takes two units, as below). A node pool is divided into
-four zones by the top two bits of its unit address, and each zone keeps one
-free list per order. The result pool is one zone. A free block sits on the
-list of its order in the zone that holds its first unit. Its first unit holds
+four zones, and each zone keeps one free list per order. The zone bounds are
+elaboration constants taken from the pool's size: each quarter of the usable
+units, rounded to the nearest multiple of the largest request's block (128
+units at stride 6). A pool of a power of two keeps the bounds of its top two
+address bits, and a pool of any other size keeps four zones of about a quarter
+each. A block's zone is then three compares of its first unit against the
+bounds. A node pool whose quarter is smaller than its largest request, such as
+those of the formal build, is one zone, and so is the result pool. A free
+block sits on the list of its order in its zone, and no free block ever
+reaches into another zone, as the merge rule below keeps it. Its first unit holds
 a tagged record with its order and the links of that list, and the list heads
 and block counts are kept in flops. The tag is a pattern that no live word can
 hold: the low result-base bits all ones in a node pool (a
@@ -520,8 +527,10 @@ same request from a block of sixteen at units 16 to 31 first puts units 24 to
 31 on the order-3 list, then hands out units 16 to 20 and gives back unit 21
 and units 22 and 23. A tail piece's buddy lies inside the block just handed
 out, so tail pieces go straight onto their lists without a buddy read. A free
-of ``n`` units at base ``b`` frees the aligned pieces of ``n`` from ``b`` up,
-smallest last, and each piece merges with its buddy as before. So a child array
+of ``n`` units at base ``b`` rounds ``n`` as its request was rounded, frees
+the aligned pieces of the result from ``b`` up, smallest last, and each piece
+merges with its buddy as before, so the free of a 33-unit array returns its
+whole 64-unit block. So a child array
 of 20 leaves takes 20 half rows instead of 32, and a result array of three
 words takes three words instead of four. A request for no unit, or for more
 than the pool's largest array, fails.
@@ -551,18 +560,29 @@ We chose the rule by replaying the allocation trace of that load under each
 candidate. The trace is written by the testbench's allocation monitor
 (``make alloc-replay`` runs the loads with it and then
 ``dv/scripts/alloc_replay.py``). The replay model keeps the design's lists and
-reproduces every block the design handed out under today's rule. Bits per
-prefix count the units held after the load, and the last column replays the
-same trace with every node bank cut to 70 % of its units, as a measure of
-margin. A request that the design refused and a rule places is given back at
-once, so that the rest of the trace still applies. Figures of a rule that
+reproduces every block the design handed out under the rule it ran. Bits per
+prefix count the units held after the load, half rows at 83 bits and result
+words at 39, divided by all 262,144 prefixes of the load, placed or not, so
+that every row of a table has the same denominator. The last column replays
+the same trace with every node bank cut to 70 % of its units, as a measure of
+margin, with the zones taken from the cut size as the design takes them from
+any size. A request that the design refused and a rule places is given back
+at once, so that the rest of the trace still applies. Figures of a rule that
 refuses requests are therefore approximate and are left out.
+
+This way of replaying has a limit that matters for the first table. Its trace
+comes from the design before the zones, which refused 692 adds. Under a rule
+that places them, those arrays would have grown by a node and later adds under
+the same nodes would have asked for more, so the trace lacks exactly the
+hardest requests. The replay chooses between rules, but it does not show that
+a rule places the whole load or keeps 30 % margin. The figures of the design
+itself follow the table.
 
 =========================================  ========  ===========  ===========
 Rule                                       Refused   Bits per     Refused at
                                                      prefix       70 %
 =========================================  ========  ===========  ===========
-Exact up to 32 units, one zone (before)    692       87.7         2,738
+Exact up to 32 units, one zone (before)    692       87.4         2,738
 Exact up to 16 units                       0         92.0         758
 Exact up to 8 units                        0         96.4         0
 Every request a power of two               0         102.3        0
@@ -572,28 +592,60 @@ Lowest address first                       0         87.4         723
 Small from the lowest address, large from  0         87.4         723
 the highest
 Two zones                                  0         87.4         1,813
-Four zones                                 0         87.4         0
+Four zones by the top two address bits     0         87.4         0
+Four zones of a quarter each (built)       0         87.4         0
 Eight zones                                0         87.4         0
 =========================================  ========  ===========  ===========
 
-A smaller rounding threshold also places the whole load, but it costs 4 to 15
-bits per prefix, and the 96 of the requirements leave little room for that in
-the small build. The four zones place it at the memory of exact sizes and keep
-doing so with 30 % less node memory, where every other rule without a cost in
-bits refuses hundreds of adds, even address order, which hardware could not
-keep without searching its lists. Eight zones did no better than four on this
-load. The small build's loads (``top small measure_capacity`` and ``top small
-measure_bits``) refuse nothing under any of these rules at full size.
-Compaction by the engine's copy-on-write would also free large blocks, but it
-needs the route engine, and the zones meet the figure in the allocator alone.
+A smaller rounding threshold also places the whole load, but it costs 4.6 to
+14.9 bits per prefix. The requirements' 96 bits per prefix bind this large
+build. Rounding every request to a power of two (102.3) or exact sizes up to 8
+units (96.4) miss it, and exact sizes up to 16 units (92.0) leave 4 bits. The
+zones place the load at the memory of exact sizes, where every other rule
+without a cost in bits refuses hundreds of adds at 70 %, even address order,
+which hardware could not keep without searching its lists. The small build's
+loads (``top small measure_capacity`` and ``top small measure_bits``) refuse
+nothing under any of these rules at full size. Compaction by the engine's
+copy-on-write would also free large blocks, but it needs the route engine,
+and the zones meet the figure in the allocator alone.
 
-With the zones built, ``top large measure_bits`` places all 262,144 prefixes
-at 88.1 bits per prefix, and the replay of its own trace under the four-zone
-rule hands out every block the design handed out. The margin depends on the
-trace. Replayed on this new trace with every node bank at 70 %, the four zones
-refuse 9 requests and eight zones none, while the rules without a cost in bits
-and without zones refuse 194 or more. Eight zones would double the list flops
-again, so we keep four.
+With zones by the top two address bits built, ``top large measure_bits``
+places all 262,144 prefixes at 88.1 bits per prefix, on the same denominator,
+and the replay of its own trace under that rule hands out every block the
+design handed out. The zones of a quarter each have not been run through that
+load yet. Their bounds are the same on the shipped banks, which are powers of
+two, but they keep every merge inside a zone and build each zone's blocks on
+their own, so they hand out other blocks from the start. We replayed the new
+trace (``dv/scripts/alloc_replay.py`` with ``--scale 0.7`` and ``--above``)
+at the shipped sizes and with every node bank one eighth larger than its power
+of two, such as 147,456 half rows for the level-3 bank of 131,072, where zones
+by the top address bits leave zone 3 empty, each at full size and at 70 %.
+The table gives the requests refused.
+
+=========================================  =======  =======  =======  =======
+Rule                                       Shipped  At 70 %  One      One
+                                                             eighth   eighth
+                                                             over     over, at
+                                                                      70 %
+=========================================  =======  =======  =======  =======
+Exact up to 32 units, one zone             50       2,575    0        1,346
+Oldest block of a list first               0        194      0        0
+Lowest address first                       0        267      0        0
+Small from the lowest address, large from  0        278      0        0
+the highest
+Two zones                                  0        1,539    0        644
+Four zones by the top two address bits     0        9        0        0
+Four zones of a quarter each (built)       0        0        0        0
+Eight zones                                0        0        0        0
+=========================================  =======  =======  =======  =======
+
+Every rule that places the whole trace holds 88.1 bits per prefix on it. On
+this trace the quarters refuse nothing at 70 %, where zones by address bits
+refused 9. The banks one eighth over leave so much room that even the
+degenerate address-bit zones refuse nothing, so on this load the quarters'
+gain for such banks is in the rule and not in a measured figure. The margin
+depends on the trace. Eight zones would double the list flops again, so we
+keep four.
 
 A node block of an odd number of units ends in the lower half of a row whose
 upper half is a tail piece or another block. Until the engine writes that last
@@ -605,16 +657,35 @@ the last leaf of an odd array by a read-modify-write under the table lock, as
 it writes a lone leaf. A block held whole for an odd array of more than 32
 units ends the same way, but the upper half of its last row belongs to the
 block and nothing else ever writes it. So the allocator writes that whole row
-as zero before it answers. Every half row that a node block holds then has
-good parity from the moment it is handed out, and the scrubber, which checks
-whole rows, never reports a row that the engine wrote correctly.
+as zero before it answers. The rule is general: whenever the allocator writes
+into a row both of whose halves it owns, it writes the whole row, with zero in
+a half that holds no record. So the split that makes an order-0 block for a
+one-unit request writes the handed-out unit as zero beside the new record, and
+the build writes the record of the order-0 block below the never-used last
+unit with that unit as zero. Every row that a node array uses then has good
+parity from the moment it is handed out, and the scrubber, which checks whole
+rows, never reports a row that the engine wrote correctly. Rows of a block held
+whole past its last array row are not written, and hold whatever the block's
+earlier owners left.
+
+A leaf row carries one parity bit per half, and lookups and the engine's walk
+check only the half they read, while the scrubber checks the whole row. The
+allocator's writes to one half of a row whose other half it does not own (the
+record of an order-0 block and the links of its list neighbours) are
+read-modify-writes under the same table lock as the engine's. The allocator
+raises the lock with its first read of an order-0 operation and drops it when
+the write that ends the operation is granted, and the maintenance share
+passes no request of the other side while one side holds it. Such a write
+keeps the other half exactly as read, so a bad half stays bad and the row's
+parity stays bad with it.
 
 A free reads its buddy's first unit. While the buddy is free with the same
 order, we unlink it from its list, clear its first unit and merge one order
-up, then put the block on its list. A buddy smaller than a zone lies in the
-block's own zone and on the same list, and a larger one may be on another
-zone's list. A buddy that lies past the end of the pool, or holds its last
-unit, is never free, and this is decided by address without a read. The
+up, then put the block on its list. A merge never forms a block that reaches
+into another zone, so every free block lies in one zone, and a buddy that may
+merge lies in the block's own zone and on its list. A buddy that lies past the
+end of the pool, holds its last unit, or would merge across a zone bound is
+never merged with, and this is decided by address without a read. The
 clear is needed because of exact sizes. A buddy can now lie inside a live block
 that does not start there (a tail piece's buddy always does), and a block is
 written by the engine only after it is handed out, or never when its command is
@@ -626,20 +697,25 @@ Every record the allocator reads is parity-checked. A bad record read through a
 list head abandons that list, counts the list's units as leaked and reports the
 row. A buddy, or a buddy's neighbour, that is bad or does not link back is left
 alone: nothing is written around it and the block is freed at its own order
-without merging, so one bad record never costs a list twice. Once a list of an
-order has been abandoned in any zone, a free at that order merges only with
-the head of its buddy's list until reset, so blocks left behind by the
-abandoned list are never unlinked or merged into service. The allocator acts
+without merging, so one bad record never costs a list twice. Once the list of
+an order in a zone has been abandoned, every merge step at that order in that
+zone merges only with the list's head until reset, whatever order its free
+started at, so blocks left behind by the abandoned list are never unlinked or
+merged into service. The allocator acts
 on a record's checks one clock after its last word arrives, and the usage
 counters (free, allocated and leaked units) take their step one clock after
 the decision, to meet the clock.
 
-A pool may be any whole number of units. After reset it is built as the binary
-decomposition of its units below the last one (units 0 to ``N - 2`` of ``N``,
-or below the last row where a record takes two units): one free block for each
-set bit, the largest at unit 0. A bank can therefore be any whole number of RAM
-tiles, and the sizes below are set from measured use rather than rounded up to
-a power of two.
+A pool may be any whole number of units. After reset it is built zone by zone
+from its units below the last one (units 0 to ``N - 2`` of ``N``, or below
+the last row where a record takes two units). Each zone is cut into its
+maximal aligned blocks, rising in size from the zone's first unit and falling
+to its end, so an order occurs at most twice in a zone, and the second block
+of an order links the first behind it. A bank can therefore be any whole
+number of RAM tiles, and the sizes below are set from measured use rather than
+rounded up to a power of two. A pool whose record takes two units hands out
+whole rows only: its smallest block is of order 1, and requests and frees
+round up to an even number of units, which its elaboration checks.
 
 Freed blocks wait in a limbo FIFO until their drain mark has passed, and blocks
 of an aborted command skip it. A block in limbo is not on any list, so a free
@@ -675,9 +751,21 @@ that can only be met from the last free block of the reserve order takes that
 block whole, and its response says so. The delete commits as usual, and frees
 its old result block with a keep bit. A delete never grows an array, so that
 block holds the new array too. After its drain mark the kept block goes to a
-one-entry hold in the pool instead of onto the lists. The engine then takes
-the held block back, copies the array into it, commits a second time and frees
-the reserve block through limbo, and only then completes the command. While
+one-entry hold in the pool instead of onto the lists, as the base and size of
+the whole block freed, whatever pieces limbo carried it in. The engine then
+takes the held block back with a request that names the new array's size. The
+allocator hands out the held block's first units under the ordinary size rule,
+exact up to 32 units with the tail given back as aligned pieces and the whole
+power-of-two block above 32, and puts the rest of the held block on the lists
+at once, without limbo, since it has already drained. A new array can be
+smaller than the held block (five words to four, or a 33-word array held in
+64 words to 32), and without this the surplus would belong to no array and no
+list. The engine copies the array into the block, commits a second time and
+frees the reserve block through limbo, and only then completes the command.
+A result-pool test for the fix would fill the memory, run deletes from five
+words to four, from 33 to 32 and from four to four through the whole-take
+path, and check after each that free, allocated and leaked units add up to the
+pool and that the surplus can be allocated again. While
 the reserve block is out, a request with the reserve bit that finds nothing
 waits, as a request waits on limbo. So every delete finds the reserve block
 free or on its way back, whatever adds ran in between, and one hold per pool

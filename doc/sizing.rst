@@ -2,7 +2,7 @@ Memory sizing
 =============
 
 The node banks of levels 1 to 10 and the result memory are each served by a
-buddy pool. A pool is built as the binary decomposition of its unit count, so
+buddy pool. A pool is built zone by zone as the aligned blocks of its units, so
 a depth can be any whole number of RAM tiles. The depths below were chosen
 when a pool had to hold a power of two of units, and were measured when every
 block was rounded up to a power of two. Blocks now take their exact size, and
