@@ -565,3 +565,141 @@ who had no part in them.
      - low
      - The example is corrected.
      - text only
+
+Review of the node pool zones
+-----------------------------
+
+The node pools were then split into four zones, the last row of an odd array
+in a whole block was cleared, and a fix for the delete that finds no result
+reserve was proposed. The architecture text of these rules was given with the
+requirements to a reviewer who had no part in them and read no RTL. We checked
+each finding against the RTL before fixing it. A finding that did not hold
+says so, with the test that shows it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-60
+     - The allocator's writes to one half of a row (an order-0 record, its list
+       neighbours' links, a clear) could race the engine's read-modify-write
+       of the other half, a lone or last leaf, so that one write is lost and a
+       leaf keeps a stale result base with good parity.
+     - medium-high
+     - Does not hold. Every allocator operation at order 0 in a node pool
+       raises the table lock with its first read and drops it when its last
+       write is granted, and the maintenance share passes no request of the
+       engine meanwhile. Its half-row writes keep the other half as read, so a
+       bad half stays bad. The architecture now states both rules. A new
+       assertion in the share's checker, and the same check in the unit
+       bench's share model, allow no two read-modify-writes open on one
+       table.
+     - ``node_alloc small rmw_race`` (the engine holds the last leaf's row
+       while a lone unit leaves limbo onto the order-0 list whose head is the
+       array's tail unit; both the leaf and the head's link survive)
+   * - DR-61
+     - Zones taken from the top two address bits degenerate on a pool that is
+       not a power of two. At 34,816 half rows zone 3 is empty and zone 2 holds
+       6 %, so large and small arrays mix in one zone.
+     - medium
+     - Fixed. The three zone bounds are elaboration constants, each quarter of
+       the usable units rounded to the nearest multiple of 128 units, the
+       largest request. A pool of a power of two keeps the bounds it had. A
+       pool whose quarter is below 128 units is one zone.
+     - ``node_alloc small zone_fill`` (a pool of 9,216 units, just over a
+       power of two), every unit test on pools of 7,168 and 9,216 units, and
+       the replay of the large load with banks one eighth over their power of
+       two (``make alloc-replay``, the Node allocator section of the
+       architecture)
+   * - DR-62
+     - The proposed reserve fix copies a shrunk array into its held old block
+       and frees only the new size later, so the held block's surplus (one word
+       from five to four, 32 from a 33-word array held in 64) leaks.
+     - medium
+     - The proposal is corrected. The request that takes the held block names
+       the new size and is served under the ordinary size rule, the surplus
+       goes back to the lists at once, and the hold keeps the base and size of
+       the whole block. Not built, because it needs the route engine.
+     - none yet (the architecture describes the result-pool test the fix
+       needs)
+   * - DR-63
+     - Parity per row ties two unrelated owners of one row together, so an
+       upset in one half stops lookups and changes of the other.
+     - medium
+     - Not fixed. It holds only in part: a leaf row already carries one parity
+       bit per half, lookups and the engine's walk check only their own half,
+       and read-modify-writes and copies keep the other half as read. What
+       remains is the allocator's check of an order-0 record, which takes the
+       whole row's parity, so an upset in a live leaf beside a free order-0
+       record abandons that record's list or frees a block without merging.
+       The README lists it.
+     - none yet
+   * - DR-64
+     - The replay table divided the rule before the zones by the placed routes
+       and the others by all prefixes (87.7 against 87.4), and its trace lacks
+       the 692 adds that the design refused, the hardest requests.
+     - medium
+     - Fixed in the text and the replay. Bits per prefix divide by all 262,144
+       prefixes of the load, the limit of the trace is stated, and the design's
+       own 88.1 bits per prefix from ``top large measure_bits`` is quoted
+       beside the replay. That run was made on the zones by address bits and
+       has not been repeated on the zones of a quarter each.
+     - ``dv/scripts/alloc_replay.py`` on the large load's traces at the shipped
+       sizes and one eighth over, each at full size and at 70 %
+   * - DR-65
+     - A free block of a zone's size or more sits on the list of the zone
+       that holds its first unit, so after reset, or after the small arrays
+       are deleted, a large request takes zone 0 where small arrays start.
+     - low
+     - Fixed. A merge never forms a block across a zone bound, and the lists
+       are built zone by zone, so every free block lies in one zone and every
+       buddy is on its own zone's list. The pool's checker asserts that every
+       block put on a list and every list head lie inside their zone.
+     - ``node_alloc small zone_merge`` (zones 0 and 1 freed whole, then a
+       large request takes zone 1 and a small one zone 0)
+   * - DR-66
+     - The head-only merge after an abandoned list could be read as applying
+       only at the order a free starts at, so a cascade from a lower order
+       would unlink a left-behind block into service.
+     - low
+     - Does not hold: the flag was tested at the order of every merge step. It
+       is now kept per zone and order, so an abandoned list costs merging only
+       in its own zone.
+     - ``node_alloc small bad_leftover_cascade`` (a free from the order below
+       merges up next to a left-behind block with good neighbours, and the
+       counters stay exact)
+   * - DR-67
+     - A free of a whole-held array frees only the units asked, so a 33-leaf
+       array held in 64 units leaks 31.
+     - low
+     - Does not hold: the free slot rounds a free's size with the request's
+       rule. The architecture now says so.
+     - ``node_alloc small odd_whole_block`` (33-, 63- and 35-leaf arrays
+       freed, then the initial lists come back whole)
+   * - DR-68
+     - Two more cases of a row with a stale other half: the handed-out unit of
+       a split that makes an order-0 block, and the row of the last order-0
+       block beside the never-used last unit after reset.
+     - low
+     - Does not hold in the RTL. The split writes the whole row with the
+       handed-out unit as zero, the build writes the last order-0 block's row
+       whole, and the tables are cleared after every reset before the build.
+       The architecture states the rule generally and narrows the parity claim
+       to the rows an array uses.
+     - ``node_alloc small stale_split`` (old full nodes in every block of 128,
+       then a one-unit array split from one and the unit beside the last one
+       handed out, each checked and written by a read-modify-write; the bench
+       writes the old content, since the tables start cleared)
+   * - DR-69
+     - A pool whose record takes two units cannot hold an order-0 tail piece.
+     - low
+     - Does not hold: such a pool hands out whole rows only, its smallest
+       block is of order 1, requests and frees round up to even, and its
+       elaboration checks the record and an even unit count.
+     - ``node_alloc formal`` runs of the long list and the formal build's
+       ``gbl_alloc_pool`` proofs, whose node pools have two-unit records

@@ -124,6 +124,8 @@ parity in a free-list record             top route_parity_free; node_alloc bad_l
                                          bad_head_link
 a bad or unlinked buddy or neighbour     node_alloc bad_neighbour, bad_leftover, bad_leftover_merge
 on a free
+a cascade from a lower order next to a   node_alloc bad_leftover_cascade
+block left by an abandoned list
 a limbo block held across 32,768         node_alloc limbo_wrap
 admissions
 pool exhaustion; delete then add         top route_pool_exhaust; node_alloc exhaust,
@@ -141,7 +143,14 @@ blocks still given to adds, a refused
 add waiting for limbo
 an odd node block whose last unit holds  node_alloc stale_last_row
 half of an old full node
-no block handed out while a live path   formal gbl_alloc_pool node, result (depth 32),
+a one-unit block split from old full     node_alloc stale_split
+nodes, and the unit beside the last one
+zones of a quarter of a pool that is     node_alloc zone_fill, zone_merge; checker
+not a power of two; no free block or     a_insert_in_zone, a_head_in_zone,
+merge across a zone bound                a_zone_register
+the allocator's read-modify-write of a   node_alloc rmw_race; share checker
+half row against the engine's            a_one_rmw_open
+no block handed out while a live path    formal gbl_alloc_pool node, result (depth 40),
 or an unretired lookup can reach it      node_reach, result_reach; checker
                                          a_alloc_not_reachable in every run
 reset in mid-command                     top route_reset; route_engine reset_mid
@@ -172,10 +181,10 @@ pools back to their figure before the
 adds
 inline prefix parts: one to five         route_engine inline
 prefixes and back, a leaf gaining a
-child beside inline siblings, last-level
-full-length prefixes, modify, prune, a
-bad inline leaf, lookups across each
-commit
+child beside inline siblings,
+last-level full-length prefixes,
+modify, prune, a bad inline leaf,
+lookups across each commit
 a stale walk that read a bad word which  route_engine stale_parity
 the commit before it unlinks
 one node grown from one to five          top route_inline_grow
@@ -333,7 +342,7 @@ aging moves only idle buckets with no    ``gbl_group_keep`` aging on the bucket
 hit up to the write                      unit, unbounded (scan, depth 20, by hand);
                                          gbl_group_bucket_chk a_scan_move_idle,
                                          a_scan_no_hit, a_scan_hit_stops
-the allocator never hands out a block    ``gbl_alloc_pool`` bmc, depth 32, result
+the allocator never hands out a block    ``gbl_alloc_pool`` bmc, depth 40, result
 in use                                   pool only; gbl_node_alloc_reuse_chk
                                          a_alloc_not_reachable
 a lookup across a commit sees the old    not proved; top-level scoreboard
