@@ -1684,17 +1684,19 @@ module tb_node_alloc;
     return link;
   endfunction
 
-  // The engine's read-modify-write of an odd array's last leaf holds the
-  // table while a lone unit leaves limbo and goes onto the order-0 list, whose
-  // head is the array's tail unit in the same row. The allocator's rewrite of
-  // that head's prev link is a read-modify-write under the same lock, so
-  // neither the leaf nor the link is lost.
+  // A lone unit leaves limbo and goes onto the order-0 list, whose head is the
+  // tail unit of an odd array, in the row of the array's last leaf. Once the
+  // allocator has read that head for its read-modify-write, the engine starts
+  // its own on the same row, as a commit into the last leaf would. The
+  // allocator's lock must hold the engine off until the head's new prev link
+  // is written, or the engine writes the old link back.
   task automatic test_rmw_race();
     int unsigned pool = 0;
     int unsigned three;
     int unsigned lone;
     int unsigned array;
     int unsigned tail;
+    int unsigned waited = 0;
     word_t leaf;
     word_t rdata;
     word_t unused;
@@ -1710,17 +1712,20 @@ module tb_node_alloc;
     alloc_send(pool, 5, 1'b1);
     wait_done();
     array = last_base;
-    tail = array + 5;
+    tail  = array + 5;
     engine_fill(pool, three);
     engine_fill(pool, array);
-    // The lone unit goes to limbo, and the engine holds the last leaf's row
-    // until well after its mark has passed
     engine_free(pool, lone, 1'b0);
     while (eng_busy[pool]) @(negedge clk);
     eng_busy[pool] = 1'b1;
+    while (!(u_dut.g_pool[0].u_pool.state_q == SeqInsertCheck
+             && u_dut.g_pool[0].u_pool.op_base_q == lone) && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 20000) fail("the lone unit never reached the order-0 list");
     leaf = live_pattern(pool);
     eng_access(pool, 1'b0, unit_row(pool, array + 4), '0, 1'b1, 1'b1, rdata);
-    wait_clocks(8 * RetireDelay + 200);
     rdata[((array+4)%2)*HalfWidth+:HalfWidth] = leaf[((array+4)%2)*HalfWidth+:HalfWidth];
     eng_access(pool, 1'b1, unit_row(pool, array + 4), rdata, 1'b0, 1'b0, unused);
     eng_busy[pool] = 1'b0;
