@@ -599,9 +599,12 @@ says so, with the test that shows it.
        assertion in the share's checker, and the same check in the unit
        bench's share model, allow no two read-modify-writes open on one
        table.
-     - ``node_alloc small rmw_race`` (the engine holds the last leaf's row
-       while a lone unit leaves limbo onto the order-0 list whose head is the
-       array's tail unit; both the leaf and the head's link survive)
+     - ``node_alloc small rmw_race`` (a lone unit leaves limbo onto the
+       order-0 list whose head is an odd array's tail unit, and the engine
+       starts its read-modify-write of the last leaf while the allocator's is
+       open; both the leaf and the head's link survive). On a copy of the RTL
+       with the allocator's lock taken out the test fails, with the engine's
+       leaf write lost.
    * - DR-61
      - Zones taken from the top two address bits degenerate on a pool that is
        not a power of two. At 34,816 half rows zone 3 is empty and zone 2 holds

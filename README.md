@@ -148,10 +148,11 @@ units cut away, which keeps both tasks short.
 | `gbl_cmd_bound` prove | every command the dispatcher executes completes within the bound of the interface specification | k-induction | 243 s, 242 s |
 | `gbl_group_keep` keep | a member add, remove or weight pass keeps every surviving owner | k-induction | 3 s, 3 s |
 | `gbl_group_keep` aging | an aging visit moves only a bucket that was idle with no hit up to its write | k-induction | 2 s, 1 s |
-| `gbl_alloc_pool` bmc | the result pool never hands out a block in use | bounded, depth 32 | 44 s, 39 s |
+| `gbl_alloc_pool` bmc | the result pool never hands out a block in use | bounded, depth 40 | 72 s, 59 s |
 
 The times are from one `make formal` run on this tree on a shared 8-core
-machine with a load average near 16. The whole run took 5.5 minutes of wall
+machine with a load average near 16, except the `gbl_alloc_pool` row, which
+is from a later run of its four tasks at depth 40 with a load average near 25. The whole run took 5.5 minutes of wall
 time and 4.8 CPU-minutes, one task at a time. The bounded tasks `gbl_group_keep`
 bmc (depth 16) and scan (depth 20) and every cover task stay in their `.sby`
 files and are run by hand. The cover tasks reach a tagged result (step 48), a
@@ -206,7 +207,7 @@ and the rest on earlier trees.
 | `gbl_mem_init` | 8,110 | +1,939 | +1,899 | grant input to a row counter |
 | `gbl_port_arbiter` | 894 | +878 | +783 | lookup request input to the RAM write enable |
 | `gbl_long_prefix` | 81,973 | +194 | +212 | engine's way word to its write data (before the host table's early requests: 79,126 cells, +284 and +760) |
-| `gbl_route_unit` | 309,873 | +45 | +71 | a node pool's next link to its table request (estimate), its operation order to its parity report (ideal clocks), with the node pools in four zones; the same run on the tree before them gave 224,102 cells, +78 and +29, on a pool's state to its tail-piece base |
+| `gbl_route_unit` | 262,550 | +19 | -1 | a node pool's operation order to its list-valid flops, through high-fanout decodes, with zones of a quarter each and list heads and counts cut to the bits a zone needs; the tree just before gave 312,101 cells, +92 and +83, on a pool's operation order to a list head, and a run of this tree a few edits earlier 261,904 cells, +1 and +148 |
 | `gbl_group_engine` | 55,952 | +163 | +317 | the job's level to the below-quota bits of the bucket unit's quota map |
 
 The group engine's paths within 150 ps have been pipelined. The unbalanced
@@ -214,7 +215,7 @@ count is only as wide as the number of groups, which took its carry chain,
 at +140 ps by ideal-clock timing, off the list of worst paths. The next run of the same
 engine then showed the bucket pass's rewrite decision at +75 ps, from the
 buffered word's parity through the rewrite compare into the write request, so
-the buffer now takes each word's parity as it arrives. The route unit's figure is with the node pools in four zones.
+the buffer now takes each word's parity as it arrives. The route unit's figure is with the node pools in four zones of a quarter each.
 
 ## Layout
 
@@ -308,9 +309,9 @@ rewrites only their rows below.
   (16 flows a round over 32 rounds) but cannot see from outside whether a
   hit fell between the scan's read and its write. The pacing test allows one
   extra move per window, because a visit's write can be held by a command.
-- In the allocator, once an order's list has been abandoned, frees at that
-  order merge only with the list head until reset, so a pool fragments after
-  a fault (the counts stay exact). A bad record that is still linked in a
+- In the allocator, once the list of an order in a zone has been abandoned,
+  every merge step at that order in that zone merges only with the list head
+  until reset, so a pool fragments after a fault (the counts stay exact). A bad record that is still linked in a
   live list and is met as a buddy or neighbour is reported again on every
   free that reads it.
 - A node that loses its last child to a delete or prune stays a full node,
@@ -356,18 +357,28 @@ rewrites only their rows below.
   adds, all requests of 34 to 112 units, with the pool 38 % allocated, and
   `top small measure_bits` refused 120. With large requests rounded up, both
   runs place every route (fullest pool 61 %, 91.3 bits per prefix). Small
-  arrays still leave tail pieces. Each node pool is now split into four zones,
-  small blocks taken from the low end and large ones from the high end, which
-  a replay of the large load's allocation trace chose over other rules
-  (`make alloc-replay`, the Node allocator section of the architecture). In
-  that replay, with every node bank cut to 70 %, the load refuses no request
-  on the trace of the design before the zones and 9 on the trace of the
-  design with them, so the margin depends on the trace. A load of other shape
-  can still fragment a pool, and only the generated loads have been
-  replayed. The zones quadruple the list heads and
-  counts of each node pool, which costs the route unit about 86,000 cells.
-  The formal build's pools hand out at most 15 units, so the proofs never see
-  a rounded request or a large request's choice of zone.
+  arrays still leave tail pieces. Each node pool is now split into four zones
+  of about a quarter each, whatever its size, small blocks taken from the low
+  end and large ones from the high end, with no merge across a zone bound.
+  A replay of the large load's allocation trace chose the zones over other
+  rules (`make alloc-replay`, the Node allocator section of the architecture).
+  In that replay, with every node bank cut to 70 %, zones by the top address
+  bits refused no request on the trace of the design before the zones and 9 on
+  the trace of the design with them, and the zones of a quarter each refuse
+  none on either, so the margin depends on the trace. The 88.1 bits per
+  prefix above were measured with zones by the top address bits. A load of
+  other shape can still fragment a pool, and only the generated loads have
+  been replayed. The zones keep four sets of list heads and counts per node
+  pool; with heads and counts cut to the bits a zone can need, the route unit
+  takes 261,904 cells where the zones by address bits took 312,101 (`make
+  synth-units`). The formal build's pools are one zone each, so the proofs
+  never see a rounded request or a large request's choice of zone.
+- A leaf row carries a parity bit per half, and lookups and the route engine
+  check only their own half, but the allocator checks an order-0 free record
+  by its whole row. An upset in a live leaf that shares its row with a free
+  order-0 block then makes the allocator abandon that block's list, leaking
+  its blocks until reset, or free a neighbour without merging. The scrubber
+  reports such a row in any case. Not fixed.
 - The large build's result memory is 95 % used at its stated load. Free-list
   links are now as wide as each pool's unit address, but a result record
   holds its links in a word's two 18-bit forwarding fields and the large
@@ -392,9 +403,10 @@ rewrites only their rows below.
   list those paths (`make synth-units`). The group engine's unbalanced-group
   count and its bucket pass's rewrite decision have since been pipelined too,
   and its worst path is now +163 ps by the layout estimate and +317 ps by
-  ideal-clock timing. The route unit alone now meets 3.0 ns by only 26 ps by
-  the layout estimate and 54 ps by ideal-clock timing, on an allocator pool's
-  next-block register into its maintenance request output. Synthesis draws
+  ideal-clock timing. The route unit alone now misses 3.0 ns by 1 ps by
+  ideal-clock timing and meets it by 19 ps by the layout estimate, on an
+  allocator pool's operation order into its list-valid flops through decodes
+  of 70 to 90 loads each. Synthesis draws
   the netlist anew on any change of the text, and runs on intermediate
   versions of this tree moved paths with unchanged logic by up to about
   100 ps.
@@ -404,10 +416,11 @@ rewrites only their rows below.
   its leak counter. An intermediate version of this tree missed by 205 ps in
   ideal-clock timing on the leak counter. `make synth` times the large
   build's top unless `BUILD=small` is given.
-- `gbl_node_alloc_pool` has 620 lines of logic, a little above the 600-line
+- `gbl_node_alloc_pool` had 620 lines of logic, a little above the 600-line
   guide, after its usage counters and bad-record report moved to
   `gbl_node_alloc_report` and its request slots and block pieces to
-  `gbl_node_alloc_slot`. `gbl_group_bucket` (572), `gbl_group_control` (585)
+  `gbl_node_alloc_slot`. The zone bounds, the zone-by-zone list build and the
+  cut list flops added about 110 more, and have not been moved out yet. `gbl_group_bucket` (572), `gbl_group_control` (585)
   and `gbl_long_prefix_engine` (595) sit just under it.
 - One mutant is waived with its reason in `dv/mutants/waivers.tsv`.
   Row 9 changes only a value that the read pointer never selects. Its proof
