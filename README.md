@@ -181,9 +181,9 @@ of all trie routes, with the real allocator.
 | `gbl_cmd_bound` prove | every command the dispatcher executes completes within the bound of the interface specification | k-induction | 512 s, 317 s |
 | `gbl_group_keep` keep | a member add, remove or weight pass keeps every surviving owner | k-induction | 7 s, 4 s |
 | `gbl_group_keep` aging | an aging visit moves only a bucket that was idle with no hit up to its write | k-induction | 3 s, 2 s |
-| `gbl_alloc_pool` node | the level-1 node pool never hands out a block in use | bounded, depth 32 | 212 s, 164 s |
-| `gbl_alloc_pool` result | the result pool never hands out a block in use | bounded, depth 32 | 56 s, 54 s |
-| `gbl_alloc_pool` node_reach, result_reach | a drained block is handed out again within the depth (expected to fail, and does) | bounded, depth 32 | 35 s, 34 s and 20 s, 20 s |
+| `gbl_alloc_pool` node | the level-1 node pool never hands out a block in use | bounded, depth 40 | 212 s, 164 s at depth 32 |
+| `gbl_alloc_pool` result | the result pool never hands out a block in use | bounded, depth 40 | 72 s, 59 s |
+| `gbl_alloc_pool` node_reach, result_reach | a drained block is handed out again within the depth (expected to fail, and does) | bounded, depth 40 | 35 s, 34 s and 20 s, 20 s at depth 32 |
 | `gbl_route_commit` add (by hand) | a lookup in flight across an add's commit returns the old or the new longest match | bounded, depth 66 | not finished, stopped after step 55 at 29 min |
 
 The times are from one `make formal` run, on the tree before the RAM wrapper's
@@ -192,7 +192,9 @@ and 23. The whole run took 19.9 minutes of wall time and 11.8 CPU-minutes, one
 task at a time. After the result memory's request moved a clock ahead and the
 arbiter's early choice got its own proof, `gbl_lookup_order` pipe and order
 and `gbl_port_grant` prove and prove_early were run again and passed (the
-prove_early time is from that run). The bounded tasks `gbl_group_keep` bmc
+prove_early time is from that run). The allocator tasks went to depth 40 when
+the pools began to pause after each block of their build, and were run again
+then. The bounded tasks `gbl_group_keep` bmc
 (depth 16) and scan (depth 20), `gbl_route_commit` add and every cover task
 stay in their `.sby` files and are run by hand. The cover tasks reach a tagged
 result (step 48), a share wait of 95 clocks, a next-hop write's completion and
@@ -249,7 +251,7 @@ unit on the tree just before them, and the rest on earlier trees.
 | `gbl_mem_init` | 8,110 | +1,939 | +1,899 | grant input to a row counter |
 | `gbl_port_arbiter` | 892 | +1,215 | +1,195 | lookup request input to the RAM write enable |
 | `gbl_long_prefix` | 86,513 | +169 | +636 | engine's way word to its walk's path register, after the host ways' response registers (before: 81,973 cells, +194 and +212) |
-| `gbl_route_unit` | 309,873 | +45 | +71 | a node pool's next link to its table request (estimate), its operation order to its parity report (ideal clocks), with the node pools in four zones; the same run on the tree before them gave 224,102 cells, +78 and +29, on a pool's state to its tail-piece base |
+| `gbl_route_unit` | 262,550 | +19 | -1 | a node pool's operation order to its list-valid flops, through high-fanout decodes, with zones of a quarter each and list heads and counts cut to the bits a zone needs; the tree just before gave 312,101 cells, +92 and +83, on a pool's operation order to a list head, and a run of this tree a few edits earlier 261,904 cells, +1 and +148 |
 | `gbl_group_engine` | 62,178 | +160 | +152 | aging interval input to the aging tick, after the member tables moved to early requests (before: 55,952 cells, +163 and +317) |
 
 The group engine's paths within 150 ps have been pipelined. The unbalanced
@@ -257,7 +259,7 @@ count is only as wide as the number of groups, which took its carry chain,
 at +140 ps by ideal-clock timing, off the list of worst paths. The next run of the same
 engine then showed the bucket pass's rewrite decision at +75 ps, from the
 buffered word's parity through the rewrite compare into the write request, so
-the buffer now takes each word's parity as it arrives. The route unit's figure is with the node pools in four zones.
+the buffer now takes each word's parity as it arrives. The route unit's figure is with the node pools in four zones of a quarter each.
 
 ## Layout
 
@@ -352,9 +354,9 @@ rewrites only their rows below.
   (16 flows a round over 32 rounds) but cannot see from outside whether a
   hit fell between the scan's read and its write. The pacing test allows one
   extra move per window, because a visit's write can be held by a command.
-- In the allocator, once an order's list has been abandoned, frees at that
-  order merge only with the list head until reset, so a pool fragments after
-  a fault (the counts stay exact). A bad record that is still linked in a
+- In the allocator, once the list of an order in a zone has been abandoned,
+  every merge step at that order in that zone merges only with the list head
+  until reset, so a pool fragments after a fault (the counts stay exact). A bad record that is still linked in a
   live list and is met as a buddy or neighbour is reported again on every
   free that reads it.
 - The wait of a route command behind a prune's reclaim walk is bounded in the
@@ -409,18 +411,28 @@ rewrites only their rows below.
   adds, all requests of 34 to 112 units, with the pool 38 % allocated, and
   `top small measure_bits` refused 120. With large requests rounded up, both
   runs place every route (fullest pool 61 %, 91.3 bits per prefix). Small
-  arrays still leave tail pieces. Each node pool is now split into four zones,
-  small blocks taken from the low end and large ones from the high end, which
-  a replay of the large load's allocation trace chose over other rules
-  (`make alloc-replay`, the Node allocator section of the architecture). In
-  that replay, with every node bank cut to 70 %, the load refuses no request
-  on the trace of the design before the zones and 9 on the trace of the
-  design with them, so the margin depends on the trace. A load of other shape
-  can still fragment a pool, and only the generated loads have been
-  replayed. The zones quadruple the list heads and
-  counts of each node pool, which costs the route unit about 86,000 cells.
-  The formal build's pools hand out at most 15 units, so the proofs never see
-  a rounded request or a large request's choice of zone.
+  arrays still leave tail pieces. Each node pool is now split into four zones
+  of about a quarter each, whatever its size, small blocks taken from the low
+  end and large ones from the high end, with no merge across a zone bound.
+  A replay of the large load's allocation trace chose the zones over other
+  rules (`make alloc-replay`, the Node allocator section of the architecture).
+  In that replay, with every node bank cut to 70 %, zones by the top address
+  bits refused no request on the trace of the design before the zones and 9 on
+  the trace of the design with them, and the zones of a quarter each refuse
+  none on either, so the margin depends on the trace. The 88.1 bits per
+  prefix above were measured with zones by the top address bits. A load of
+  other shape can still fragment a pool, and only the generated loads have
+  been replayed. The zones keep four sets of list heads and counts per node
+  pool; with heads and counts cut to the bits a zone can need, the route unit
+  takes 261,904 cells where the zones by address bits took 312,101 (`make
+  synth-units`). The formal build's pools are one zone each, so the proofs
+  never see a rounded request or a large request's choice of zone.
+- A leaf row carries a parity bit per half, and lookups and the route engine
+  check only their own half, but the allocator checks an order-0 free record
+  by its whole row. An upset in a live leaf that shares its row with a free
+  order-0 block then makes the allocator abandon that block's list, leaking
+  its blocks until reset, or free a neighbour without merging. The scrubber
+  reports such a row in any case. Not fixed.
 - The large build's result memory is 95 % used at its stated load. Free-list
   links are now as wide as each pool's unit address, but a result record
   holds its links in a word's two 18-bit forwarding fields and the large
@@ -441,7 +453,12 @@ rewrites only their rows below.
   counter, the prune's decode and the group dividers; and the group engine's
   unbalanced count and bucket rewrite decision (its worst path is now +163 ps
   by the layout estimate and +317 ps by ideal-clock timing, `make
-  synth-units`). The zones also grew the route unit by about 86,000 cells.
+  synth-units`). The zones have since been cut to quarters of each pool with
+  list heads and counts only as wide as a zone needs, which took the route
+  unit from 312,101 to 262,550 cells; alone it now misses 3.0 ns by 1 ps by
+  ideal-clock timing and meets it by 19 ps by the layout estimate, on a
+  pool's operation order into its list-valid flops (`make synth-units`). The
+  whole top has not been synthesized again since.
   Synthesis draws the netlist anew on any change of the text, and runs on
   intermediate versions of this tree moved paths with unchanged logic by up to
   about 100 ps.
@@ -451,10 +468,11 @@ rewrites only their rows below.
   its leak counter. An intermediate version of this tree missed by 205 ps in
   ideal-clock timing on the leak counter. `make synth` times the large
   build's top unless `BUILD=small` is given.
-- `gbl_node_alloc_pool` has 620 lines of logic, a little above the 600-line
+- `gbl_node_alloc_pool` had 620 lines of logic, a little above the 600-line
   guide, after its usage counters and bad-record report moved to
   `gbl_node_alloc_report` and its request slots and block pieces to
-  `gbl_node_alloc_slot`. `gbl_group_bucket` (572), `gbl_group_control` (585)
+  `gbl_node_alloc_slot`. The zone bounds, the zone-by-zone list build and the
+  cut list flops added about 110 more, and have not been moved out yet. `gbl_group_bucket` (572), `gbl_group_control` (585)
   and `gbl_long_prefix_engine` (595) sit just under it.
 - One mutant is waived with its reason in `dv/mutants/waivers.tsv`.
   Row 9 changes only a value that the read pointer never selects. Its proof
