@@ -1,17 +1,23 @@
 // Formal harness of gbl_cmd_dispatch: a command of the dispatcher's own that finds no command pending completes in time
 //
 // The command stream, the completion ready and the engines' handshakes are
-// free inputs. The table ports return a read two clocks after its grant, as
-// gbl_port_arbiter does, and grant a held request within the waits that
-// gbl_port_grant proves: at most GrantWait - 1 clocks without a grant, or
-// ShareWait - 1 for next-hop copy A, whose engine slot the dispatcher shares
-// with the group engine. Every lookup admitted before the tracked command's
-// drain mark retires within DrainWait clocks of it, which gbl_lookup_order
-// proves. The solver picks one well-formed no-operation, raw read, raw write,
-// next-hop write, seed write or group down command whose header arrives when
-// every earlier command's completion has been transferred, and we assert that
-// its completion header is offered within the bound of its class after its
-// last command beat, and within five clocks (six with a table request) more
+// free inputs. The table ports grant a held request within the waits that
+// gbl_port_grant proves: at most GrantWait - 1 clocks without a grant (task
+// prove), EarlyWait - 1 on a table whose port is chosen a clock early (task
+// prove_early), or ShareWait - 1 for next-hop copy A, whose engine slot the
+// dispatcher shares with the group engine (prove_early, the share side). A
+// read returns gbl_response_latency clocks after its grant, three on a host
+// table way and two elsewhere. No proof covers that latency. It is taken from
+// gbl_port_arbiter and the host table's response register, and is checked in
+// simulation by gbl_cmd_dispatch_chk. Every lookup admitted before the
+// tracked command's drain mark retires within DrainWait clocks of it, which
+// gbl_lookup_order pipe proves. The solver picks one well-formed
+// no-operation, raw read, raw write, next-hop write, seed write or group down
+// command whose header arrives when every earlier command's completion has
+// been transferred, and we assert that its completion header is offered
+// within the interface specification's bound of its class (command bound
+// table, formal build) after its last command beat, and within five clocks
+// (six with a table request, seven for a raw read of a host table way) more
 // than its grant and drain waits. We also assert that a table request stays
 // up, unchanged, until its grant, which the grant proofs take as given.
 // Completion ready is left free, because no completion can stand ahead of the
@@ -26,7 +32,8 @@ module gbl_cmd_bound_fv
   import gbl_cfg_pkg::*;
 #(
     parameter int unsigned GrantWait = 48,
-    parameter int unsigned ShareWait = 2 * GrantWait,
+    parameter int unsigned EarlyWait = GrantWait + 1,
+    parameter int unsigned ShareWait = 2 * EarlyWait,
     parameter int unsigned DrainWait = ClkFifoWrite
 ) (
     input logic                            clk_i,
@@ -51,6 +58,32 @@ module gbl_cmd_bound_fv
   localparam int unsigned WaitWidth = 9;
   localparam int unsigned FlightLimit = ResultFifoDepth;
   localparam int unsigned RawWriteBeats = RawBeats + 1;
+  localparam int unsigned ArgTableLsb = 32;
+
+  // Completion bounds of the interface specification
+  localparam int unsigned BoundShort = ClkFifoWrite + 5;
+  localparam int unsigned BoundAccess = ClkFifoWrite + 55;
+  localparam int unsigned BoundNexthop = ClkFifoWrite + 152;
+
+  // Tables chosen a clock early, and tables whose read returns a clock late
+  function automatic logic [TableCount-1:0] early_map();
+    logic [TableCount-1:0] map;
+    for (int tbl = 0; tbl < TableCount; tbl++) begin
+      map[tbl] = gbl_request_early(TableIdWidth'(tbl));
+    end
+    return map;
+  endfunction
+
+  function automatic logic [TableCount-1:0] late_map();
+    logic [TableCount-1:0] map;
+    for (int tbl = 0; tbl < TableCount; tbl++) begin
+      map[tbl] = gbl_response_latency(TableIdWidth'(tbl)) > SramReadLatency;
+    end
+    return map;
+  endfunction
+
+  localparam logic [TableCount-1:0] EarlyTables = early_map();
+  localparam logic [TableCount-1:0] LateTables = late_map();
 
   // Start in reset, then stay out of it
   logic first_q = 1'b1;
@@ -136,7 +169,9 @@ module gbl_cmd_bound_fv
   logic [TableCount-1:0] eng_req_valid;
   logic [TableCount-1:0] raw_read_c1_q;
   logic [TableCount-1:0] raw_read_c2_q;
+  logic [TableCount-1:0] raw_read_c3_q;
   logic                  port_wait;
+  logic                  port_early;
   logic [ WaitWidth-1:0] port_wait_q;
   logic [          31:0] port_limit;
 
@@ -144,7 +179,7 @@ module gbl_cmd_bound_fv
     assign raw_req_valid[tbl]      = raw_mnt_req[tbl].valid;
     assign raw_req_read[tbl]       = raw_mnt_req[tbl].valid && !raw_mnt_req[tbl].we;
     assign eng_req_valid[tbl]      = eng_mnt_req[tbl].valid;
-    assign raw_mnt_rsp[tbl].rvalid = raw_read_c2_q[tbl];
+    assign raw_mnt_rsp[tbl].rvalid = LateTables[tbl] ? raw_read_c3_q[tbl] : raw_read_c2_q[tbl];
     assign raw_mnt_rsp[tbl].rdata  = rdata_i;
     assign eng_mnt_rsp[tbl].rvalid = 1'b0;
     assign eng_mnt_rsp[tbl].rdata  = '0;
@@ -154,16 +189,21 @@ module gbl_cmd_bound_fv
     if (!rst_ni) begin
       raw_read_c1_q <= '0;
       raw_read_c2_q <= '0;
+      raw_read_c3_q <= '0;
     end else begin
       raw_read_c1_q <= raw_mnt_gnt_i & raw_req_read;
       raw_read_c2_q <= raw_read_c1_q;
+      raw_read_c3_q <= raw_read_c2_q & LateTables;
     end
   end
 
-  // A grant only for a held request, and a held request waits at most GrantWait clocks
+  // A grant only for a held request, and a held request waits less than its limit.
+  // The dispatcher holds one request at a time, so one count serves every table.
   assign port_wait = ((raw_req_valid & ~raw_mnt_gnt_i) != '0) ||
       ((eng_req_valid & ~eng_mnt_gnt_i) != '0);
-  assign port_limit = eng_req_valid[TblNexthopA] ? ShareWait : GrantWait;
+  assign port_early = (((raw_req_valid | eng_req_valid) & EarlyTables) != '0);
+  assign port_limit = eng_req_valid[TblNexthopA] ? ShareWait :
+      (port_early ? EarlyWait : GrantWait);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -242,6 +282,7 @@ module gbl_cmd_bound_fv
   logic                           track_own;
   logic         [            2:0] track_beats;
   logic         [            7:0] track_op_q;
+  logic                           track_late_q;
   logic         [WaitWidth-1:0]   track_grant;
   track_state_e                   track_state_q;
   logic         [            2:0] track_left_q;
@@ -271,8 +312,9 @@ module gbl_cmd_bound_fv
   // Clocks without a grant that the tracked command's class can wait
   always_comb begin
     case (track_op_q)
-      OpRawRead, OpRawWrite, OpSeedWrite: track_grant = WaitWidth'(GrantWait - 1);
-      OpNexthopWrite: track_grant = WaitWidth'(ShareWait - 1 + GrantWait - 1);
+      OpRawRead, OpRawWrite: track_grant = WaitWidth'(EarlyWait - 1);
+      OpSeedWrite: track_grant = WaitWidth'(GrantWait - 1);
+      OpNexthopWrite: track_grant = WaitWidth'(ShareWait - 1 + EarlyWait - 1);
       default: track_grant = '0;
     endcase
   end
@@ -308,6 +350,7 @@ module gbl_cmd_bound_fv
       track_left_q  <= '0;
       track_wait_q  <= '0;
       track_op_q    <= '0;
+      track_late_q  <= 1'b0;
     end else begin
       case (track_state_q)
         TrackIdle: begin
@@ -315,6 +358,8 @@ module gbl_cmd_bound_fv
             track_state_q <= cmd_tlast_i ? TrackWait : TrackBeats;
             track_left_q  <= track_beats - 1'b1;
             track_op_q    <= beat_hdr.opcode;
+            track_late_q  <= (beat_hdr.opcode == OpRawRead) &&
+                LateTables[beat_hdr.arg[ArgTableLsb+:TableIdWidth]];
           end
         end
         TrackBeats: begin
@@ -421,13 +466,17 @@ module gbl_cmd_bound_fv
   logic [31:0] cpl_bound;
   logic [31:0] cpl_slack;
 
-  // A raw read sets the slack of a table request and never waits for a drain.
-  // A next-hop write can use its whole slack after the longest drain, so its
-  // bound is a clock above the slack.
-  assign cpl_bound = 32'(track_grant) + DrainWait + cpl_slack +
-      ((track_op_q == OpNexthopWrite) ? 1 : 0);
-  assign cpl_slack = (track_op_q inside {OpRawRead, OpRawWrite, OpNexthopWrite, OpSeedWrite}) ?
-      6 : 5;
+  always_comb begin
+    case (track_op_q)
+      OpRawRead, OpRawWrite, OpSeedWrite: cpl_bound = BoundAccess;
+      OpNexthopWrite: cpl_bound = BoundNexthop;
+      default: cpl_bound = BoundShort;
+    endcase
+  end
+
+  // A raw read of a host table way returns its word a clock later
+  assign cpl_slack = ((track_op_q inside {OpRawRead, OpRawWrite, OpNexthopWrite, OpSeedWrite}) ?
+      6 : 5) + (track_late_q ? 1 : 0);
 
   always_comb begin
     if (rst_ni && (track_state_q == TrackWait)) begin
@@ -441,6 +490,7 @@ module gbl_cmd_bound_fv
     c_track_done : cover (track_state_q == TrackDone);
     c_track_drain : cover ((track_state_q == TrackDone) && (mark_age_q == 3));
     c_track_nexthop : cover ((track_state_q == TrackDone) && (track_op_q == OpNexthopWrite));
+    c_track_late : cover ((track_state_q == TrackDone) && track_late_q);
   end
 
   // Helper invariants for k-induction
@@ -481,6 +531,7 @@ module gbl_cmd_bound_fv
   logic [       CplDepth-1:0] cpl_pending;
   logic [DrainCountWidth-1:0] track_entry_mark;
   logic [     TableCount-1:0] read_pipe;
+  logic                       slot_late;
   logic [     TableCount-1:0] slot_table_bit;
   logic [       SumWidth-1:0] held_sum;
   logic                       dispatch_idle;
@@ -510,7 +561,8 @@ module gbl_cmd_bound_fv
   assign cpl_pending = u_dispatch.u_cpl.entry_pending_q;
   assign track_entry_mark = u_dispatch.u_cpl.entry_mark_q[track_slot_q];
 
-  assign read_pipe = raw_read_c1_q | raw_read_c2_q;
+  assign read_pipe = raw_read_c1_q | raw_read_c2_q | raw_read_c3_q;
+  assign slot_late = LateTables[slot_table];
   assign slot_table_bit = TableCount'(1) << slot_table;
   assign held_sum = SumWidth'(parse_fill) + SumWidth'(parse_open) + SumWidth'(parse_stash) +
       SumWidth'(slot_valid) + SumWidth'(cpl_count) + SumWidth'(cpl_out_valid && cpl_out_last);
@@ -536,7 +588,9 @@ module gbl_cmd_bound_fv
       h_read_table : assert ((read_pipe & ~slot_table_bit) == '0);
       h_read_slot :
       assert ((read_pipe == '0) || (slot_valid && (slot_op == OpRead) && (slot_step == StepRead)));
-      h_read_one : assert ((raw_read_c1_q & raw_read_c2_q) == '0);
+      h_read_one :
+      assert (((raw_read_c1_q & raw_read_c2_q) == '0) && ((raw_read_c1_q & raw_read_c3_q) == '0) &&
+          ((raw_read_c2_q & raw_read_c3_q) == '0));
       h_read_step :
       assert (!(slot_valid && (slot_op == OpRead) && (slot_step == StepRead)) || (read_pipe != '0));
       h_slot_step : assert ((slot_step != StepRead) || (slot_op == OpRead));
@@ -580,6 +634,7 @@ module gbl_cmd_bound_fv
           OpRawRead, OpRawWrite, OpNexthopWrite, OpSeedWrite, OpGroupDown}));
       h_grant_wait_idle : assert ((track_phase_q != PhaseParse) || (grant_wait_q == '0));
       h_mark_age_idle : assert (mark_taken_q || (mark_age_q == '0));
+      h_track_late : assert (!track_late_q || (track_op_q == OpRawRead));
       h_track_mark : assert (mark_taken_q == (track_phase_q == PhaseQueue));
 
       if (track_state_q == TrackWait) begin
@@ -591,6 +646,9 @@ module gbl_cmd_bound_fv
                 !cpl_out_valid && !u_dispatch.hand_valid_q && (read_pipe == '0) &&
                 (u_dispatch.cpl_exec_engine_open == '0) && (port_wait_q == '0));
             h_parse_op : assert (u_dispatch.parse_exec_hdr.opcode == track_op_q);
+            h_parse_late :
+            assert (track_late_q == ((track_op_q == OpRawRead) &&
+                LateTables[u_dispatch.parse_exec_hdr.arg[ArgTableLsb+:TableIdWidth]]));
           end
           PhaseSlot: begin
             h_slot_state :
@@ -615,10 +673,13 @@ module gbl_cmd_bound_fv
                 ((SumWidth'(track_wait_q) == SumWidth'(grant_wait_q) + 3) &&
                 (port_wait_q <= grant_wait_q) &&
                 (32'(grant_wait_q - port_wait_q) < ShareWait) && (read_pipe == '0)));
+            h_slot_late : assert ((slot_op != OpRead) || (track_late_q == slot_late));
             h_slot_read :
             assert ((slot_step != StepRead) ||
                 ((raw_read_c1_q != '0) && (SumWidth'(track_wait_q) <= SumWidth'(grant_wait_q) + 3)) ||
-                ((raw_read_c2_q != '0) && (SumWidth'(track_wait_q) <= SumWidth'(grant_wait_q) + 4)));
+                ((raw_read_c2_q != '0) && (SumWidth'(track_wait_q) <= SumWidth'(grant_wait_q) + 4)) ||
+                ((raw_read_c3_q != '0) && slot_late &&
+                (SumWidth'(track_wait_q) <= SumWidth'(grant_wait_q) + 5)));
           end
           PhaseQueue: begin
             h_queue_head :
@@ -630,7 +691,7 @@ module gbl_cmd_bound_fv
             assert (32'(track_wait_q) <= 32'(grant_wait_q) + 2 + 32'(mark_age_q) +
                 (cpl_wait[track_slot_q] ? 0 : ((track_op_q inside {OpRawRead, OpRawWrite}) ? 2 : 1)) +
                 (cpl_offered ? 1 : 0) + (track_access ? 1 : 0) +
-                ((track_op_q == OpNexthopWrite) ? 1 : 0));
+                ((track_op_q == OpNexthopWrite) ? 1 : 0) + (track_late_q ? 1 : 0));
             h_queue_age : assert (32'(mark_age_q) <= DrainWait);
           end
           default: h_phase_range : assert (1'b0);
