@@ -490,7 +490,8 @@ module gbl_cmd_bound_fv
     c_track_done : cover (track_state_q == TrackDone);
     c_track_drain : cover ((track_state_q == TrackDone) && (mark_age_q == 3));
     c_track_nexthop : cover ((track_state_q == TrackDone) && (track_op_q == OpNexthopWrite));
-    c_track_late : cover ((track_state_q == TrackDone) && track_late_q);
+    c_track_late :
+    cover ((track_state_q == TrackWait) && (track_phase_q == PhaseSlot) && (raw_read_c3_q != '0));
   end
 
   // Helper invariants for k-induction
