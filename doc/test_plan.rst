@@ -408,9 +408,12 @@ next-hop share, and within 49 and 98     gbl_port_arbiter_chk a_grant_wait,
 where the port is chosen a clock early   a_round_robin; gbl_mnt_share_chk
                                          a_one_turn
 no operation, raw read and write,        ``gbl_cmd_bound`` prove, unbounded, with
-next-hop, seed and group down commands   the grant and drain waits above;
-complete within the interface bounds     gbl_cmd_dispatch_bound_chk
-                                         a_own_cpl_bound
+next-hop, seed and group down commands   the grant and drain waits above and
+complete within the interface bounds     each table's read latency taken from
+                                         the RTL (not proved);
+                                         gbl_cmd_dispatch_bound_chk
+                                         a_own_cpl_bound; gbl_cmd_dispatch_chk
+                                         a_raw_read_return
 route and group commands complete        not proved; member remove measured by
 within a bound                           top group_remove_bound
 a member add, remove or weight pass      ``gbl_group_keep`` keep on the bucket unit,

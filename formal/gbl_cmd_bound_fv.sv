@@ -9,9 +9,9 @@
 // read returns gbl_response_latency clocks after its grant, three on a host
 // table way and two elsewhere. No proof covers that latency. It is taken from
 // gbl_port_arbiter and the host table's response register, and is checked in
-// simulation by gbl_cmd_dispatch_chk. Every lookup admitted before the
-// tracked command's drain mark retires within DrainWait clocks of it, which
-// gbl_lookup_order pipe proves. The solver picks one well-formed
+// simulation by gbl_cmd_dispatch_chk a_raw_read_return. Every lookup admitted
+// before the tracked command's drain mark retires within DrainWait clocks of
+// it, which gbl_lookup_order pipe proves. The solver picks one well-formed
 // no-operation, raw read, raw write, next-hop write, seed write or group down
 // command whose header arrives when every earlier command's completion has
 // been transferred, and we assert that its completion header is offered
@@ -202,8 +202,7 @@ module gbl_cmd_bound_fv
   assign port_wait = ((raw_req_valid & ~raw_mnt_gnt_i) != '0) ||
       ((eng_req_valid & ~eng_mnt_gnt_i) != '0);
   assign port_early = (((raw_req_valid | eng_req_valid) & EarlyTables) != '0);
-  assign port_limit = eng_req_valid[TblNexthopA] ? ShareWait :
-      (port_early ? EarlyWait : GrantWait);
+  assign port_limit = eng_req_valid[TblNexthopA] ? ShareWait : (port_early ? EarlyWait : GrantWait);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -178,7 +178,7 @@ of all trie routes, with the real allocator.
 | `gbl_admit_order` prove | the same on `gbl_admit` alone with any in-order pipeline | k-induction | 56 s, 18 s |
 | `gbl_port_grant` prove | a held maintenance request is granted within 48 clocks, 96 through the next-hop share | property-directed reachability | 51 s, 24 s |
 | `gbl_port_grant` prove_early | the same within 49 and 98 clocks where the port is chosen a clock early | property-directed reachability | 216 s, 55 s, see below |
-| `gbl_cmd_bound` prove | every command the dispatcher executes completes within the bound of the interface specification | k-induction | 512 s, 317 s |
+| `gbl_cmd_bound` prove | every command the dispatcher executes completes within the bound of the interface specification, with the grant waits of both `gbl_port_grant` tasks and each table's read latency | k-induction | 208 s, 207 s, see below |
 | `gbl_group_keep` keep | a member add, remove or weight pass keeps every surviving owner | k-induction | 7 s, 4 s |
 | `gbl_group_keep` aging | an aging visit moves only a bucket that was idle with no hit up to its write | k-induction | 3 s, 2 s |
 | `gbl_alloc_pool` node | the level-1 node pool never hands out a block in use | bounded, depth 40 | 212 s, 164 s at depth 32 |
@@ -192,13 +192,18 @@ and 23. The whole run took 19.9 minutes of wall time and 11.8 CPU-minutes, one
 task at a time. After the result memory's request moved a clock ahead and the
 arbiter's early choice got its own proof, `gbl_lookup_order` pipe and order
 and `gbl_port_grant` prove and prove_early were run again and passed (the
-prove_early time is from that run). The allocator tasks went to depth 40 when
+prove_early time is from that run). When the harness of `gbl_cmd_bound` took
+the early grant waits, the host table ways' read latency and the raised
+bounds, its prove task was run again alone, with the command that `make
+formal` uses, and passed (the time is from that run, at a load average
+between 8 and 22). The allocator tasks went to depth 40 when
 the pools began to pause after each block of their build, and were run again
 then. The bounded tasks `gbl_group_keep` bmc
 (depth 16) and scan (depth 20), `gbl_route_commit` add and every cover task
 stay in their `.sby` files and are run by hand. The cover tasks reach a tagged
-result (step 48), a share wait of 95 clocks, a next-hop write's completion and
-a moved bucket. The cover task of the early choice, `gbl_port_grant`
+result (step 48), a share wait of 95 clocks, a next-hop write's completion,
+a host table way's word returning for the tracked raw read (step 7, run with
+the new harness) and a moved bucket. The cover task of the early choice, `gbl_port_grant`
 cover_early, has not been run.
 
 ## Measured results
@@ -575,12 +580,10 @@ rewrites only their rows below.
   by the layout estimate and +99 ps by ideal-clock timing (`make
   synth-units`). In the top that output runs on to the initialization unit's
   row counters, which are not near the banks.
-- The `gbl_cmd_bound` proof still models every table read as returning two
-  clocks after its grant and every grant within 48 clocks (96 through the
-  share), so it proves the earlier bounds under assumptions that no longer
-  hold for the early-choice tables and the host table ways. The raised bounds
-  of the interface specification are checked only in simulation, by the
-  dispatcher's bound checker against the measured waits.
+- The `gbl_cmd_bound` proof takes each table's read latency (three clocks
+  after the grant on a host table way, two elsewhere) from the RTL as an
+  assumption that no proof covers. It is checked in simulation only, by the
+  dispatcher's checker `gbl_cmd_dispatch_chk` (`a_raw_read_return`).
 - The ECMP selector's bucket and activity tables (128 and 64 RAM macros in
   the large build) still take their request in the access clock and drive
   their tiles from one point. Asked in the clock of the bucket add instead,
