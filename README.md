@@ -178,7 +178,7 @@ of all trie routes, with the real allocator.
 | `gbl_admit_order` prove | the same on `gbl_admit` alone with any in-order pipeline | k-induction | 56 s, 18 s |
 | `gbl_port_grant` prove | a held maintenance request is granted within 48 clocks, 96 through the next-hop share | property-directed reachability | 51 s, 24 s |
 | `gbl_port_grant` prove_early | the same within 49 and 98 clocks where the port is chosen a clock early | property-directed reachability | 216 s, 55 s, see below |
-| `gbl_cmd_bound` prove | every command the dispatcher executes completes within the bound of the interface specification, with the grant waits of both `gbl_port_grant` tasks and each table's read latency | k-induction | 208 s, 207 s, see below |
+| `gbl_cmd_bound` prove | every command the dispatcher executes completes within the bound of the interface specification, with the grant waits of both `gbl_port_grant` tasks and each table's read latency | k-induction | 216 s, 216 s, see below |
 | `gbl_group_keep` keep | a member add, remove or weight pass keeps every surviving owner | k-induction | 7 s, 4 s |
 | `gbl_group_keep` aging | an aging visit moves only a bucket that was idle with no hit up to its write | k-induction | 3 s, 2 s |
 | `gbl_alloc_pool` node | the level-1 node pool never hands out a block in use | bounded, depth 40 | 212 s, 164 s at depth 32 |
@@ -196,7 +196,7 @@ prove_early time is from that run). When the harness of `gbl_cmd_bound` took
 the early grant waits, the host table ways' read latency and the raised
 bounds, its prove task was run again alone, with the command that `make
 formal` uses, and passed (the time is from that run, at a load average
-between 8 and 22). The allocator tasks went to depth 40 when
+between 14 and 19). The allocator tasks went to depth 40 when
 the pools began to pause after each block of their build, and were run again
 then. The bounded tasks `gbl_group_keep` bmc
 (depth 16) and scan (depth 20), `gbl_route_commit` add and every cover task
@@ -584,6 +584,11 @@ rewrites only their rows below.
   after the grant on a host table way, two elsewhere) from the RTL as an
   assumption that no proof covers. It is checked in simulation only, by the
   dispatcher's checker `gbl_cmd_dispatch_chk` (`a_raw_read_return`).
+  We do not know whether the raw and seed bound ``L + 55`` is tight. With
+  ``L + 54`` in a copy of the harness, the induction step fails from a state
+  in which a raw read has waited 46 clocks in the completion queue, which the
+  RTL does not allow because a raw read takes no drain mark, so that run
+  decided nothing.
 - The ECMP selector's bucket and activity tables (128 and 64 RAM macros in
   the large build) still take their request in the access clock and drive
   their tiles from one point. Asked in the clock of the bucket add instead,
