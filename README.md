@@ -228,6 +228,8 @@ cover_early, has not been run.
 | route updates per second on the full small table under full lookup load | at least 500K | 4.46 M (74.7 clocks per update, 4,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile, measured on commit 9a9a26e and not repeated since | `make measure` (`top small measure_update_rate`) |
 | route updates per second at the top under full lookup load, small build | at least 500K | 2.13 M (156.1 clocks per update, 2,000 mixed updates over 5,150 prefixes), lookups at 312.2 M/s and 54 clocks meanwhile | `make test-long` (`top small route_update_rate`) |
 | route updates per second at the top under full lookup load, large build, 12,078 prefixes loaded | at least 500K | 2.31 M (144.2 clocks per update, 3,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile, measured before blocks took their exact size and not repeated since | `make test-long` (`top large route_update_rate`) |
+| route updates per second under full lookup load, large build, 32,768 prefixes loaded | at least 500K | 4.06 M (82.0 clocks per update, 4,000 mixed updates: 1,664 adds, 1,369 deletes, 967 modifies), lookups at 312.2 M/s meanwhile, every result old or new, on commit 0fbc687 | `make measure` (`top large measure_update_rate`) |
+| route churn at the small build's whole stated table, lookups at full rate | no add or delete refused, nothing leaked | 22,528 loaded, then ten rounds of 5,120 deletes and 5,120 adds with none refused, 9.1 M results checked with no mismatch, every pool's allocated units equal to the units reachable from the root rows, on commit e73284c | `make test-long` (`top small route_churn_full`) |
 
 ### Synthesis timing per unit
 
@@ -616,15 +618,18 @@ rewrites only their rows below.
   outside CI.
 - Verilator 5.052 misjudges some assertions on nets declared inside generate
   blocks, so several checkers assert on ports and flops only.
-- CI takes longer than its ten-minute aim. A run of `.ci/run` in a fresh
-  clone with an empty HOME on 8 cores, on commit 247a055, with one long
-  measurement sharing the machine, took 14.0 minutes of wall time and
-  79.7 CPU-minutes (test stage 60.5, formal 6.9, mutants 18.7): 409 tests
-  passed with none failed, the coverage check included (99.3 % of lines,
-  97.2 % of branches, 22 of 22 cover points); all eleven formal tasks passed;
-  and all 30 mutant rows passed (26 killed, 3 proved, 1 waived). The C++
-  compile of the two top-level testbenches is the largest single cost,
-  because Verilator flattens the design and the tests into one module.
+- CI exceeds its CPU budget. A run of `.ci/run` in a fresh clone with an
+  empty HOME on 8 cores, on commit 0fbc687, with two long measurements and a
+  proof sharing the machine, took 28.7 minutes of wall time, within the 30,
+  but 165.7 CPU-minutes against the 110 (test stage 122.5, of it 52.3 in
+  builds and 69.7 in runs; formal 12.7; mutants 29.7): 434 tests passed with
+  none failed, the coverage check included (98.0 % of lines, 97.3 % of
+  branches, 24 of 24 cover points); all twelve formal tasks passed; and all
+  30 mutant rows passed (26 killed, 3 proved, 1 waived). The two top-level
+  testbenches' builds with coverage take about 15 CPU-minutes each, and the
+  node allocator's bench runs about four times as long per test as before its
+  zone checks (18.9 CPU-minutes for 36 tests), and neither has been trimmed
+  yet.
 - The allocator bench's `small random.1` run (`+BUSY=2`) draws its background
   lookup load from another random stream since the bench's helpers moved into
   a class, so it makes 1,857 allocations where it made 1,851. It passes.
