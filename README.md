@@ -403,12 +403,14 @@ rewrites only their rows below.
   random path of at most eight moves, so a /128 can overflow to the ternary
   table while a longer path of moves exists.
 - The large build's 256K IPv4 load (`make measure`, `top large measure_bits`)
-  places all 262,144 prefixes at 88.1 bits per prefix on this tree. Before the
+  placed all 262,144 prefixes at 88.1 bits per prefix with the node pools in
+  zones by address bits, before the zones became quarters of each pool, and
+  has not been run since. Before the
   node pools were split into zones, 692 adds completed with no space, all in
   the level-3 bank at 57 % allocated. The small build's 16K load places every
   prefix at 91.3 bits (`top small measure_bits`). The large build's stated
-  load (`top large measure_capacity`) and update-rate load have not been run
-  on this tree, and the bank depths have not been re-sized.
+  load (`top large measure_capacity`) has not been run on the new formats,
+  and the bank depths have not been re-sized.
 - Blocks of up to 32 units take their exact size, and a larger request takes
   its whole power-of-two block. With exact sizes for every request, the small
   build's level-2 node bank (pool 1) fragmented at its stated load. The tail
@@ -447,8 +449,6 @@ rewrites only their rows below.
   memory needs a two-word result record and a wider pointer. The node banks
   keep at least a quarter free. The bank depths have not been changed for
   pools of any size yet.
-- The large build's update-rate load (`top large measure_update_rate`) has not
-  been run.
 - The whole top misses 3.0 ns at the slow corner by 6 ps by ideal-clock
   timing, while the layout estimate has it met with 6 ps to spare (`make
   synth`, 685,775 cells, commit 476ca6d), far short of the 150 ps margin.
