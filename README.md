@@ -215,7 +215,7 @@ cover_early, has not been run.
 | failover after a liveness fall | within 16 clocks | 3 to 4 clocks (4 in the last CI run) | `make test` (`top small lookup_failover`) |
 | route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 101 to 104 clocks per update, inline writing on | `make test` (`route_engine small rate`, `route_engine large rate`) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
-| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | -6 ps by ideal-clock timing and +6 ps by the layout estimate (685,775 cells, 15 failing endpoints, -94 ps in all, on commit 476ca6d), every failing path from a node pool's operation order to its zone list heads (level-9 pool); earlier trees gave -152 and +35 ps (the allocator's tail-piece bases) and +59 and +12 ps | `make synth` |
+| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | -119 ps by ideal-clock timing and +10 ps by the layout estimate (638,212 cells, at least 20 failing endpoints, on commit c832ab9), every failing path from a node pool's zone register into its per-zone list counts and heads (level-5 pool); -6 and +6 ps on commit 476ca6d with zones by address bits, -152 and +35 ps before that, and +59 and +12 ps before exact sizes | `make synth` |
 | worst setup slack of each unit alone, large build, slow corner | at least 0 at 3.0 ns | see the table below | `make synth-units` |
 | unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | every unit top laid out meets every figure: the large build's next-hop table (64 RAM macros) and the host table on the tree with the RAM wrapper's group registers, the group engine at the small build's sizes and the trie walk and route unit at the formal build's on the tree before it, and the other 11 unit tops on earlier trees, not laid out again (see Layout); the trie's level-4 stage with its bank misses setup at WC by 3,272 ps after the clock tree at best, in two attempts (see the known issues) | `make pnr`, the rows of single units by `make pnr-rows` |
 | small build's synthesized top in one top-level test, from unknown register values | passes, control outputs known | `top small lookup_one_group` passes, control outputs known in every clock out of reset | `make pnr` |
@@ -449,26 +449,23 @@ rewrites only their rows below.
   memory needs a two-word result record and a wider pointer. The node banks
   keep at least a quarter free. The bank depths have not been changed for
   pools of any size yet.
-- The whole top misses 3.0 ns at the slow corner by 6 ps by ideal-clock
-  timing, while the layout estimate has it met with 6 ps to spare (`make
-  synth`, 685,775 cells, commit 476ca6d), far short of the 150 ps margin.
-  Fifteen endpoints fail, all list heads of a node pool's zones, reached from
-  that pool's operation order, a path that the zones brought in. Earlier trees
-  missed by 152 ps on the allocator's tail-piece bases (now loaded off the
-  table grant) and met by 59 ps before that. Three rounds of pipelining have
-  been made: the executor, key unit and down bits; the route engine's leak
-  counter, the prune's decode and the group dividers; and the group engine's
-  unbalanced count and bucket rewrite decision (its worst path is now +163 ps
-  by the layout estimate and +317 ps by ideal-clock timing, `make
-  synth-units`). The zones have since been cut to quarters of each pool with
-  list heads and counts only as wide as a zone needs, which took the route
-  unit from 312,101 to 262,550 cells; alone it now misses 3.0 ns by 1 ps by
-  ideal-clock timing and meets it by 19 ps by the layout estimate, on a
-  pool's operation order into its list-valid flops (`make synth-units`). The
-  whole top has not been synthesized again since.
-  Synthesis draws the netlist anew on any change of the text, and runs on
-  intermediate versions of this tree moved paths with unchanged logic by up to
-  about 100 ps.
+- The whole top misses 3.0 ns at the slow corner by 119 ps by ideal-clock
+  timing, while the layout estimate has it met with 10 ps to spare (`make
+  synth`, 638,212 cells, commit c832ab9). Every failing endpoint is a per-zone
+  list count or head of a node pool, reached from the pool's zone register
+  through the read of the current list's count, its increment and the write
+  decode over every zone and order, a path that the zones of a quarter each
+  brought in. On commit 476ca6d, with zones by address bits, the top missed by
+  6 ps on the list heads; earlier trees missed by 152 ps on the tail-piece
+  bases (since loaded off the table grant) and met by 59 ps before exact
+  sizes. The count's read-modify-write needs a pipeline stage, which is not
+  built. Three rounds of pipelining have been made elsewhere: the executor,
+  key unit and down bits; the route engine's leak counter, the prune's decode
+  and the group dividers; and the group engine's unbalanced count and bucket
+  rewrite decision. The route unit alone misses by 1 ps by ideal-clock
+  timing (`make synth-units`, 262,550 cells). Synthesis draws the netlist
+  anew on any change of the text, and runs on intermediate versions of this
+  tree moved paths with unchanged logic by up to about 100 ps.
 - The small build's whole top, synthesized for the gate-level run of
   `make pnr`, meets 3.0 ns with 2 ps to spare by the layout estimate and
   62 ps by ideal-clock timing, on the route engine's walk into its plan and on
