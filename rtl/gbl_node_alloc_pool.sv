@@ -204,6 +204,7 @@ module gbl_node_alloc_pool
   unit_t                               head_of_order;
   logic                                list_of_order;
   unit_t                               count_of_order;
+  unit_t                               op_count_q;
   logic                                rd_done;
   logic                                check_go;
   logic                                check_settled;
@@ -253,7 +254,7 @@ module gbl_node_alloc_pool
       .head_i          (head_of_order),
       .list_i          (list_of_order),
       .stray_i         (stray_q[op_zone][order_idx(op_order_q)]),
-      .count_i         (count_of_order),
+      .count_i         (op_count_q),
       .keep_row_load_i (keep_row_load),
       .keep_row_read_i (keep_row_read),
       .build_gap_i     (build_gap),
@@ -339,7 +340,7 @@ module gbl_node_alloc_pool
       SeqBuild: begin
         if (req_grant && req_last) begin
           head_d[op_zone][order_idx(op_order_q)] = op_base_q;
-          count_d[op_zone][order_idx(op_order_q)] = list_of_order ? count_of_order + unit_t'(1) :
+          count_d[op_zone][order_idx(op_order_q)] = list_of_order ? op_count_q + unit_t'(1) :
               unit_t'(1);
           list_valid_d[op_zone][order_idx(op_order_q)] = 1'b1;
           stat_step_d.kind = StatFreeUp;
@@ -390,8 +391,8 @@ module gbl_node_alloc_pool
           if (check.pop_ok) begin
             head_d[op_zone][order_idx(op_order_q)] = unit_t'(first_next);
             list_valid_d[op_zone][order_idx(op_order_q)] = first_next != NullLink;
-            count_d[op_zone][order_idx(op_order_q)] = (count_of_order == '0) ? '0 :
-                count_of_order - unit_t'(1);
+            count_d[op_zone][order_idx(op_order_q)] = (op_count_q == '0) ? '0 :
+                op_count_q - unit_t'(1);
             stat_step_d.kind = StatFreeDown;
             split_order_d = op_order_q - order_t'(1);
             split_clear_d = op_order_q <= split_lowest;
@@ -400,7 +401,7 @@ module gbl_node_alloc_pool
             list_valid_d[op_zone][order_idx(op_order_q)] = 1'b0;
             count_d[op_zone][order_idx(op_order_q)] = '0;
             stat_step_d.kind = StatLeak;
-            stat_step_d.blocks = PoolAddrWidth'(count_of_order);
+            stat_step_d.blocks = PoolAddrWidth'(op_count_q);
             perr_raise = 1'b1;
             perr_row = row_of(op_base_q);
             lock_d = 1'b0;
@@ -484,7 +485,7 @@ module gbl_node_alloc_pool
             list_valid_d[op_zone][order_idx(op_order_q)] = 1'b0;
             count_d[op_zone][order_idx(op_order_q)] = '0;
             stat_step_d.kind = StatLeak;
-            stat_step_d.blocks = PoolAddrWidth'(count_of_order);
+            stat_step_d.blocks = PoolAddrWidth'(op_count_q);
             perr_raise = 1'b1;
             perr_row = row_of(buddy);
             next_valid_d = 1'b0;
@@ -527,8 +528,8 @@ module gbl_node_alloc_pool
       SeqUnlinkWrite: begin
         if (req_grant && (step_q == '0) && !next_valid_q) step_d = 2'd2;
         if (req_grant && req_last) begin
-          count_d[op_zone][order_idx(op_order_q)] = (count_of_order == '0) ? '0 :
-              count_of_order - unit_t'(1);
+          count_d[op_zone][order_idx(op_order_q)] = (op_count_q == '0) ? '0 :
+              op_count_q - unit_t'(1);
           stat_step_d.kind = StatFreeDown;
           op_base_d = op_base_q & ~order_bit;
           op_order_d = op_order_q + order_t'(1);
@@ -553,7 +554,7 @@ module gbl_node_alloc_pool
             list_valid_d[op_zone][order_idx(op_order_q)] = 1'b0;
             count_d[op_zone][order_idx(op_order_q)] = '0;
             stat_step_d.kind = StatLeak;
-            stat_step_d.blocks = PoolAddrWidth'(count_of_order);
+            stat_step_d.blocks = PoolAddrWidth'(op_count_q);
             perr_raise = 1'b1;
             perr_row = row_of(next_q);
             next_valid_d = 1'b0;
@@ -567,7 +568,7 @@ module gbl_node_alloc_pool
         if (req_grant && req_last) begin
           head_d[op_zone][order_idx(op_order_q)] = op_base_q;
           list_valid_d[op_zone][order_idx(op_order_q)] = 1'b1;
-          count_d[op_zone][order_idx(op_order_q)] = list_of_order ? count_of_order + unit_t'(1) :
+          count_d[op_zone][order_idx(op_order_q)] = list_of_order ? op_count_q + unit_t'(1) :
               unit_t'(1);
           stat_step_d.kind = StatFreeUp;
           lock_d = 1'b0;
@@ -834,6 +835,18 @@ module gbl_node_alloc_pool
       stray_q <= '0;
     end else if (stat_step_d.kind == StatLeak) begin
       stray_q[op_zone][order_idx(op_order_q)] <= 1'b1;
+    end
+  end
+
+  // Count of the current list, a clock behind its flops. Every use comes at
+  // least a clock after the list was chosen and after its last update, so the
+  // register holds the flops' value there, and the update adds to a flop
+  // instead of a read across all lists.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_count_q <= '0;
+    end else begin
+      op_count_q <= count_of_order;
     end
   end
 

@@ -16,11 +16,16 @@ module gbl_node_alloc_pool_chk
     input logic                 [  OrderWidth-1:0]               op_order_q,
     input logic                 [    UnitBits-1:0]               op_base_q,
     input logic                 [ZoneIdxWidth-1:0]               op_zone,
-    input logic                 [    UnitBits-1:0]               head_q       [Zones][UnitBits],
+    input logic                 [    UnitBits-1:0]               head_q        [Zones][UnitBits],
     input logic                 [  OrderWidth-1:0]               split_order_q,
     input logic                                                  split_clear_q,
     input logic                 [    UnitBits-1:0]               buddy,
     input logic                 [    UnitBits-1:0]               head_of_order,
+    input logic                                                  list_of_order,
+    input logic                 [    UnitBits-1:0]               count_of_order,
+    input logic                 [    UnitBits-1:0]               op_count_q,
+    input logic                                                  req_grant,
+    input logic                                                  req_last,
     input logic                 [       Zones-1:0][UnitBits-1:0] list_valid_q,
     input logic                 [       Zones-1:0][UnitBits-1:0] list_valid_d,
     input logic                 [       Zones-1:0][UnitBits-1:0] stray_q,
@@ -55,6 +60,18 @@ module gbl_node_alloc_pool_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == SeqUnlinkCheck |-> (list_valid_d == list_valid_q) && !abandon)
   else $error("pool %0d changed its lists on an unlink check", Pool);
+
+  // The registered count of the current list matches its flops wherever the
+  // sequencer or the buddy check reads it
+  logic count_used;
+
+  assign count_used = (state_q inside {SeqPopCheck, SeqBuddyCheck, SeqInsertCheck, SeqUnlinkWrite})
+      || ((state_q == SeqInsertWrite) && list_of_order)
+      || ((state_q == SeqBuild) && list_of_order && req_grant && req_last);
+
+  a_count_register :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_used |-> op_count_q == count_of_order)
+  else $error("pool %0d registered list count disagrees with its flops", Pool);
 
   // The registered request valid matches the state it stands for
   a_request_valid_state :
