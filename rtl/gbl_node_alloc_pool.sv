@@ -205,6 +205,7 @@ module gbl_node_alloc_pool
   logic                                list_of_order;
   unit_t                               count_of_order;
   unit_t                               op_count_q;
+  logic                                op_listed_q;
   logic                                rd_done;
   logic                                check_go;
   logic                                check_settled;
@@ -340,7 +341,7 @@ module gbl_node_alloc_pool
       SeqBuild: begin
         if (req_grant && req_last) begin
           head_d[op_zone][order_idx(op_order_q)] = op_base_q;
-          count_d[op_zone][order_idx(op_order_q)] = list_of_order ? op_count_q + unit_t'(1) :
+          count_d[op_zone][order_idx(op_order_q)] = op_listed_q ? op_count_q + unit_t'(1) :
               unit_t'(1);
           list_valid_d[op_zone][order_idx(op_order_q)] = 1'b1;
           stat_step_d.kind = StatFreeUp;
@@ -465,12 +466,12 @@ module gbl_node_alloc_pool
               perr_raise = 1'b1;
               perr_row = check.buddy_perr_first ? row_of(buddy) : row_of(buddy) + MntAddrWidth'(1);
             end
-            state_d = list_of_order ? SeqInsertRead : SeqInsertWrite;
-            if (!list_of_order) begin
+            state_d = op_listed_q ? SeqInsertRead : SeqInsertWrite;
+            if (!op_listed_q) begin
               next_valid_d = 1'b0;
               step_d       = 2'd1;
             end
-          end else if (check.buddy_links_ok && list_of_order && check.head_is_buddy) begin
+          end else if (check.buddy_links_ok && op_listed_q && check.head_is_buddy) begin
             head_d[op_zone][order_idx(op_order_q)]       = unit_t'(first_next);
             list_valid_d[op_zone][order_idx(op_order_q)] = first_next != NullLink;
             step_d                                       = 2'd2;
@@ -568,7 +569,7 @@ module gbl_node_alloc_pool
         if (req_grant && req_last) begin
           head_d[op_zone][order_idx(op_order_q)] = op_base_q;
           list_valid_d[op_zone][order_idx(op_order_q)] = 1'b1;
-          count_d[op_zone][order_idx(op_order_q)] = list_of_order ? op_count_q + unit_t'(1) :
+          count_d[op_zone][order_idx(op_order_q)] = next_valid_q ? op_count_q + unit_t'(1) :
               unit_t'(1);
           stat_step_d.kind = StatFreeUp;
           lock_d = 1'b0;
@@ -838,15 +839,19 @@ module gbl_node_alloc_pool
     end
   end
 
-  // Count of the current list, a clock behind its flops. Every use comes at
-  // least a clock after the list was chosen and after its last update, so the
-  // register holds the flops' value there, and the update adds to a flop
-  // instead of a read across all lists.
+  // Count and valid flag of the current list, a clock behind their flops.
+  // Every use in a list update comes at least a clock after the list was
+  // chosen and after its last update, so the registers hold the flops' values
+  // there, and the update decode starts from a flop instead of a read across
+  // all lists. An insert write goes by next_valid_q, which is set exactly when
+  // the list was found valid.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      op_count_q <= '0;
+      op_count_q  <= '0;
+      op_listed_q <= 1'b0;
     end else begin
-      op_count_q <= count_of_order;
+      op_count_q  <= count_of_order;
+      op_listed_q <= list_of_order;
     end
   end
 

@@ -24,6 +24,8 @@ module gbl_node_alloc_pool_chk
     input logic                                                  list_of_order,
     input logic                 [    UnitBits-1:0]               count_of_order,
     input logic                 [    UnitBits-1:0]               op_count_q,
+    input logic                                                  op_listed_q,
+    input logic                                                  next_valid_q,
     input logic                                                  req_grant,
     input logic                                                  req_last,
     input logic                 [       Zones-1:0][UnitBits-1:0] list_valid_q,
@@ -72,6 +74,17 @@ module gbl_node_alloc_pool_chk
   a_count_register :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_used |-> op_count_q == count_of_order)
   else $error("pool %0d registered list count disagrees with its flops", Pool);
+
+  a_listed_register :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == SeqBuddyCheck) || ((state_q == SeqBuild) && req_grant && req_last) |->
+      op_listed_q == list_of_order)
+  else $error("pool %0d registered list flag disagrees with its flops", Pool);
+
+  a_insert_listed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == SeqInsertWrite |-> next_valid_q == list_of_order)
+  else $error("pool %0d inserts with a next link that disagrees with its list", Pool);
 
   // The registered request valid matches the state it stands for
   a_request_valid_state :
