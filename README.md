@@ -215,7 +215,7 @@ cover_early, has not been run.
 | failover after a liveness fall | within 16 clocks | 3 to 4 clocks (4 in the last CI run) | `make test` (`top small lookup_failover`) |
 | route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 101 to 104 clocks per update, inline writing on | `make test` (`route_engine small rate`, `route_engine large rate`) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
-| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | -119 ps by ideal-clock timing and +10 ps by the layout estimate (638,212 cells, at least 20 failing endpoints, on commit c832ab9), every failing path from a node pool's zone register into its per-zone list counts and heads (level-5 pool); -6 and +6 ps on commit 476ca6d with zones by address bits, -152 and +35 ps before that, and +59 and +12 ps before exact sizes | `make synth` |
+| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | -18 ps by ideal-clock timing and +23 ps by the layout estimate, on the trie walk's level-3 compute clock into the level-4 bank's early row enable, after the node pools' list count and listed flag were registered a clock ahead (one run on the tree of this row's commit); before that -119 and +10 ps on the per-zone list counts (c832ab9), -6 and +6 ps with zones by address bits (476ca6d), -152 and +35 ps before that, and +59 and +12 ps before exact sizes | `make synth` |
 | worst setup slack of each unit alone, large build, slow corner | at least 0 at 3.0 ns | see the table below | `make synth-units` |
 | unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | every unit top laid out meets every figure: the large build's next-hop table (64 RAM macros) and the host table on the tree with the RAM wrapper's group registers, the group engine at the small build's sizes and the trie walk and route unit at the formal build's on the tree before it, and the other 11 unit tops on earlier trees, not laid out again (see Layout); the trie's level-4 stage with its bank misses setup at WC by 3,272 ps after the clock tree at best, in two attempts (see the known issues) | `make pnr`, the rows of single units by `make pnr-rows` |
 | small build's synthesized top in one top-level test, from unknown register values | passes, control outputs known | `top small lookup_one_group` passes, control outputs known in every clock out of reset | `make pnr` |
@@ -449,23 +449,24 @@ rewrites only their rows below.
   memory needs a two-word result record and a wider pointer. The node banks
   keep at least a quarter free. The bank depths have not been changed for
   pools of any size yet.
-- The whole top misses 3.0 ns at the slow corner by 119 ps by ideal-clock
-  timing, while the layout estimate has it met with 10 ps to spare (`make
-  synth`, 638,212 cells, commit c832ab9). Every failing endpoint is a per-zone
-  list count or head of a node pool, reached from the pool's zone register
-  through the read of the current list's count, its increment and the write
-  decode over every zone and order, a path that the zones of a quarter each
-  brought in. On commit 476ca6d, with zones by address bits, the top missed by
-  6 ps on the list heads; earlier trees missed by 152 ps on the tail-piece
-  bases (since loaded off the table grant) and met by 59 ps before exact
-  sizes. The count's read-modify-write needs a pipeline stage, which is not
-  built. Three rounds of pipelining have been made elsewhere: the executor,
-  key unit and down bits; the route engine's leak counter, the prune's decode
-  and the group dividers; and the group engine's unbalanced count and bucket
-  rewrite decision. The route unit alone misses by 1 ps by ideal-clock
-  timing (`make synth-units`, 262,550 cells). Synthesis draws the netlist
-  anew on any change of the text, and runs on intermediate versions of this
-  tree moved paths with unchanged logic by up to about 100 ps.
+- The whole top misses 3.0 ns at the slow corner by 18 ps by ideal-clock
+  timing, while the layout estimate has it met with 23 ps to spare (`make
+  synth`, one run), on the trie walk's path from a level's compute clock into
+  the next bank's early row enable, logic that did not change in that run.
+  The run before it missed by 119 ps on the node pools' per-zone list counts,
+  which the zones of a quarter each brought in. The current list's count and
+  listed flag are now registered a clock ahead of their update (asserted equal
+  to the flops wherever used), which took every node pool path out of the 20
+  worst. Earlier trees missed by 6 ps (zones by address bits), by 152 ps (the
+  tail-piece bases, since loaded off the table grant) and met by 59 ps before
+  exact sizes. Pipelining has been made in rounds: the executor, key unit and
+  down bits; the route engine's leak counter, the prune's decode and the group
+  dividers; the group engine's unbalanced count and bucket rewrite decision;
+  and the node pools' list counts. The route unit alone meets by 6 ps by the
+  layout estimate and 147 ps by ideal-clock timing (`make synth-units`).
+  Synthesis draws the netlist anew on any change of the text, and runs on
+  intermediate versions of this tree moved paths with unchanged logic by up to
+  about 100 ps.
 - The small build's whole top, synthesized for the gate-level run of
   `make pnr`, meets 3.0 ns with 2 ps to spare by the layout estimate and
   62 ps by ideal-clock timing, on the route engine's walk into its plan and on
