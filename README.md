@@ -224,7 +224,7 @@ cover_early, has not been run.
 | line and branch coverage of `rtl/` with the listed exclusions, checkers' cover points | 90 %, 90 %, every point | 99.3 % of lines, 97.6 % of branches, 17 of 17 points, on commit 61c9c51 | `make test` |
 | bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 88.1 with all 262,144 placed, with the node pools in zones, measured before node removal and the RAM wrapper's group registers were merged; 87.7 with 692 adds refused before the node pools were split into zones; 122.2 with all placed before the inline prefix parts and the exact-size allocator; the small build's 16K load places all 16,384 at 91.3 on the same tree | `make measure` (`top large measure_bits`, `top small measure_bits`) |
 | stated load of the small build (16K IPv4, 4K IPv6, 2K host), random order, then a lookup of every route | all placed and found | 22,528 of 22,528 placed, every lookup matching the model, fullest pool 61 % (level 6, 2,482 of 4,096 half rows) | `make measure` (`top small measure_capacity`) |
-| stated load of the large build (256K IPv4, 64K IPv6, 16K host), random order, then a lookup of every route | all placed and found | 344,064 of 344,064 placed, every lookup matching the model, result memory 95 % used, measured before the inline prefix parts and the exact-size allocator and not run again since | `make measure` (`top large measure_capacity`) |
+| stated load of the large build (256K IPv4, 64K IPv6, 16K host), random order, then a lookup of every route | all placed and found | 344,064 of 344,064 placed, every lookup matching the model, fullest pool 74 % (level 3, 96,589 of 131,072 half rows), result memory 21 % (55,814 of 262,144 words), on commit 0fbc687; 95 % of the result memory before the inline prefix parts | `make measure` (`top large measure_capacity`) |
 | route updates per second on the full small table under full lookup load | at least 500K | 4.46 M (74.7 clocks per update, 4,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile, measured on commit 9a9a26e and not repeated since | `make measure` (`top small measure_update_rate`) |
 | route updates per second at the top under full lookup load, small build | at least 500K | 2.13 M (156.1 clocks per update, 2,000 mixed updates over 5,150 prefixes), lookups at 312.2 M/s and 54 clocks meanwhile | `make test-long` (`top small route_update_rate`) |
 | route updates per second at the top under full lookup load, large build, 12,078 prefixes loaded | at least 500K | 2.31 M (144.2 clocks per update, 3,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile, measured before blocks took their exact size and not repeated since | `make test-long` (`top large route_update_rate`) |
@@ -409,8 +409,9 @@ rewrites only their rows below.
   node pools were split into zones, 692 adds completed with no space, all in
   the level-3 bank at 57 % allocated. The small build's 16K load places every
   prefix at 91.3 bits (`top small measure_bits`). The large build's stated
-  load (`top large measure_capacity`) has not been run on the new formats,
-  and the bank depths have not been re-sized.
+  load (`top large measure_capacity`) places all 344,064 routes on commit
+  0fbc687 with the level-3 bank 74 % allocated and the result memory 21 %, but
+  the bank depths have not been re-sized from it.
 - Blocks of up to 32 units take their exact size, and a larger request takes
   its whole power-of-two block. With exact sizes for every request, the small
   build's level-2 node bank (pool 1) fragmented at its stated load. The tail
