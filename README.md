@@ -443,13 +443,13 @@ rewrites only their rows below.
   order-0 block then makes the allocator abandon that block's list, leaking
   its blocks until reset, or free a neighbour without merging. The scrubber
   reports such a row in any case. Not fixed.
-- The large build's result memory is 95 % used at its stated load. Free-list
-  links are now as wide as each pool's unit address, but a result record
-  holds its links in a word's two 18-bit forwarding fields and the large
-  build's result pointer counts at most 262,144 words, so a larger result
-  memory needs a two-word result record and a wider pointer. The node banks
-  keep at least a quarter free. The bank depths have not been changed for
-  pools of any size yet.
+- The bank depths of both builds still follow the sizing document, which was
+  measured before the inline prefix parts, node removal and the zones. At the
+  large build's stated load the result memory is now 21 % used (95 % before
+  the inline prefix parts) and the fullest node bank 74 %
+  (`top large measure_capacity`), so the banks are no longer sized by the
+  sizing rule of 1.25 times the measured use and the provisioned bits per
+  prefix are not given for the new formats.
 - The whole top misses 3.0 ns at the slow corner by 18 ps by ideal-clock
   timing, while the layout estimate has it met with 23 ps to spare (`make
   synth`, one run), on the trie walk's path from a level's compute clock into
