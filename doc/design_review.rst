@@ -526,8 +526,10 @@ who had no part in them.
        update-rate target.
      - medium
      - Not changed. Whether the target holds depends on the update mix, which
-       ``top large measure_update_rate`` measures. Lazy removal in large arrays
-       is the fix if it misses.
+       ``top large measure_update_rate`` measures: 4.06 M updates per second
+       with its generated mix over 32,768 prefixes. No test flaps a route in
+       a 64-node array. Lazy removal in large arrays is the fix if such a
+       mix misses.
      - ``top large measure_update_rate`` (``make measure``)
    * - DR-39
      - An empty node left by the node-bank fallback is never removed, because
