@@ -618,17 +618,16 @@ rewrites only their rows below.
 - Verilator 5.052 misjudges some assertions on nets declared inside generate
   blocks, so several checkers assert on ports and flops only.
 - CI exceeds its CPU budget. A run of `.ci/run` in a fresh clone with an
-  empty HOME on 8 cores, on commit 0fbc687, with two long measurements and a
-  proof sharing the machine, took 28.7 minutes of wall time, within the 30,
-  but 165.7 CPU-minutes against the 110 (test stage 122.5, of it 52.3 in
-  builds and 69.7 in runs; formal 12.7; mutants 29.7): 434 tests passed with
-  none failed, the coverage check included (98.0 % of lines, 97.3 % of
-  branches, 24 of 24 cover points); all twelve formal tasks passed; and all
-  30 mutant rows passed (26 killed, 3 proved, 1 waived). The two top-level
-  testbenches' builds with coverage take about 15 CPU-minutes each, and the
-  node allocator's bench runs about four times as long per test as before its
-  zone checks (18.9 CPU-minutes for 36 tests), and neither has been trimmed
-  yet.
+  empty HOME on 8 cores, on commit 6c900ba, with the machine otherwise quiet,
+  took 22.2 minutes of wall time, within the 30, but 158.0 CPU-minutes
+  against the 110 (test stage 129.7, formal 11.3, mutants 27.4): 434 tests
+  passed with none failed, the coverage check included (98.0 % of lines,
+  97.3 % of branches, 24 of 24 cover points); all twelve formal tasks passed;
+  and all 30 mutant rows passed (26 killed, 3 proved, 1 waived). The two
+  top-level testbenches' builds with coverage take about 15 CPU-minutes
+  each, and the node allocator's bench runs about four times as long per
+  test as before its zone checks and coverage (about 19 CPU-minutes for 36
+  tests); neither has been trimmed yet.
 - The allocator bench's `small random.1` run (`+BUSY=2`) draws its background
   lookup load from another random stream since the bench's helpers moved into
   a class, so it makes 1,857 allocations where it made 1,851. It passes.
