@@ -270,7 +270,7 @@ module gbl_route_commit_fv
         engine_free.pool != PoolIdWidth'(PoolResult), (UnitsWidth + 1)'(engine_free.unit_count)
     );
     assign alloc_done = any_done_i && (req_count_q != '0);
-    assign alloc_rsp = '{ok: 1'b1, base: any_base_i};
+    assign alloc_rsp = '{ok: 1'b1, whole: 1'b0, base: any_base_i};
 
     always_comb begin
       take_mask = '0;

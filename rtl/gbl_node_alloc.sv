@@ -103,6 +103,10 @@ module gbl_node_alloc
     logic [PoolIdWidth-1:0] pool;
   } order_entry_t;
 
+  // Held-block requests and kept frees are not served yet
+  logic unused_hold;
+  assign unused_hold = ^{alloc_req_i.held, free_i.keep};
+
   // Pool ids past the last pool are refused before any use. The clamp only
   // keeps the per-pool reads inside their arrays.
   function automatic logic [PoolIdWidth-1:0] pool_idx(input logic [PoolIdWidth-1:0] pool);

@@ -161,6 +161,7 @@ module gbl_node_alloc_slot
   assign alloc_live_o = alloc_busy_q && !rsp_valid_q;
   assign rsp_valid_o  = rsp_valid_q;
   assign rsp_o.ok     = rsp_ok_q;
+  assign rsp_o.whole  = 1'b0;
   assign rsp_o.base   = PoolAddrWidth'(rsp_base_q);
 
   // Zone and list to take from. A request held at its exact size takes the

@@ -600,24 +600,31 @@ package gbl_pkg;
   // A request or free counts units: up to 2 x ChildBits half rows, or result words
   localparam int unsigned UnitsWidth = $clog2(2 * ChildBits + 1);
 
-  // A request with reserve set may take the pool's last block of the reserve order
+  // A request with reserve set may take the pool's last block of the reserve
+  // order. A request with held set takes the pool's held block, unit_count
+  // naming the array that goes into it.
   typedef struct packed {
     logic [PoolIdWidth-1:0] pool;
     logic [UnitsWidth-1:0]  unit_count;
     logic                   reserve;
+    logic                   held;
   } gbl_alloc_req_t;
 
+  // whole: the answer is the last reserve-order block, taken whole
   typedef struct packed {
     logic                     ok;
+    logic                     whole;
     logic [PoolAddrWidth-1:0] base;
   } gbl_alloc_rsp_t;
 
-  // A freed block waits in limbo until its mark has passed, unless now is set
+  // A freed block waits in limbo until its mark has passed, unless now is set.
+  // With keep set it then goes to the pool's hold instead of its lists.
   typedef struct packed {
     logic [PoolIdWidth-1:0]     pool;
     logic [PoolAddrWidth-1:0]   base;
     logic [UnitsWidth-1:0]      unit_count;
     logic                       now;
+    logic                       keep;
     logic [DrainCountWidth-1:0] mark;
   } gbl_free_t;
 

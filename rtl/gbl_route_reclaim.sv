@@ -427,12 +427,14 @@ module gbl_route_reclaim
       free_q.base       <= PoolAddrWidth'(head.result_base);
       free_q.unit_count <= head.result_units;
       free_q.now        <= 1'b1;
+      free_q.keep       <= 1'b0;
       free_q.mark       <= mark_q;
     end else if (end_go && !cur.bad) begin
       free_q.pool       <= array_pool;
       free_q.base       <= PoolAddrWidth'(cur.base);
       free_q.unit_count <= array_units;
       free_q.now        <= 1'b1;
+      free_q.keep       <= 1'b0;
       free_q.mark       <= mark_q;
     end
   end

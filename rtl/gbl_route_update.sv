@@ -218,8 +218,13 @@ module gbl_route_update
     end
     req.unit_count = units;
     req.reserve    = reserve;
+    req.held       = 1'b0;
     return req;
   endfunction
+
+  // No request takes the reserve whole yet
+  logic unused_whole;
+  assign unused_whole = alloc_rsp_i.whole;
 
   assign alloc_slot = first_slot(alloc_need_q);
   assign alloc_valid_o = state_q == UpdAlloc && alloc_need_q != '0;

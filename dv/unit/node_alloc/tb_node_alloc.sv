@@ -1250,7 +1250,8 @@ module tb_node_alloc;
     alloc_req = '{
         pool: PoolIdWidth'(pool),
         unit_count: UnitsWidth'(random_units(pool)),
-        reserve: 1'b1
+        reserve: 1'b1,
+        held: 1'b0
     };
     free_valid = 1'b1;
     free_data = '{
@@ -1258,6 +1259,7 @@ module tb_node_alloc;
         base: PoolAddrWidth'(live[pool][0].base),
         unit_count: UnitsWidth'(live[pool][0].unit_count),
         now: 1'b1,
+        keep: 1'b0,
         mark: admit_count
     };
     repeat ($urandom_range(
@@ -1282,7 +1284,8 @@ module tb_node_alloc;
     rst_n       = 1'b0;
     init_done   = 1'b0;
     retire_hold = 1'b0;
-    alloc_req   = '{pool: PoolIdWidth'(pool), unit_count: UnitsWidth'(1), reserve: 1'b1};
+    alloc_req   = '{pool: PoolIdWidth'(pool), unit_count: UnitsWidth'(1), reserve: 1'b1,
+                   held: 1'b0};
     wait_clocks(3);
     rst_n = 1'b1;
     model_reset();
@@ -2217,7 +2220,8 @@ module tb_node_alloc;
       alloc_req = '{
           pool: PoolIdWidth'(pool),
           unit_count: UnitsWidth'(unit_count),
-          reserve: reserve
+          reserve: reserve,
+          held: 1'b0
       };
       #1;
       while (!alloc_ready) begin
@@ -2243,6 +2247,7 @@ module tb_node_alloc;
           base: PoolAddrWidth'(base),
           unit_count: UnitsWidth'(unit_count),
           now: now,
+          keep: 1'b0,
           mark: admit_count
       };
       #1;
