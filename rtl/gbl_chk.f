@@ -13,6 +13,7 @@ rtl/chk/gbl_mem_init_chk.sv
 rtl/chk/gbl_long_prefix_chk.sv
 rtl/chk/gbl_long_prefix_walk_chk.sv
 rtl/chk/gbl_long_prefix_probe_chk.sv
+rtl/chk/gbl_long_prefix_bound_chk.sv
 rtl/chk/gbl_route_engine_chk.sv
 rtl/chk/gbl_route_reclaim_chk.sv
 rtl/chk/gbl_node_alloc_chk.sv
