@@ -23,16 +23,16 @@ module gbl_long_prefix_bound_fv
     parameter int unsigned GrantWait = 48,
     parameter int unsigned EarlyWait = GrantWait + 1
 ) (
-    input logic                                       clk_i,
-    input logic                                       rst_ni,
-    input logic                                       cmd_valid_i,
-    input gbl_eng_cmd_t                               cmd_i,
-    input logic                                       cpl_ready_i,
-    input logic         [        DrainCountWidth-1:0] admit_count_i,
-    input logic         [             HostTables-1:0] host_gnt_i,
-    input logic         [             HostTables-1:0] [MntDataWidth-1:0] host_rdata_i,
-    input logic                                       ternary_gnt_i,
-    input logic         [           MntDataWidth-1:0] ternary_rdata_i
+    input logic                                                 clk_i,
+    input logic                                                 rst_ni,
+    input logic                                                 cmd_valid_i,
+    input gbl_eng_cmd_t                                         cmd_i,
+    input logic                                                 cpl_ready_i,
+    input logic         [DrainCountWidth-1:0]                   admit_count_i,
+    input logic         [     HostTables-1:0]                   host_gnt_i,
+    input logic         [     HostTables-1:0][MntDataWidth-1:0] host_rdata_i,
+    input logic                                                 ternary_gnt_i,
+    input logic         [   MntDataWidth-1:0]                   ternary_rdata_i
 );
 
   localparam int unsigned Ways = HostTables / 2;
@@ -86,14 +86,14 @@ module gbl_long_prefix_bound_fv
   end
 
   // Unit under proof
-  logic                            cmd_ready;
-  logic                            cpl_valid;
-  gbl_eng_cpl_t                    cpl;
-  gbl_mnt_req_t [HostTables-1:0]   host_req;
-  gbl_mnt_rsp_t [HostTables-1:0]   host_rsp;
-  gbl_mnt_req_t                    ternary_req;
-  gbl_mnt_rsp_t                    ternary_rsp;
-  gbl_perr_t                       perr;
+  logic                          cmd_ready;
+  logic                          cpl_valid;
+  gbl_eng_cpl_t                  cpl;
+  gbl_mnt_req_t [HostTables-1:0] host_req;
+  gbl_mnt_rsp_t [HostTables-1:0] host_rsp;
+  gbl_mnt_req_t                  ternary_req;
+  gbl_mnt_rsp_t                  ternary_rsp;
+  gbl_perr_t                     perr;
 
   gbl_long_prefix_engine u_engine (
       .clk_i        (clk_i),
@@ -219,8 +219,8 @@ module gbl_long_prefix_bound_fv
 
   // Clocks since the accept, frozen once the completion is offered, and
   // clocks in the current engine state
-  logic [             3:0] state;
-  logic [             3:0] state_next;
+  logic [           3:0] state;
+  logic [           3:0] state_next;
   logic [CountWidth-1:0] elapsed_q;
   logic [CountWidth-1:0] dwell_q;
 
@@ -248,30 +248,30 @@ module gbl_long_prefix_bound_fv
   end
 
   // Induction helpers
-  logic [                3:0] path_len;
-  logic [                3:0] move_idx;
-  logic [                3:0] write_number;
-  logic [       TableIdx-1:0] write_table;
-  logic [     HostTables-1:0] read_pend;
-  logic [     HostTables-1:0] read_wait;
+  logic [                         3:0] path_len;
+  logic [                         3:0] move_idx;
+  logic [                         3:0] write_number;
+  logic [                TableIdx-1:0] write_table;
+  logic [              HostTables-1:0] read_pend;
+  logic [              HostTables-1:0] read_wait;
   logic [$clog2(TernaryEntries+1)-1:0] scan_issue;
   logic [$clog2(TernaryEntries+1)-1:0] scan_done;
-  logic [                1:0] probe_state;
-  logic [     HostTables-1:0] host_pipe;
-  logic [               31:0] pick_entry;
-  logic [               31:0] write_wait;
+  logic [                         1:0] probe_state;
+  logic [              HostTables-1:0] host_pipe;
+  logic [                        31:0] pick_entry;
+  logic [                        31:0] write_wait;
 
-  assign path_len     = 4'(u_engine.u_walk.path_len_q);
-  assign move_idx     = 4'(u_engine.u_walk.move_idx_q);
+  assign path_len = 4'(u_engine.u_walk.path_len_q);
+  assign move_idx = 4'(u_engine.u_walk.move_idx_q);
   assign write_number = path_len - move_idx;
-  assign write_table  = u_engine.write_table_q;
-  assign read_pend    = u_engine.u_reader.read_pend_o;
-  assign read_wait    = u_engine.u_reader.read_wait_q;
-  assign scan_issue   = u_engine.u_reader.scan_issue_q;
-  assign scan_done    = u_engine.u_reader.scan_done_q;
-  assign probe_state  = u_engine.u_probe.state_q;
-  assign host_pipe    = host_c1_q | host_c2_q | host_c3_q;
-  assign pick_entry   = PickBase + WalkStep * 32'(path_len);
+  assign write_table = u_engine.write_table_q;
+  assign read_pend = u_engine.u_reader.read_pend_o;
+  assign read_wait = u_engine.u_reader.read_wait_q;
+  assign scan_issue = u_engine.u_reader.scan_issue_q;
+  assign scan_done = u_engine.u_reader.scan_done_q;
+  assign probe_state = u_engine.u_probe.state_q;
+  assign host_pipe = host_c1_q | host_c2_q | host_c3_q;
+  assign pick_entry = PickBase + WalkStep * 32'(path_len);
   assign write_wait   = (write_table == TernaryTable) ? 32'(ternary_wait_q) :
       32'(host_wait_q[write_table[TableIdx-2:0]]);
 
@@ -289,9 +289,11 @@ module gbl_long_prefix_bound_fv
   // The new route's write after one move and after a walk of two
   always_comb begin
     if (rst_ni) begin
-      c_one_move : cover ((state == EngWrite) && (path_len == 4'd1) && (move_idx == '0) &&
+      c_one_move :
+      cover ((state == EngWrite) && (path_len == 4'd1) && (move_idx == '0) &&
           (write_table != TernaryTable) && u_engine.u_probe.found_o);
-      c_walk_two : cover ((state == EngWrite) && (path_len == 4'd2) && (move_idx == '0) &&
+      c_walk_two :
+      cover ((state == EngWrite) && (path_len == 4'd2) && (move_idx == '0) &&
           (write_table != TernaryTable));
       c_walk_done : cover ((state == EngDone) && (path_len == 4'd2) && (cpl.status == StOk));
     end
@@ -302,8 +304,7 @@ module gbl_long_prefix_bound_fv
       // Reads in flight
       h_ternary_pipe : assert (!(ternary_c1_q && ternary_c2_q) || (state == EngRead));
       h_ternary_idle : assert ((state == EngRead) || (!ternary_c1_q && !ternary_c2_q));
-      h_host_idle :
-      assert ((state inside {EngRead, EngWalkRead, EngProbe}) || (host_pipe == '0));
+      h_host_idle : assert ((state inside {EngRead, EngWalkRead, EngProbe}) || (host_pipe == '0));
       h_reader_idle :
       assert ((state inside {EngRead, EngWalkRead}) || ((read_pend == '0) && (read_wait == '0)));
       h_probe_idle : assert ((state == EngProbe) == (probe_state != ProbeIdle));
@@ -360,8 +361,7 @@ module gbl_long_prefix_bound_fv
         end
         EngWalkRead: begin
           h_walk_read_path : assert ((path_len != '0) && (32'(path_len) <= MaxMoves));
-          h_walk_read_elapsed :
-          assert (32'(elapsed_q) <= pick_entry - WalkStep + 2 + 32'(dwell_q));
+          h_walk_read_elapsed : assert (32'(elapsed_q) <= pick_entry - WalkStep + 2 + 32'(dwell_q));
           h_walk_read_stay : assert (32'(dwell_q) <= HostReadStay);
         end
         EngWalkPick: begin
@@ -403,7 +403,7 @@ module gbl_long_prefix_bound_fv
   for (genvar way = 0; way < HostTables; way++) begin : g_way
     always_comb begin
       if (rst_ni) begin
-      // Host reads of the route's sets or of a walk step
+        // Host reads of the route's sets or of a walk step
         if (state inside {EngRead, EngWalkRead}) begin
           h_read_pend_wait : assert (!read_pend[way] || read_wait[way]);
           h_read_pend_time : assert (!read_pend[way] || (dwell_q == CountWidth'(host_wait_q[way])));
@@ -418,15 +418,13 @@ module gbl_long_prefix_bound_fv
           h_read_busy : assert (!read_wait[way] || (32'(dwell_q) <= EarlyWait + 2));
         end
         if (state == EngWalkRead) begin
-          h_walk_bank :
-          assert (!read_wait[way] || ((way >= Ways) == u_engine.u_walk.walk_bank_q));
+          h_walk_bank : assert (!read_wait[way] || ((way >= Ways) == u_engine.u_walk.walk_bank_q));
         end
         if (state == EngWrite) begin
           h_write_port :
-          assert (!host_valid[way] || ((write_table != TernaryTable) &&
-              (32'(write_table) == way)));
+          assert (!host_valid[way] || ((write_table != TernaryTable) && (32'(write_table) == way)));
         end
-      // Reads of the one-move search, four on every host way
+        // Reads of the one-move search, four on every host way
         if ((state == EngProbe) && (probe_state == ProbeHash)) begin
           h_probe_fresh :
           assert ((u_engine.u_probe.issue_q[way] == '0) && (u_engine.u_probe.return_q[way] == '0) &&

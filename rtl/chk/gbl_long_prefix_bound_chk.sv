@@ -13,35 +13,35 @@ module gbl_long_prefix_bound_chk
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
 #(
-    parameter  int unsigned GrantWait   = 48,
-    parameter  int unsigned EarlyWait   = GrantWait + 1,
+    parameter int unsigned GrantWait = 48,
+    parameter int unsigned EarlyWait = GrantWait + 1,
     // Ternary scan, one-move search, eight walk steps and nine writes
-    localparam int unsigned ScanStay    = GrantWait * TernaryEntries + 2,
-    localparam int unsigned ReadStay    = (ScanStay > EarlyWait + 3) ? ScanStay : EarlyWait + 3,
-    localparam int unsigned ProbeStay   = HostTables + (HostTables / 2) * EarlyWait + 4,
+    localparam int unsigned ScanStay = GrantWait * TernaryEntries + 2,
+    localparam int unsigned ReadStay = (ScanStay > EarlyWait + 3) ? ScanStay : EarlyWait + 3,
+    localparam int unsigned ProbeStay = HostTables + (HostTables / 2) * EarlyWait + 4,
     localparam int unsigned BoundClocks = ReadStay + ProbeStay + 8 * (EarlyWait + 6) +
         9 * (EarlyWait + 1) + 5
 ) (
-    input logic                            clk_i,
-    input logic                            rst_ni,
-    input logic                            cmd_valid_i,
-    input logic                            cmd_ready_o,
-    input logic                            cpl_valid_o,
-    input gbl_mnt_req_t [  HostTables-1:0] host_req_o,
-    input logic         [  HostTables-1:0] host_gnt_i,
-    input gbl_mnt_req_t                    ternary_req_o,
-    input logic                            ternary_gnt_i
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          cmd_valid_i,
+    input logic                          cmd_ready_o,
+    input logic                          cpl_valid_o,
+    input gbl_mnt_req_t [HostTables-1:0] host_req_o,
+    input logic         [HostTables-1:0] host_gnt_i,
+    input gbl_mnt_req_t                  ternary_req_o,
+    input logic                          ternary_gnt_i
 );
 
   localparam int unsigned CountWidth = 16;
   localparam int unsigned WaitWidth = 16;
 
-  logic                                  busy_q;
-  logic [CountWidth-1:0]                 elapsed_q;
-  logic [CountWidth-1:0]                 excess_q;
+  logic                                 busy_q;
+  logic [CountWidth-1:0]                elapsed_q;
+  logic [CountWidth-1:0]                excess_q;
   logic [HostTables-1:0][WaitWidth-1:0] host_wait_q;
-  logic [ WaitWidth-1:0]                 ternary_wait_q;
-  logic                                  over_limit;
+  logic [ WaitWidth-1:0]                ternary_wait_q;
+  logic                                 over_limit;
 
   // Waits of every request, and clocks past the proved waits
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -58,8 +58,7 @@ module gbl_long_prefix_bound_chk
   end
 
   always_comb begin
-    over_limit = ternary_req_o.valid && !ternary_gnt_i &&
-        (32'(ternary_wait_q) >= GrantWait - 1);
+    over_limit = ternary_req_o.valid && !ternary_gnt_i && (32'(ternary_wait_q) >= GrantWait - 1);
     for (int way = 0; way < HostTables; way++) begin
       if (host_req_o[way].valid && !host_gnt_i[way] &&
           (32'(host_wait_q[way]) >= EarlyWait - 1)) begin
