@@ -81,7 +81,8 @@ mutant-proofs:
 # FORMAL_KNOWN fails as the README's known issues say and does not fail the
 # target, but one that passes there does.
 FORMAL_TASKS ?= gbl_lookup_order:pipe gbl_lookup_order:order gbl_admit_order:prove \
-	gbl_port_grant:prove gbl_port_grant:prove_early gbl_cmd_bound:prove gbl_group_keep:keep gbl_group_keep:aging \
+	gbl_port_grant:prove gbl_port_grant:prove_early gbl_cmd_bound:prove gbl_long_prefix_bound:prove \
+	gbl_group_keep:keep gbl_group_keep:aging \
 	gbl_alloc_pool:node gbl_alloc_pool:result gbl_alloc_pool:node_reach gbl_alloc_pool:result_reach
 FORMAL_KNOWN ?=
 
