@@ -889,6 +889,38 @@ raw read, raw write, seed write      ``L + 55``   110           101
 next-hop write                       ``L + 152``  207           198
 ===================================  ===========  ============  ========
 
+The long-prefix unit runs one command at a time. Its engine reads the route's
+two host sets, one word from each host way, and every ternary entry, one entry
+for each grant of the ternary port. A /128 add whose two sets are full then
+reads the other sets of the eight residents, four reads on each host way, and
+when no resident can move there it walks a path of at most eight moves,
+reading one set for each. A path of ``m`` moves takes ``m + 1`` writes, the
+new copy of each moved route and last the new route, each over the word it
+replaces, so a move needs no separate clear. With ``T`` ternary entries, the
+engine offers its completion within the bound below of the clock in which it
+accepted the command, whatever the tables hold, bad parity included, once
+initialization has finished. Each grant takes the wait stated above, 48
+clocks on the ternary table and 49 on a host way.
+
+==========================================  ================  ============  ========
+Long-prefix command                         Bound             large, small  formal
+==========================================  ================  ============  ========
+one that moves no resident: every delete,   ``48 T + 55``     1,591         247
+modify and prune, every /65 to /127
+command, an add that finds a free way
+any, a /128 add that moves residents or     ``48 T + 1,105``  2,641         1,297
+goes to the ternary table included
+==========================================  ================  ============  ========
+
+The worst case is a /128 add whose one-move search finds nothing and whose
+walk places the route after eight moves. Its reads take at most ``48 T + 2``
+clocks, the one-move search 208, each of the eight walk steps 55, each of the
+nine writes 50, and the steps between them 5. The dispatcher adds the clocks
+from the command's last beat to the engine's accept, and it holds the
+completion until the drain mark of the last write has passed, at most ``L``
+clocks after that write. We have not proved those clocks for commands that an
+engine executes, so the table gives the engine's part only.
+
 A route command that follows a prune waits for that prune's reclaim on top of
 its own time. With ``W`` words in the detached subtrees, the reclaim makes
 ``W`` reads and at most ``2W + 1`` frees, one result array per word and one

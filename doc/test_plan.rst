@@ -414,6 +414,12 @@ complete within the interface bounds     each table's read latency taken from
                                          gbl_cmd_dispatch_bound_chk
                                          a_own_cpl_bound; gbl_cmd_dispatch_chk
                                          a_raw_read_return
+every long-prefix command completes      ``gbl_long_prefix_bound`` prove on the
+within the engine bounds of the          long-prefix engine with free table
+interface, from the engine's accept      words, unbounded, with the grant waits
+                                         above and each table's read latency
+                                         taken from the RTL (not proved);
+                                         gbl_long_prefix_bound_chk a_cpl_bound
 route and group commands complete        not proved; member remove measured by
 within a bound                           top group_remove_bound
 a member add, remove or weight pass      ``gbl_group_keep`` keep on the bucket unit,

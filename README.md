@@ -171,6 +171,18 @@ requirements is not proved. In simulation the checker `gbl_route_commit_chk`
 makes the same check on every lookup of every top-level test, against a model
 of all trie routes, with the real allocator.
 
+The long-prefix bound check (`formal/gbl_long_prefix_bound_fv.sv`) runs the
+long-prefix engine alone. Every word its tables return is a free input, so the
+proof holds for any contents, and each grant comes within the wait that the
+grant proofs give, 48 clocks on the ternary table and 49 on a host way, with
+the read latency of the RTL. It asserts the two engine bounds of the interface
+specification at the completion. The harness gives each engine state the
+latest clock at which it can be entered and the longest it can last, and
+those helper assertions make the bound inductive at depth 4. With each
+bound one clock lower in a copy of the harness, the induction fails on the
+bound assertion, so the stated bounds are the tightest that these helpers
+give, though not shown to be reached.
+
 | task | property | mode | wall, CPU |
 | --- | --- | --- | --- |
 | `gbl_lookup_order` pipe | each key reaches the result FIFO exactly 46 clocks after acceptance with its own key id, and lookups leave every table one clock in 16 | k-induction | 141 s, 48 s |
@@ -179,6 +191,7 @@ of all trie routes, with the real allocator.
 | `gbl_port_grant` prove | a held maintenance request is granted within 48 clocks, 96 through the next-hop share | property-directed reachability | 51 s, 24 s |
 | `gbl_port_grant` prove_early | the same within 49 and 98 clocks where the port is chosen a clock early | property-directed reachability | 216 s, 55 s, see below |
 | `gbl_cmd_bound` prove | every command the dispatcher executes completes within the bound of the interface specification, with the grant waits of both `gbl_port_grant` tasks and each table's read latency | k-induction | 216 s, 216 s, see below |
+| `gbl_long_prefix_bound` prove | every long-prefix command completes within the bound of the interface specification after the engine accepts it, with the grant waits of both `gbl_port_grant` tasks, each table's read latency and any table contents; a command that moves no resident within the lower one | k-induction | 132 s, 26 s, see below |
 | `gbl_group_keep` keep | a member add, remove or weight pass keeps every surviving owner | k-induction | 7 s, 4 s |
 | `gbl_group_keep` aging | an aging visit moves only a bucket that was idle with no hit up to its write | k-induction | 3 s, 2 s |
 | `gbl_alloc_pool` node | the level-1 node pool never hands out a block in use | bounded, depth 40 | 212 s, 164 s at depth 32 |
@@ -196,7 +209,8 @@ prove_early time is from that run). When the harness of `gbl_cmd_bound` took
 the early grant waits, the host table ways' read latency and the raised
 bounds, its prove task was run again alone, with the command that `make
 formal` uses, and passed (the time is from that run, at a load average
-between 14 and 19). The allocator tasks went to depth 40 when
+between 14 and 19). The task `gbl_long_prefix_bound` prove was added
+later and run alone with that command, at a load average of about 24. The allocator tasks went to depth 40 when
 the pools began to pause after each block of their build, and were run again
 then. The bounded tasks `gbl_group_keep` bmc
 (depth 16) and scan (depth 20), `gbl_route_commit` add and every cover task
@@ -499,12 +513,16 @@ rewrites only their rows below.
 - `make formal` proves three of the requirements' five properties without a
   depth limit, one of them only in part, and checks a fourth to a bounded
   depth, all on the formal build (see Formal proofs above). The completion
-  bound is proved only for the commands that the dispatcher executes itself.
-  Route add, delete, modify and prune, host routes, and group create, delete,
-  member and swap commands have no proved bound: no harness of the route unit
-  with its allocator, the long-prefix engine or the group engine was written,
-  so no depth was reached. The member remove bound of the specification is
-  measured in simulation only (`top group_remove_bound`). The grant waits are
+  bound is proved for the commands that the dispatcher executes itself, and
+  for every long-prefix command (host and ternary routes) on the long-prefix
+  engine alone, from its accept to its completion. The dispatcher's clocks
+  around an engine command, its hand-off and the drain wait of the last
+  write, are not proved, so no long-prefix bound from the last command beat
+  is proved. Route add, delete, modify and prune, and group create, delete,
+  member and swap commands have no proved bound: no harness of the route
+  unit with its allocator or of the group engine was written, so no depth was
+  reached. The member remove bound of the specification is measured in
+  simulation only (`top group_remove_bound`). The grant waits are
   proved once initialization has finished, and each command bound holds for a
   command that finds no earlier command pending. The group proofs cover one
   member pass or one aging visit of the bucket unit after reset, with the
@@ -583,8 +601,9 @@ rewrites only their rows below.
   row counters, which are not near the banks.
 - The `gbl_cmd_bound` proof takes each table's read latency (three clocks
   after the grant on a host table way, two elsewhere) from the RTL as an
-  assumption that no proof covers. It is checked in simulation only, by the
-  dispatcher's checker `gbl_cmd_dispatch_chk` (`a_raw_read_return`).
+  assumption that no proof covers, and so does `gbl_long_prefix_bound`. It is
+  checked in simulation only, by the dispatcher's checker
+  `gbl_cmd_dispatch_chk` (`a_raw_read_return`).
   We do not know whether the raw and seed bound ``L + 55`` is tight. With
   ``L + 54`` in a copy of the harness, the induction step fails from a state
   in which a raw read has waited 46 clocks in the completion queue, which the
