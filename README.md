@@ -191,7 +191,7 @@ give, though not shown to be reached.
 | `gbl_port_grant` prove | a held maintenance request is granted within 48 clocks, 96 through the next-hop share | property-directed reachability | 51 s, 24 s |
 | `gbl_port_grant` prove_early | the same within 49 and 98 clocks where the port is chosen a clock early | property-directed reachability | 216 s, 55 s, see below |
 | `gbl_cmd_bound` prove | every command the dispatcher executes completes within the bound of the interface specification, with the grant waits of both `gbl_port_grant` tasks and each table's read latency | k-induction | 216 s, 216 s, see below |
-| `gbl_long_prefix_bound` prove | every long-prefix command completes within the bound of the interface specification after the engine accepts it, with the grant waits of both `gbl_port_grant` tasks, each table's read latency and any table contents; a command that moves no resident within the lower one | k-induction | 132 s, 26 s, see below |
+| `gbl_long_prefix_bound` prove | every long-prefix command completes within the bound of the interface specification after the engine accepts it, with the grant waits of both `gbl_port_grant` tasks, each table's read latency and any table contents; a command that moves no resident within the lower one | k-induction | 42 s, 24 s, see below |
 | `gbl_group_keep` keep | a member add, remove or weight pass keeps every surviving owner | k-induction | 7 s, 4 s |
 | `gbl_group_keep` aging | an aging visit moves only a bucket that was idle with no hit up to its write | k-induction | 3 s, 2 s |
 | `gbl_alloc_pool` node | the level-1 node pool never hands out a block in use | bounded, depth 40 | 212 s, 164 s at depth 32 |
@@ -210,7 +210,7 @@ the early grant waits, the host table ways' read latency and the raised
 bounds, its prove task was run again alone, with the command that `make
 formal` uses, and passed (the time is from that run, at a load average
 between 14 and 19). The task `gbl_long_prefix_bound` prove was added
-later and run alone with that command, at a load average of about 24. The allocator tasks went to depth 40 when
+later and run alone with that command, at a load average of about 20. The allocator tasks went to depth 40 when
 the pools began to pause after each block of their build, and were run again
 then. The bounded tasks `gbl_group_keep` bmc
 (depth 16) and scan (depth 20), `gbl_route_commit` add and every cover task
@@ -518,7 +518,12 @@ rewrites only their rows below.
   engine alone, from its accept to its completion. The dispatcher's clocks
   around an engine command, its hand-off and the drain wait of the last
   write, are not proved, so no long-prefix bound from the last command beat
-  is proved. Route add, delete, modify and prune, and group create, delete,
+  is proved. The ternary table's port serves no lookups, so by our reading
+  of its arbiter its grant comes within a few clocks (not proved), yet the
+  proof takes the general 48-clock wait for each of the `T` reads of a
+  command's scan. The long-prefix bounds are loose by up to about 45 clocks a
+  ternary entry (1,440 clocks in the large and small builds) until a grant
+  proof of that port without lookups replaces the assumption. Route add, delete, modify and prune, and group create, delete,
   member and swap commands have no proved bound: no harness of the route
   unit with its allocator or of the group engine was written, so no depth was
   reached. The member remove bound of the specification is measured in
