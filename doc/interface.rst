@@ -894,13 +894,14 @@ two host sets, one word from each host way, and every ternary entry, one entry
 for each grant of the ternary port. A /128 add whose two sets are full then
 reads the other sets of the eight residents, four reads on each host way, and
 when no resident can move there it walks a path of at most eight moves,
-reading one set for each. A path of ``m`` moves takes ``m + 1`` writes, the
-new copy of each moved route and last the new route, each over the word it
-replaces, so a move needs no separate clear. With ``T`` ternary entries, the
-engine offers its completion within the bound below of the clock in which it
-accepted the command, whatever the tables hold, bad parity included, once
-initialization has finished. Each grant takes the wait stated above, 48
-clocks on the ternary table and 49 on a host way.
+reading one set for each. A path of ``m`` moves takes ``m + 1`` writes. The
+last resident on the path goes to the free way, each other resident over the
+one after it, and the new route over the first, so a move needs no separate
+clear. With ``T`` ternary entries, the engine offers its completion within
+the bound below of the clock in which it accepted the command, whatever the
+tables hold, bad parity included, once initialization has finished. Each
+grant takes the wait stated above, 48 clocks on the ternary table and 49 on a
+host way.
 
 ==========================================  ================  ============  ========
 Long-prefix command                         Bound             large, small  formal
