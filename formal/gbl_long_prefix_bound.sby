@@ -13,7 +13,8 @@ cover: depth 50
 smtbmc bitwuzla
 
 [script]
-read_slang -f rtl/gbl_formal.f gbl_long_prefix_bound_fv.sv --top gbl_long_prefix_bound_fv
+prove: read_slang -f rtl/gbl_formal.f gbl_long_prefix_bound_fv.sv --top gbl_long_prefix_bound_fv
+cover: read_slang -f rtl/gbl_formal.f gbl_long_prefix_bound_fv.sv -G GrantNow=1 --top gbl_long_prefix_bound_fv
 prep -top gbl_long_prefix_bound_fv
 flatten
 opt -full

@@ -10,7 +10,9 @@
 // ternary table, as gbl_port_arbiter and the host table's response register
 // make it. No proof covers that latency here either. We assert that the
 // engine offers its completion within Bound clocks of the clock that accepted
-// the command, and that a table request stays up, unchanged, until its grant.
+// the command, within BoundUnmoved when it moved no resident, and that a
+// table request stays up, unchanged, until its grant.
+// With GrantNow set, as in the cover task, every request is granted at once.
 //
 // The helper assertions below are the induction's invariant. Each engine
 // state has a latest clock of entry, counted from the accept, and a longest
@@ -21,7 +23,8 @@ module gbl_long_prefix_bound_fv
   import gbl_cfg_pkg::*;
 #(
     parameter int unsigned GrantWait = 48,
-    parameter int unsigned EarlyWait = GrantWait + 1
+    parameter int unsigned EarlyWait = GrantWait + 1,
+    parameter bit          GrantNow  = 1'b0
 ) (
     input logic                                                 clk_i,
     input logic                                                 rst_ni,
@@ -180,6 +183,10 @@ module gbl_long_prefix_bound_fv
       assume (!host_waiting[way] || (32'(host_wait_q[way]) < EarlyWait - 1));
     end
     assume (!ternary_waiting || (32'(ternary_wait_q) < GrantWait - 1));
+    // The cover task grants every request at once to reach long walks sooner
+    if (GrantNow) begin
+      assume ((host_waiting == '0) && !ternary_waiting);
+    end
   end
 
   // A request stays up and unchanged until its grant
