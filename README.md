@@ -181,7 +181,10 @@ latest clock at which it can be entered and the longest it can last, and
 those helper assertions make the bound inductive at depth 4. With each
 bound one clock lower in a copy of the harness, the induction fails on the
 bound assertion, so the stated bounds are the tightest that these helpers
-give, though not shown to be reached.
+give, though not shown to be reached. With the engine's longest path raised
+to nine moves in a copy of the RTL, the proof no longer passes. The cover
+task grants every request at once and reaches the new route's write after a
+one-move search at step 32.
 
 | task | property | mode | wall, CPU |
 | --- | --- | --- | --- |
