@@ -8,6 +8,7 @@ prove: depth 4
 prove: vcd off
 cover: mode cover
 cover: depth 50
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla
