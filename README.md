@@ -184,7 +184,9 @@ bound assertion, so the stated bounds are the tightest that these helpers
 give, though not shown to be reached. With the engine's longest path raised
 to nine moves in a copy of the RTL, the proof no longer passes. The cover
 task grants every request at once and reaches the new route's write after a
-one-move search at step 32.
+one-move search at step 32, after a walk of two moves at step 48, and that
+walk's completion with status ok at step 49, the steps that the engine's
+states give with no grant wait (13 minutes, run by hand).
 
 | task | property | mode | wall, CPU |
 | --- | --- | --- | --- |
