@@ -196,7 +196,7 @@ states give with no grant wait (13 minutes, run by hand).
 | `gbl_port_grant` prove | a held maintenance request is granted within 48 clocks, 96 through the next-hop share | property-directed reachability | 51 s, 24 s |
 | `gbl_port_grant` prove_early | the same within 49 and 98 clocks where the port is chosen a clock early | property-directed reachability | 216 s, 55 s, see below |
 | `gbl_cmd_bound` prove | every command the dispatcher executes completes within the bound of the interface specification, with the grant waits of both `gbl_port_grant` tasks and each table's read latency | k-induction | 216 s, 216 s, see below |
-| `gbl_long_prefix_bound` prove | every long-prefix command completes within the bound of the interface specification after the engine accepts it, with the grant waits of both `gbl_port_grant` tasks, each table's read latency and any table contents; a command that moves no resident within the lower one | k-induction | 42 s, 24 s, see below |
+| `gbl_long_prefix_bound` prove | every long-prefix command completes within the bound of the interface specification after the engine accepts it, with the grant waits of both `gbl_port_grant` tasks, each table's read latency and any table contents; a command that moves no resident within the lower one | k-induction | 23 s, 23 s, see below |
 | `gbl_group_keep` keep | a member add, remove or weight pass keeps every surviving owner | k-induction | 7 s, 4 s |
 | `gbl_group_keep` aging | an aging visit moves only a bucket that was idle with no hit up to its write | k-induction | 3 s, 2 s |
 | `gbl_alloc_pool` node | the level-1 node pool never hands out a block in use | bounded, depth 40 | 212 s, 164 s at depth 32 |
@@ -215,7 +215,8 @@ the early grant waits, the host table ways' read latency and the raised
 bounds, its prove task was run again alone, with the command that `make
 formal` uses, and passed (the time is from that run, at a load average
 between 14 and 19). The task `gbl_long_prefix_bound` prove was added
-later and run alone with that command, at a load average of about 20. The allocator tasks went to depth 40 when
+later and run alone by `make formal FORMAL_TASKS=gbl_long_prefix_bound:prove`,
+at a load average of about 16. The allocator tasks went to depth 40 when
 the pools began to pause after each block of their build, and were run again
 then. The bounded tasks `gbl_group_keep` bmc
 (depth 16) and scan (depth 20), `gbl_route_commit` add and every cover task
