@@ -216,7 +216,7 @@ bounds, its prove task was run again alone, with the command that `make
 formal` uses, and passed (the time is from that run, at a load average
 between 14 and 19). The task `gbl_long_prefix_bound` prove was added
 later and run alone by `make formal FORMAL_TASKS=gbl_long_prefix_bound:prove`,
-at a load average of about 16. The allocator tasks went to depth 40 when
+at a load average of about 26. The allocator tasks went to depth 40 when
 the pools began to pause after each block of their build, and were run again
 then. The bounded tasks `gbl_group_keep` bmc
 (depth 16) and scan (depth 20), `gbl_route_commit` add and every cover task
