@@ -48,6 +48,8 @@ module gbl_route_engine
     output logic           [               31:0] leak_count_o
 );
 
+  localparam int unsigned PathTable = 1 << LevelIdxBits;
+
   logic                  [       Levels-1:0]               walk_req;
   logic                  [ MntAddrWidth-1:0]               walk_row;
   logic                  [       Levels-1:0]               walk_gnt;
@@ -116,6 +118,36 @@ module gbl_route_engine
   gbl_free_t                                               reclaim_free;
   gbl_perr_t                                               reclaim_perr;
 
+  logic                                                    update_alloc_valid;
+  gbl_alloc_req_t                                          update_alloc_req;
+  logic                                                    update_alloc_done;
+  logic                  [       Levels-1:0]               update_job_valid;
+  gbl_route_node_job_t   [       Levels-1:0]               update_job;
+  gbl_mnt_req_t          [       Levels-1:1]               share_mnt_req;
+  logic                  [       Levels-1:1]               share_mnt_gnt;
+  gbl_mnt_rsp_t          [       Levels-1:1]               share_mnt_rsp;
+
+  logic                                                    walk_commit_valid;
+  logic                  [   LevelWidth-1:0]               walk_commit_level;
+  logic                  [ MntAddrWidth-1:0]               walk_commit_row;
+  gbl_route_path_t       [     PathTable-1:0]              path_table;
+  logic                                                    reconvert_arm;
+  logic                                                    reconvert_start;
+  logic                                                    reconvert_busy;
+  gbl_mnt_req_t          [       Levels-1:0]               reconvert_mnt_req;
+  logic                  [       Levels-1:0]               reconvert_mnt_gnt;
+  gbl_mnt_rsp_t          [       Levels-1:0]               reconvert_mnt_rsp;
+  logic                                                    reconvert_alloc_valid;
+  gbl_alloc_req_t                                          reconvert_alloc_req;
+  logic                  [       Levels-1:0]               reconvert_job_valid;
+  gbl_route_node_job_t                                     reconvert_job;
+  logic                                                    reconvert_commit_valid;
+  logic                  [   LevelWidth-1:0]               reconvert_commit_level;
+  logic                  [ MntAddrWidth-1:0]               reconvert_commit_row;
+  logic                                                    reconvert_free_valid;
+  gbl_free_t                                               reconvert_free;
+  gbl_perr_t                                               reconvert_perr;
+
   gbl_route_walk u_walk (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -127,9 +159,9 @@ module gbl_route_engine
       .walk_gnt_i    (walk_gnt),
       .walk_rvalid_i (walk_rvalid),
       .walk_rdata_i  (walk_rdata),
-      .commit_valid_i(commit_valid),
-      .commit_level_i(commit_level),
-      .commit_row_i  (commit_row),
+      .commit_valid_i(walk_commit_valid),
+      .commit_level_i(walk_commit_level),
+      .commit_row_i  (walk_commit_row),
       .ready_o       (walk_ready),
       .take_i        (walk_take),
       .op_o          (walk_op),
@@ -188,8 +220,10 @@ module gbl_route_engine
       .commit_level_o    (commit_level),
       .commit_row_o      (commit_row),
       .reclaim_busy_i    (reclaim_busy),
-      .node_job_valid_o  (node_job_valid),
-      .node_job_o        (node_job),
+      .reconvert_start_o (reconvert_start),
+      .reconvert_busy_i  (reconvert_busy),
+      .node_job_valid_o  (update_job_valid),
+      .node_job_o        (update_job),
       .node_busy_i       (node_busy),
       .node_write_gnt_i  (node_write_gnt),
       .result_job_valid_o(result_job_valid),
@@ -204,10 +238,10 @@ module gbl_route_engine
       .cpl_o             (cpl_o),
       .admit_count_i     (admit_count_i),
       .retire_count_i    (retire_count_i),
-      .alloc_valid_o     (alloc_valid_o),
+      .alloc_valid_o     (update_alloc_valid),
       .alloc_ready_i     (alloc_ready_i),
-      .alloc_req_o       (alloc_req_o),
-      .alloc_done_i      (alloc_done_i),
+      .alloc_req_o       (update_alloc_req),
+      .alloc_done_i      (update_alloc_done),
       .alloc_rsp_i       (alloc_rsp_i),
       .free_valid_o      (update_free_valid),
       .free_ready_i      (free_ready_i),
@@ -243,10 +277,65 @@ module gbl_route_engine
       .leak_count_o    (leak_count_o)
   );
 
-  // The back end sits idle while the walk frees, so the two never offer a
-  // free in the same clock
-  assign free_valid_o = update_free_valid || reclaim_free_valid;
-  assign free_o = reclaim_free_valid ? reclaim_free : update_free;
+  // Reconversion of a childless keeper's parent array, inside the command
+  assign path_table = $bits(path_table)'(walk_path);
+  assign reconvert_arm = commit_valid && plan.cj_valid && plan.commit_cj
+      && plan.cj_new_count == '0 && plan.commit_level < plan.last;
+
+  gbl_route_reconvert u_reconvert (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .load_i        (walk_take),
+      .load_level_i  (plan.commit_level),
+      .load_parent_i (path_table[LevelIdxBits'(plan.commit_level-1'b1)]),
+      .arm_i         (reconvert_arm),
+      .arm_level_i   (plan.commit_level),
+      .start_i       (reconvert_start),
+      .busy_o        (reconvert_busy),
+      .admit_count_i (admit_count_i),
+      .retire_count_i(retire_count_i),
+      .mnt_req_o     (reconvert_mnt_req),
+      .mnt_gnt_i     (reconvert_mnt_gnt),
+      .mnt_rsp_i     (reconvert_mnt_rsp),
+      .alloc_valid_o (reconvert_alloc_valid),
+      .alloc_ready_i (alloc_ready_i),
+      .alloc_req_o   (reconvert_alloc_req),
+      .alloc_done_i  (alloc_done_i && reconvert_busy),
+      .alloc_rsp_i   (alloc_rsp_i),
+      .job_valid_o   (reconvert_job_valid),
+      .job_o         (reconvert_job),
+      .job_busy_i    (node_busy),
+      .write_gnt_i   (node_write_gnt),
+      .commit_valid_o(reconvert_commit_valid),
+      .commit_level_o(reconvert_commit_level),
+      .commit_row_o  (reconvert_commit_row),
+      .free_valid_o  (reconvert_free_valid),
+      .free_ready_i  (free_ready_i),
+      .free_o        (reconvert_free),
+      .perr_o        (reconvert_perr)
+  );
+
+  // Both commits of a command make a walk that read their row stale
+  assign walk_commit_valid = commit_valid || reconvert_commit_valid;
+  assign walk_commit_level = reconvert_commit_valid ? reconvert_commit_level : commit_level;
+  assign walk_commit_row = reconvert_commit_valid ? reconvert_commit_row : commit_row;
+
+  // The back end waits while the reconversion allocates and frees, so its
+  // answers go to the job alone
+  assign update_alloc_done = alloc_done_i && !reconvert_busy;
+  assign alloc_valid_o = update_alloc_valid || reconvert_alloc_valid;
+  assign alloc_req_o = reconvert_alloc_valid ? reconvert_alloc_req : update_alloc_req;
+
+  // The back end sits idle while the walk frees and waits while the
+  // reconversion frees, so no two offer a free in the same clock
+  assign free_valid_o = update_free_valid || reclaim_free_valid || reconvert_free_valid;
+  assign free_o = reclaim_free_valid ? reclaim_free
+      : reconvert_free_valid ? reconvert_free : update_free;
+
+  for (genvar level = 0; level < Levels; level++) begin : g_job
+    assign node_job_valid[level] = update_job_valid[level] || reconvert_job_valid[level];
+    assign node_job[level] = reconvert_job_valid[level] ? reconvert_job : update_job[level];
+  end
 
   // Node banks
   for (genvar level = 0; level < Levels; level++) begin : g_node
@@ -281,14 +370,27 @@ module gbl_route_engine
   assign reclaim_mnt_gnt[0] = 1'b0;
   assign reclaim_mnt_rsp[0] = '0;
 
+  // The reclaim walk runs between commands and the reconversion inside one,
+  // so the two take turns on the share's second requester
+  logic unused_root_reconvert;
+  assign unused_root_reconvert = ^reconvert_mnt_req[0];
+  assign reconvert_mnt_gnt[0] = 1'b0;
+  assign reconvert_mnt_rsp[0] = '0;
+
   for (genvar level = 1; level < Levels; level++) begin : g_share
+    assign share_mnt_req[level] = reconvert_busy ? reconvert_mnt_req[level] : reclaim_mnt_req[level];
+    assign reclaim_mnt_gnt[level] = share_mnt_gnt[level] && !reconvert_busy;
+    assign reclaim_mnt_rsp[level] = reconvert_busy ? '0 : share_mnt_rsp[level];
+    assign reconvert_mnt_gnt[level] = share_mnt_gnt[level] && reconvert_busy;
+    assign reconvert_mnt_rsp[level] = reconvert_busy ? share_mnt_rsp[level] : '0;
+
     gbl_mnt_share u_share (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
-        .req_i ({reclaim_mnt_req[level], copy_mnt_req[level]}),
+        .req_i ({share_mnt_req[level], copy_mnt_req[level]}),
         .lock_i({1'b0, copy_mnt_lock[level]}),
-        .gnt_o ({reclaim_mnt_gnt[level], copy_mnt_gnt[level]}),
-        .rsp_o ({reclaim_mnt_rsp[level], copy_mnt_rsp[level]}),
+        .gnt_o ({share_mnt_gnt[level], copy_mnt_gnt[level]}),
+        .rsp_o ({share_mnt_rsp[level], copy_mnt_rsp[level]}),
         .req_o (mnt_req_o[level]),
         .gnt_i (mnt_gnt_i[level]),
         .rsp_i (mnt_rsp_i[level])
@@ -313,8 +415,10 @@ module gbl_route_engine
   );
 
   // Parity reports: the walk's first, the back end's one clock later if they
-  // meet. The reclaim walk reports only while the back end is idle.
-  assign back_perr = update_perr.valid ? update_perr : reclaim_perr;
+  // meet. The reclaim walk reports only while the back end is idle, and the
+  // reconversion only while it waits.
+  assign back_perr = update_perr.valid ? update_perr
+      : reconvert_perr.valid ? reconvert_perr : reclaim_perr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

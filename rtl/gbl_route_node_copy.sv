@@ -8,7 +8,8 @@
 // alone into a row, a lone leaf or the last of an odd leaf array, is merged
 // into the row by a read-modify-write under the table lock, because the other
 // half belongs to someone else. A leaf copied
-// into an array of full nodes becomes the prefix part of a childless node.
+// into an array of full nodes becomes the prefix part of a childless node, and
+// a childless node copied into an array of leaves keeps only its prefix part.
 module gbl_route_node_copy
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -161,6 +162,13 @@ module gbl_route_node_copy
     return node_row(node, ^half);
   endfunction
 
+  // A childless full node becomes a leaf of its prefix part; a bad row stays bad
+  function automatic logic [HalfWidth-1:0] row_to_leaf(input logic [RowWidth-1:0] row);
+    logic [LeafWidth-1:0] leaf;
+    leaf = row[LeafWidth-1:0];
+    return {^leaf ^ ^row, leaf};
+  endfunction
+
   assign rd_pos = PosWidth'(gbl_route_first_set(128'(rd_mask_q)));
   assign rd_any = |rd_mask_q;
   assign rd_kept = job_q.new_bits[rd_pos] && !(job_q.new_valid && rd_pos == job_q.new_pos);
@@ -230,6 +238,8 @@ module gbl_route_node_copy
     end
     if (cs_is_new) begin
       emit_half = node_half(job_q.new_word.internal_bitmap, job_q.new_word.result_base);
+    end else if (!job_q.old_leaf) begin
+      emit_half = row_to_leaf(fifo_row);
     end else begin
       emit_half = fifo_half;
     end

@@ -29,6 +29,8 @@ module gbl_route_update
     output logic                  [     LevelWidth-1:0] commit_level_o,
     output logic                  [   MntAddrWidth-1:0] commit_row_o,
     input  logic                                        reclaim_busy_i,
+    output logic                                        reconvert_start_o,
+    input  logic                                        reconvert_busy_i,
     output logic                  [         Levels-1:0] node_job_valid_o,
     output gbl_route_node_job_t   [         Levels-1:0] node_job_o,
     input  logic                  [         Levels-1:0] node_busy_i,
@@ -81,7 +83,9 @@ module gbl_route_update
     UpdCommit    = 4'd7,
     UpdCommitRun = 4'd8,
     UpdFree      = 4'd9,
-    UpdCpl       = 4'd10
+    UpdCpl       = 4'd10,
+    UpdReconvert = 4'd11,
+    UpdRecWait   = 4'd12
   } upd_e;
 
   typedef logic [PoolAddrWidth-1:0] pool_addr_t;
@@ -473,7 +477,13 @@ module gbl_route_update
           end
         end
         UpdFree: begin
-          if (free_mask_q == '0) state_q <= UpdCpl;
+          if (free_mask_q == '0) state_q <= UpdReconvert;
+        end
+        UpdReconvert: begin
+          state_q <= UpdRecWait;
+        end
+        UpdRecWait: begin
+          if (!reconvert_busy_i) state_q <= UpdCpl;
         end
         UpdCpl: begin
           if (cpl_ready_i) state_q <= UpdIdle;
@@ -482,6 +492,10 @@ module gbl_route_update
       endcase
     end
   end
+
+  // A keeper left without children may turn its parent's array back into
+  // leaves, and the command completes after that job
+  assign reconvert_start_o = state_q == UpdReconvert;
 
   assign cpl_valid_o = state_q == UpdCpl;
   always_comb begin

@@ -190,14 +190,15 @@ module gbl_route_engine_chk
       retire_count_i, mark
   ) && !commit_gnt |=> !mark_live);
 
-  // A free's mark is the last commit's, and a new limbo free carries a live one
+  // A back-end free's mark is the last commit's, and a new limbo free carries a live one
   a_free_mark :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    free_valid_o && !free_o.now |-> free_o.mark == mark);
+    update_free_valid && !free_o.now |-> free_o.mark == mark);
 
   a_free_mark_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid_o && !free_o.now && !$past(
-      free_valid_o && !free_ready_i
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    update_free_valid && !free_o.now && !$past(
+      update_free_valid && !free_ready_i
   ) |-> mark_live);
 
   // Table requests and the lock around a read-modify-write

@@ -264,7 +264,8 @@ module tb_route_engine;
   longint unsigned parked[PoolCount][$];  // order << 32 | base, set aside by a test
   limbo_t limbo[$];
   int unsigned allocated[PoolCount][int unsigned];  // base -> units
-  int unsigned alloc_pending[$];  // units << 8 | pool, per accepted request
+  // reconversion << 31 | units << 8 | pool, per accepted request
+  int unsigned alloc_pending[$];
   int unsigned alloc_percent = 90;
   int unsigned free_percent = 90;
   int unsigned alloc_count = 0;
@@ -273,6 +274,7 @@ module tb_route_engine;
   int unsigned refusals = 0;
   int unsigned refusal_cycle = 0;
   int unsigned node_refusals = 0;
+  int unsigned reconvert_refusals = 0;
 
   function automatic int unsigned pool_top_order(int unsigned pool);
     int unsigned order;
@@ -417,7 +419,8 @@ module tb_route_engine;
     alloc_done <= 1'b0;
     if (rst_n) begin
       if (alloc_valid && alloc_ready) begin
-        alloc_pending.push_back((32'(alloc_req.unit_count) << 8) | 32'(alloc_req.pool));
+        alloc_pending.push_back((32'(u_dut.reconvert_alloc_valid) << 31)
+                                | (32'(alloc_req.unit_count) << 8) | 32'(alloc_req.pool));
       end
       if (free_valid && free_ready) begin
         int unsigned pool;
@@ -450,7 +453,7 @@ module tb_route_engine;
         int unsigned unit_count;
         int unsigned base;
         pool = alloc_pending[0] & 8'hff;
-        unit_count = alloc_pending[0] >> 8;
+        unit_count = (alloc_pending[0] >> 8) & 32'hffff;
         if (alloc_take(pool, unit_count, base)) begin
           alloc_done     <= 1'b1;
           alloc_rsp.ok   <= 1'b1;
@@ -458,9 +461,12 @@ module tb_route_engine;
           void'(alloc_pending.pop_front());
           alloc_count++;
         end else if (!limbo_has(pool)) begin
-          refusals++;
+          // A reconversion refused is skipped inside its command, which
+          // completes as it would have without it
+          if (alloc_pending[0][31]) reconvert_refusals++;
+          else refusals++;
           refusal_cycle = cycle;
-          if (pool != PoolResult) node_refusals++;
+          if (pool != PoolResult && !alloc_pending[0][31]) node_refusals++;
           $display("ALLOC cycle %0d: pool %0d units %0d refused, %0d units free", cycle, pool,
                    unit_count, free_units[pool]);
           alloc_done     <= 1'b1;
@@ -1587,6 +1593,7 @@ module tb_route_engine;
   int unsigned walk_repeats = 0;
   int unsigned walk_bad_reads = 0;
   int unsigned node_allocs = 0;
+  int unsigned reconversions = 0;
   int unsigned walks_rewritten = 0;
   int unsigned commits_seen = 0;
   int unsigned commits_mid_walk = 0;
@@ -1620,6 +1627,7 @@ module tb_route_engine;
           ) == '0 && u_dut.u_walk.state_q != u_dut.u_walk.WalkIdle) begin
         walks_rewritten++;
       end
+      if (u_dut.reconvert_commit_valid) reconversions++;
       if (u_dut.commit_valid) begin
         commits_seen++;
         if (u_dut.u_walk.state_q != u_dut.u_walk.WalkIdle
@@ -2068,8 +2076,8 @@ module tb_route_engine;
   // prefix part in place and takes no node block: an array part left with
   // three prefixes or fewer becomes inline, and a last-level node whose
   // full-length prefix goes keeps its place. A prune that leaves its node a
-  // prefix keeps it a full node. A delete whose gather reads a bad result word
-  // changes nothing.
+  // prefix and no child turns the node's lone-node array back into a leaf. A
+  // delete whose gather reads a bad result word changes nothing.
   task automatic test_delete_in_place();
     for (int family = 0; family < 2; family++) begin
       int unsigned last;
@@ -2108,12 +2116,13 @@ module tb_route_engine;
       chk_around(14, family, family_width(family), addr);
       chk_structure();
 
-      // A prune detaches every child of a node, which stays a full node
+      // A prune detaches every child of a node, which has no sibling with a
+      // child, so its array is copied back as a leaf
       addr = random_addr();
       run(OpRouteAdd, 15, family, length_at(family, last - 1, 1), addr, random_fwd());
       run(OpRouteAdd, 15, family, length_at(family, last, Stride - 2), addr, random_fwd());
       run(OpRoutePrune, 15, family, length_at(family, last - 1, Stride - 1), addr);
-      expect_form(15, family, addr, last - 1, 1'b0, "node after its children are pruned");
+      expect_form(15, family, addr, last - 1, 1'b1, "node after its children are pruned");
       chk_around(15, family, length_at(family, last - 1, 1), addr);
       chk_structure();
 
@@ -2915,7 +2924,8 @@ module tb_route_engine;
       chk_structure();
 
       // A leaf gains a child beside inline siblings, which become full nodes
-      // with result words of their own, and loses it again
+      // keeping their inline parts, and loses it again, which turns the array
+      // back into leaves
       addr = random_addr();
       foreach (sibling[idx]) begin
         sibling[idx] = addr;
@@ -2932,7 +2942,7 @@ module tb_route_engine;
       chk_structure();
       inline_run(OpRouteDelete, family, length_at(family, last, 3), sibling[0]);
       foreach (sibling[idx]) begin
-        expect_form(22, family, sibling[idx], mid, 1'b0, "sibling after the child's prefix went");
+        expect_form(22, family, sibling[idx], mid, 1'b1, "sibling after the child's prefix went");
         expect_inline(22, family, sibling[idx], mid, InlineSlots > 0, "sibling's prefix part");
         chk_around(22, family, length_at(family, mid, 2), sibling[idx]);
       end
@@ -3086,8 +3096,8 @@ module tb_route_engine;
       chk_structure();
 
       // A chain under a keeper that holds a prefix: the keeper loses its last
-      // child, takes no block and stays a full node, so its array on level 2
-      // holds a half row more than when it was a leaf
+      // child, and as no sibling has one, its array on level 2 is copied back
+      // as a leaf, which takes one node block
       addr = random_addr();
       run(OpRouteAdd, 24, family, length_at(family, 2, 3), addr, random_fwd());
       prior = usage();
@@ -3095,10 +3105,9 @@ module tb_route_engine;
       expect_form(24, family, addr, 2, 1'b0, "keeper with a child");
       allocs_before = node_allocs;
       run(OpRouteDelete, 24, family, family_width(family), addr);
-      expect_node_allocs(allocs_before, 0, "a keeper losing its last child");
+      expect_node_allocs(allocs_before, 1, "a keeper losing its last child");
       expect_gone(24, family, addr, 3, "chain below a keeper with a prefix");
-      expect_form(24, family, addr, 2, 1'b0, "keeper after its last child went");
-      prior[1] += 1;
+      expect_form(24, family, addr, 2, 1'b1, "keeper after its last child went");
       expect_usage(prior, "chain removal up to a keeper with a prefix");
       chk_around(24, family, length_at(family, 2, 3), addr);
       chk_around(24, family, family_width(family), addr);
@@ -3518,6 +3527,274 @@ module tb_route_engine;
     end
   endtask
 
+  // Address with the given chunk on a level, so that its node on the next
+  // level is that child of its parent
+  function automatic addr_t with_chunk(bit family, int unsigned level, addr_t addr,
+                                       int unsigned chunk);
+    addr_t other;
+    int unsigned first;
+    other = addr;
+    first = length_at(family, level, 0);
+    for (int unsigned idx = 0; idx < Stride; idx++) begin
+      other[127-first-idx] = (chunk >> (Stride - 1 - idx)) & 1;
+    end
+    return other;
+  endfunction
+
+  // Reconversions seen since a count, and the figure expected
+  task automatic expect_reconversions(int unsigned from, int unsigned want, string what);
+    if (reconversions - from != want) begin
+      $fatal(1, "%s: %0d reconversions, expected %0d", what, reconversions - from, want);
+    end
+  endtask
+
+  // An array of full nodes on a level whose children go one by one. The
+  // array is copied back as leaves by the delete that leaves none of its
+  // nodes a child, and the pools return to their figure with leaves. A bad
+  // sibling word or a full node bank skips the copy, and the command still
+  // completes ok.
+  task automatic test_reconvert();
+    pool_units_t prior;
+    int unsigned converted;
+    int unsigned allocs_before;
+    addr_t       base;
+    addr_t       nodes[$];
+    bit          found;
+    int unsigned row;
+    bit          half;
+    bit          leaf;
+
+    // Arrays of two under a root entry and under a level-1 node, both families
+    for (int family = 0; family < 2; family++) begin
+      for (int unsigned level = 1; level <= 2; level++) begin
+        int unsigned vrf;
+        addr_t a;
+        addr_t b;
+        vrf = 40 + 2 * family + level;
+        a = random_addr();
+        b = sibling_at(family, level - 1, a);
+        run(OpRouteAdd, vrf, family, length_at(family, level, 3), a, random_fwd());
+        run(OpRouteAdd, vrf, family, length_at(family, level, 3), b, random_fwd());
+        expect_form(vrf, family, a, level, 1'b1, "node of a new array of two");
+        prior = usage();
+        run(OpRouteAdd, vrf, family, length_at(family, level + 1, 1), a, random_fwd());
+        run(OpRouteAdd, vrf, family, length_at(family, level + 1, 1), b, random_fwd());
+        expect_form(vrf, family, b, level, 1'b0, "node with a child");
+        // The sibling still has a child, so the array stays
+        converted = reconversions;
+        run(OpRouteDelete, vrf, family, length_at(family, level + 1, 1), a);
+        expect_reconversions(converted, 0, "keeper beside a sibling with a child");
+        expect_form(vrf, family, a, level, 1'b0, "keeper beside a sibling with a child");
+        chk_around(vrf, family, length_at(family, level, 3), a);
+        chk_structure();
+        // The last child goes and the array is copied back as leaves
+        allocs_before = node_allocs;
+        run(OpRouteDelete, vrf, family, length_at(family, level + 1, 1), b);
+        expect_reconversions(converted, 1, "last child of an array of two");
+        expect_node_allocs(allocs_before, 1, "reconversion of an array of two");
+        expect_form(vrf, family, a, level, 1'b1, "sibling after the reconversion");
+        expect_form(vrf, family, b, level, 1'b1, "keeper after the reconversion");
+        wait_idle();
+        repeat (2 * RetireDelay) @(posedge clk);
+        expect_usage(prior, "array of two back to leaves");
+        chk_around(vrf, family, length_at(family, level, 3), a);
+        chk_around(vrf, family, length_at(family, level, 3), b);
+        chk_around(vrf, family, length_at(family, level + 1, 1), b);
+        chk_structure();
+      end
+    end
+
+    // An array of 64 full nodes on level 2, whose children go in random order
+    base = random_addr();
+    nodes.delete();
+    for (int unsigned chunk = 0; chunk < ChildBits; chunk++) begin
+      nodes.push_back(with_chunk(0, 1, base, chunk));
+      run(OpRouteAdd, 50, 0, length_at(0, 2, 3), nodes[chunk], random_fwd());
+    end
+    prior = usage();
+    nodes.shuffle();
+    foreach (nodes[idx]) run(OpRouteAdd, 50, 0, length_at(0, 3, 1), nodes[idx], random_fwd());
+    expect_form(50, 0, nodes[0], 2, 1'b0, "node of an array of 64 with children");
+    nodes.shuffle();
+    converted = reconversions;
+    foreach (nodes[idx]) begin
+      run(OpRouteDelete, 50, 0, length_at(0, 3, 1), nodes[idx]);
+      if (idx + 1 < nodes.size()) begin
+        expect_reconversions(converted, 0, "array of 64 with a child left");
+      end
+    end
+    expect_reconversions(converted, 1, "last child of an array of 64");
+    foreach (nodes[idx]) expect_form(50, 0, nodes[idx], 2, 1'b1, "node of an array of 64");
+    wait_idle();
+    repeat (2 * RetireDelay) @(posedge clk);
+    expect_usage(prior, "array of 64 back to leaves");
+    chk_all(200);
+    chk_structure();
+
+    // A bad sibling word: the row is reported, the array stays, and the
+    // delete completes ok
+    for (int unsigned round = 0; round < 2; round++) begin
+      addr_t a;
+      addr_t b;
+      a = random_addr();
+      b = sibling_at(0, 1, a);
+      run(OpRouteAdd, 51, 0, length_at(0, 2, 3), a, random_fwd());
+      run(OpRouteAdd, 51, 0, length_at(0, 2, 3), b, random_fwd());
+      prior = usage();
+      run(OpRouteAdd, 51, 0, length_at(0, 3, 1), a, random_fwd());
+      wait_idle();
+      find_node(51, 0, b, 2, found, row, half, leaf);
+      if (!found || leaf) $fatal(1, "round %0d: sibling is no full node", round);
+      corrupt(2, row, half, leaf);
+      allow_perr = 1'b1;
+      perr_seen.delete();
+      converted = reconversions;
+      run(OpRouteDelete, 51, 0, length_at(0, 3, 1), a);
+      wait_idle();
+      repeat (4) @(posedge clk);
+      if (last_status != StOk) $fatal(1, "delete beside a bad sibling gave %s", last_status.name());
+      expect_reconversions(converted, 0, "array with a bad sibling");
+      if (perr_seen.size() != 1 || perr_seen[0].table_id != TblNode0 + 2
+          || perr_seen[0].addr != row) begin
+        $fatal(1, "round %0d: %0d parity reports, expected level 2 row %0d", round,
+               perr_seen.size(), row);
+      end
+      expect_form(51, 0, a, 2, 1'b0, "keeper beside a bad sibling");
+      chk_structure();
+      allow_perr = 1'b0;
+      // With the word repaired, the next keeper to lose its last child
+      // converts the array
+      corrupt(2, row, half, leaf);
+      run(OpRouteAdd, 51, 0, length_at(0, 3, 1), b, random_fwd());
+      run(OpRouteDelete, 51, 0, length_at(0, 3, 1), b);
+      expect_reconversions(converted, 1, "array after its bad word was repaired");
+      wait_idle();
+      repeat (2 * RetireDelay) @(posedge clk);
+      expect_usage(prior, "array back to leaves after a repair");
+      run(OpRouteDelete, 51, 0, length_at(0, 2, 3), a);
+      run(OpRouteDelete, 51, 0, length_at(0, 2, 3), b);
+      chk_structure();
+    end
+
+    // The next command's walk reads the parent's row while the reconversion
+    // runs, and is repeated after the second commit
+    begin
+      addr_t a;
+      addr_t b;
+      int unsigned repeats;
+      cmd_t c;
+      a = random_addr();
+      b = sibling_at(0, 1, a);
+      run(OpRouteAdd, 54, 0, length_at(0, 2, 3), a, random_fwd());
+      run(OpRouteAdd, 54, 0, length_at(0, 2, 3), b, random_fwd());
+      run(OpRouteAdd, 54, 0, length_at(0, 3, 1), a, random_fwd());
+      wait_idle();
+      converted = reconversions;
+      repeats = walk_repeats;
+      send(make_cmd(OpRouteDelete, 54, 0, length_at(0, 3, 1), a, '0));
+      c = make_cmd(OpRouteAdd, 54, 0, length_at(0, 3, 1), b, random_fwd());
+      send(c);
+      wait_idle();
+      expect_reconversions(converted, 1, "reconversion under the next walk");
+      if (walk_repeats == repeats) $fatal(1, "no walk was repeated after the reconversion");
+      expect_form(54, 0, b, 2, 1'b0, "node that gained a child after the reconversion");
+      expect_form(54, 0, a, 2, 1'b0, "sibling of a node that gained a child");
+      chk_around(54, 0, length_at(0, 3, 1), b);
+      chk_around(54, 0, length_at(0, 2, 3), a);
+      chk_structure();
+    end
+
+    // A full node bank: the copy finds no block and is skipped
+    begin
+      addr_t a;
+      addr_t b;
+      int unsigned refused;
+      a = random_addr();
+      b = sibling_at(0, 1, a);
+      run(OpRouteAdd, 52, 0, length_at(0, 2, 3), a, random_fwd());
+      run(OpRouteAdd, 52, 0, length_at(0, 2, 3), b, random_fwd());
+      run(OpRouteAdd, 52, 0, length_at(0, 3, 1), a, random_fwd());
+      wait_idle();
+      repeat (2 * RetireDelay) @(posedge clk);
+      prior = usage();
+      refused = reconvert_refusals;
+      converted = reconversions;
+      pool_park(1);
+      run(OpRouteDelete, 52, 0, length_at(0, 3, 1), a);
+      wait_idle();
+      pool_unpark(1);
+      if (last_status != StOk) $fatal(1, "delete on a full node bank gave %s", last_status.name());
+      if (reconvert_refusals != refused + 1) $fatal(1, "the reconversion met no refusal");
+      expect_reconversions(converted, 0, "array on a full node bank");
+      expect_form(52, 0, a, 2, 1'b0, "keeper on a full node bank");
+      expect_form(52, 0, b, 2, 1'b0, "sibling on a full node bank");
+      chk_around(52, 0, length_at(0, 2, 3), a);
+      chk_structure();
+    end
+  endtask
+
+  // Reset in the middle of a reconversion leaves the engine idle and ready
+  task automatic test_reconvert_reset();
+    for (int round = 0; round < 3; round++) begin
+      int unsigned limit;
+      addr_t a;
+      addr_t b;
+      a = random_addr();
+      b = sibling_at(0, 1, a);
+      run(OpRouteAdd, 53, 0, length_at(0, 2, 3), a, random_fwd());
+      run(OpRouteAdd, 53, 0, length_at(0, 2, 3), b, random_fwd());
+      run(OpRouteAdd, 53, 0, length_at(0, 3, 1), a, random_fwd());
+      wait_idle();
+      srv_issue(make_cmd(OpRouteDelete, 53, 0, length_at(0, 3, 1), a, '0));
+      limit = cycle + 20000;
+      while (!u_dut.reconvert_busy) begin
+        @(posedge clk);
+        if (cycle > limit) $fatal(1, "round %0d: the reconversion never started", round);
+      end
+      repeat ($urandom_range(20 * (round + 1), 1)) @(posedge clk);
+      if (!u_dut.reconvert_busy) $fatal(1, "round %0d: the job ended before the reset", round);
+      rst_n <= 1'b0;
+      @(posedge clk);
+      cmd_queue.delete();
+      pending.delete();
+      cmd_valid <= 1'b0;
+      repeat (3) @(posedge clk);
+      if (u_dut.reconvert_busy || free_valid || alloc_valid || eng_req != '0) begin
+        $fatal(1, "round %0d: the reconversion still runs in reset", round);
+      end
+      rst_n <= 1'b1;
+      // The block starts over from empty tables after a reset
+      busy_on = 1'b0;
+      foreach (mirror[key]) begin
+        if (mirror[key] != '0) poke(key >> 32, key & 32'hffff_ffff, '0);
+      end
+      alloc_reset();
+      routes.delete();
+      undo_log.delete();
+      pending.delete();
+      for (int pool = 0; pool < PoolCount; pool++) leaked[pool].delete();
+      busy_on = 1'b1;
+      begin
+        pool_units_t prior;
+        int unsigned converted;
+        run(OpRouteAdd, 53, 0, length_at(0, 2, 3), a, random_fwd());
+        run(OpRouteAdd, 53, 0, length_at(0, 2, 3), b, random_fwd());
+        wait_idle();
+        prior = usage();
+        converted = reconversions;
+        run(OpRouteAdd, 53, 0, length_at(0, 3, 1), b, random_fwd());
+        run(OpRouteDelete, 53, 0, length_at(0, 3, 1), b);
+        expect_reconversions(converted, 1, "reconversion after a reset");
+        wait_idle();
+        repeat (2 * RetireDelay) @(posedge clk);
+        expect_usage(prior, "array back to leaves after a reset");
+        run(OpRouteDelete, 53, 0, length_at(0, 2, 3), a);
+        run(OpRouteDelete, 53, 0, length_at(0, 2, 3), b);
+      end
+      chk_structure();
+    end
+  endtask
+
   `GBL_TB_TEST(default_route)
   `GBL_TB_TEST(add_delete)
   `GBL_TB_TEST(lengths)
@@ -3543,6 +3820,8 @@ module tb_route_engine;
   `GBL_TB_TEST(reclaim)
   `GBL_TB_TEST(reclaim_parity)
   `GBL_TB_TEST(reclaim_reset)
+  `GBL_TB_TEST(reconvert)
+  `GBL_TB_TEST(reconvert_reset)
 `ifdef GBL_TB_ONLY
   `include "tb_only.svh"
 `endif
@@ -3628,6 +3907,8 @@ module tb_route_engine;
       "reclaim": return 400_000;
       "reclaim_parity": return 400_000;
       "reclaim_reset": return 400_000;
+      "reconvert": return 400_000;
+      "reconvert_reset": return 100_000;
       default: return 127_000;
     endcase
   endfunction

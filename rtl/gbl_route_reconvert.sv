@@ -1,0 +1,413 @@
+// Route engine reconversion: an array of childless full nodes copied as leaves
+//
+// When a delete or prune commit leaves its keeper without children, the back
+// end starts us before its completion. We read every node of the keeper's
+// parent's array through the bank's maintenance port, and if none has a child
+// and every word is good, we copy the array as leaves into a block taken with
+// the reserve bit, wait for the first commit's mark, and commit at the parent
+// with the leaf flag and the new base. The old array is freed with that
+// second commit's mark, and we stay busy until the mark has passed, so the
+// command completes after it. A bad word, a child or no space ends the job
+// with nothing written.
+module gbl_route_reconvert
+  import gbl_pkg::*;
+  import gbl_cfg_pkg::*;
+  import gbl_route_pkg::*;
+(
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      load_i,
+    input  logic                [     LevelWidth-1:0] load_level_i,
+    input  gbl_route_path_t                           load_parent_i,
+    input  logic                                      arm_i,
+    input  logic                [     LevelWidth-1:0] arm_level_i,
+    input  logic                                      start_i,
+    output logic                                      busy_o,
+    input  logic                [DrainCountWidth-1:0] admit_count_i,
+    input  logic                [DrainCountWidth-1:0] retire_count_i,
+    output gbl_mnt_req_t        [         Levels-1:0] mnt_req_o,
+    input  logic                [         Levels-1:0] mnt_gnt_i,
+    input  gbl_mnt_rsp_t        [         Levels-1:0] mnt_rsp_i,
+    output logic                                      alloc_valid_o,
+    input  logic                                      alloc_ready_i,
+    output gbl_alloc_req_t                            alloc_req_o,
+    input  logic                                      alloc_done_i,
+    input  gbl_alloc_rsp_t                            alloc_rsp_i,
+    output logic                [         Levels-1:0] job_valid_o,
+    output gbl_route_node_job_t                       job_o,
+    input  logic                [         Levels-1:0] job_busy_i,
+    input  logic                [         Levels-1:0] write_gnt_i,
+    output logic                                      commit_valid_o,
+    output logic                [     LevelWidth-1:0] commit_level_o,
+    output logic                [   MntAddrWidth-1:0] commit_row_o,
+    output logic                                      free_valid_o,
+    input  logic                                      free_ready_i,
+    output gbl_free_t                                 free_o,
+    output gbl_perr_t                                 perr_o
+);
+
+  localparam int unsigned LevelTable = 1 << LevelIdxBits;
+
+  typedef enum logic [3:0] {
+    RecIdle   = 4'd0,
+    RecRead   = 4'd1,
+    RecCheck  = 4'd2,
+    RecAlloc  = 4'd3,
+    RecWait   = 4'd4,
+    RecCopy   = 4'd5,
+    RecMark   = 4'd6,
+    RecCommit = 4'd7,
+    RecFree   = 4'd8,
+    RecDrain  = 4'd9
+  } rec_e;
+
+  rec_e                            state_q;
+  logic                            settle_q;
+
+  // Keeper and its parent, from the walk
+  logic      [     LevelWidth-1:0] keeper_q;
+  gbl_node_t                       parent_word_q;
+  logic      [   MntAddrWidth-1:0] parent_row_q;
+  logic      [ChildCountWidth-1:0] count_q;
+  logic                            loaded_q;
+  logic                            armed_q;
+
+  // Marks of the first and second commits
+  logic      [DrainCountWidth-1:0] mark_q;
+  logic                            passed_q;
+
+  // Sibling reads
+  logic      [ChildCountWidth-1:0] issued_q;
+  logic      [ChildCountWidth-1:0] returned_q;
+  logic                            req_valid_q;
+  logic      [   MntAddrWidth-1:0] req_row_q;
+  logic                            rdata_valid_q;
+  logic      [       RowWidth-1:0] rdata_q;
+  logic      [   MntAddrWidth-1:0] rdata_row_q;
+  logic                            child_seen_q;
+  logic                            bad_seen_q;
+  gbl_perr_t                       perr_q;
+
+  // New block and jobs
+  logic      [  PoolAddrWidth-1:0] base_q;
+  logic                            job_pulse_q;
+  logic                            committed_q;
+
+  logic      [     LevelWidth-1:0] parent_level;
+  logic      [   MntAddrWidth-1:0] array_row;
+  logic                            req_taken;
+  logic                            rsp_valid;
+  logic      [       RowWidth-1:0] rsp_data;
+  logic                            reads_done;
+  gbl_node_t                       rdata_node;
+  logic                            word_bad;
+  logic                            word_child;
+  logic      [     LevelTable-1:0] busy_table;
+  logic      [     LevelTable-1:0] write_table;
+  logic                            array_busy;
+  logic                            parent_busy;
+  logic                            commit_gnt;
+  gbl_node_t                       commit_word;
+
+  assign parent_level = keeper_q - 1'b1;
+  assign array_row = MntAddrWidth'(parent_word_q.child_base >> 1);
+  assign busy_table = $bits(busy_table)'(job_busy_i);
+  assign write_table = $bits(write_table)'(write_gnt_i);
+  assign array_busy = busy_table[LevelIdxBits'(keeper_q)];
+  assign parent_busy = busy_table[LevelIdxBits'(parent_level)];
+
+  // ---------------------------------------------------------------------------
+  // Keeper, parent and arming
+  // ---------------------------------------------------------------------------
+
+  // The walk's parent entry is taken as the walk is handed over. The commit
+  // arms the job only at that keeper, whose parent's array holds full nodes.
+  always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      keeper_q      <= load_level_i;
+      parent_word_q <= load_parent_i.word;
+      parent_row_q  <= load_parent_i.row;
+      count_q       <= load_parent_i.child_count;
+    end
+  end
+
+  // Only the word, row and count of the parent entry are taken
+  logic unused_parent;
+  assign unused_parent = ^{load_parent_i.entries, load_parent_i.inline_part, load_parent_i.half,
+                           load_parent_i.entry_count};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded_q <= 1'b0;
+      armed_q  <= 1'b0;
+    end else if (load_i) begin
+      loaded_q <= load_level_i != '0 && !load_parent_i.leaf && !load_parent_i.word.child_leaf
+          && load_parent_i.child_count != '0;
+      armed_q <= 1'b0;
+    end else if (arm_i) begin
+      armed_q <= loaded_q && arm_level_i == keeper_q;
+    end else if (start_i) begin
+      armed_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Control
+  // ---------------------------------------------------------------------------
+
+  assign reads_done = returned_q == count_q && !rdata_valid_q;
+  assign commit_gnt = state_q == RecCommit && !committed_q && write_table[LevelIdxBits'(parent_level)];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= RecIdle;
+      settle_q <= 1'b0;
+    end else begin
+      settle_q <= 1'b0;
+      unique case (state_q)
+        RecIdle: begin
+          if (start_i && armed_q) state_q <= RecRead;
+        end
+        RecRead: begin
+          if (reads_done) state_q <= RecCheck;
+        end
+        RecCheck: begin
+          state_q <= (child_seen_q || bad_seen_q) ? RecIdle : RecAlloc;
+        end
+        RecAlloc: begin
+          if (alloc_valid_o && alloc_ready_i) state_q <= RecWait;
+        end
+        RecWait: begin
+          if (alloc_done_i) begin
+            settle_q <= 1'b1;
+            state_q  <= alloc_rsp_i.ok ? RecCopy : RecIdle;
+          end
+        end
+        RecCopy: begin
+          if (!settle_q && !job_pulse_q && !array_busy) state_q <= RecMark;
+        end
+        RecMark: begin
+          if (passed_q) begin
+            settle_q <= 1'b1;
+            state_q  <= RecCommit;
+          end
+        end
+        RecCommit: begin
+          if (!settle_q && !job_pulse_q && !parent_busy) state_q <= RecFree;
+        end
+        RecFree: begin
+          if (free_ready_i) state_q <= RecDrain;
+        end
+        RecDrain: begin
+          if (passed_q) state_q <= RecIdle;
+        end
+        default: state_q <= RecIdle;
+      endcase
+    end
+  end
+
+  // The back end waits from its start strobe until we are idle again
+  assign busy_o = state_q != RecIdle;
+
+  // ---------------------------------------------------------------------------
+  // Marks
+  // ---------------------------------------------------------------------------
+
+  // The first commit's mark is taken as it commits, and the second replaces
+  // it. Either is watched every clock from then on.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_q   <= '0;
+      passed_q <= 1'b1;
+    end else if (arm_i || commit_gnt) begin
+      mark_q   <= admit_count_i;
+      passed_q <= 1'b0;
+    end else if (!passed_q && gbl_mark_passed(retire_count_i, mark_q)) begin
+      passed_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sibling reads
+  // ---------------------------------------------------------------------------
+
+  // Every node of the array is read back to back. The keeper is read too and
+  // has no child any more.
+  assign req_taken = req_valid_q && mnt_gnt_i[LevelIdxBits'(keeper_q)];
+  assign rsp_valid = mnt_rsp_i[LevelIdxBits'(keeper_q)].rvalid && state_q == RecRead;
+  assign rsp_data  = mnt_rsp_i[LevelIdxBits'(keeper_q)].rdata[RowWidth-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q    <= '0;
+      req_valid_q <= 1'b0;
+      req_row_q   <= '0;
+    end else if (state_q == RecIdle) begin
+      issued_q    <= '0;
+      req_valid_q <= 1'b0;
+    end else if (state_q == RecRead && (!req_valid_q || req_taken)) begin
+      req_valid_q <= issued_q != count_q;
+      req_row_q   <= array_row + MntAddrWidth'(issued_q);
+      if (issued_q != count_q) issued_q <= issued_q + 1'b1;
+    end
+  end
+
+  for (genvar level = 0; level < Levels; level++) begin : g_req
+    always_comb begin
+      mnt_req_o[level]       = '0;
+      mnt_req_o[level].valid = req_valid_q && LevelIdxBits'(level) == LevelIdxBits'(keeper_q);
+      mnt_req_o[level].addr  = req_row_q;
+    end
+  end
+
+  // Rows return in request order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      returned_q    <= '0;
+      rdata_valid_q <= 1'b0;
+    end else begin
+      rdata_valid_q <= rsp_valid;
+      if (state_q == RecIdle) returned_q <= '0;
+      else if (rsp_valid) returned_q <= returned_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_valid) begin
+      rdata_q     <= rsp_data;
+      rdata_row_q <= array_row + MntAddrWidth'(returned_q);
+    end
+  end
+
+  // A word is not trusted with bad parity or as a free record, and a node on
+  // a level below the family's last has a child when its bitmap is not zero
+  assign rdata_node = gbl_node_t'(rdata_q[NodeWidth-1:0]);
+  assign word_bad   = ^rdata_q || &rdata_node.result_base;
+  assign word_child = rdata_node.child_bitmap != '0;
+
+  logic unused_node;
+  assign unused_node = ^{rdata_node.child_base, rdata_node.child_leaf, rdata_node.internal_bitmap};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      child_seen_q <= 1'b0;
+      bad_seen_q   <= 1'b0;
+    end else if (state_q == RecIdle) begin
+      child_seen_q <= 1'b0;
+      bad_seen_q   <= 1'b0;
+    end else if (rdata_valid_q) begin
+      if (word_child) child_seen_q <= 1'b1;
+      if (word_bad) bad_seen_q <= 1'b1;
+    end
+  end
+
+  // Each bad word is reported as the engine reports every bad read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perr_q <= '0;
+    end else begin
+      perr_q.valid    <= rdata_valid_q && word_bad;
+      perr_q.table_id <= TblNode0 + TableIdWidth'(keeper_q);
+      perr_q.addr     <= rdata_row_q;
+    end
+  end
+
+  assign perr_o = perr_q;
+
+  // ---------------------------------------------------------------------------
+  // Block for the leaves
+  // ---------------------------------------------------------------------------
+
+  assign alloc_valid_o = state_q == RecAlloc;
+
+  always_comb begin
+    alloc_req_o            = '0;
+    alloc_req_o.pool       = PoolIdWidth'(parent_level);
+    alloc_req_o.unit_count = gbl_route_child_units(count_q, 1'b1);
+    alloc_req_o.reserve    = 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == RecWait && alloc_done_i) base_q <= alloc_rsp_i.base;
+  end
+
+  // The request never takes the reserve whole
+  logic unused_whole;
+  assign unused_whole = alloc_rsp_i.whole;
+
+  // ---------------------------------------------------------------------------
+  // Copy and commit jobs
+  // ---------------------------------------------------------------------------
+
+  // Each job is offered for one clock, and the copier is watched from the
+  // clock after it took the job
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_pulse_q <= 1'b0;
+    end else begin
+      job_pulse_q <= settle_q && (state_q == RecCopy || state_q == RecCommit);
+    end
+  end
+
+  always_comb begin
+    commit_word            = parent_word_q;
+    commit_word.child_base = NodePtrWidth'(base_q);
+    commit_word.child_leaf = 1'b1;
+  end
+
+  always_comb begin
+    job_valid_o = '0;
+    job_o = '0;
+    if (state_q == RecCopy) begin
+      job_valid_o[LevelIdxBits'(keeper_q)] = settle_q;
+      job_o.old_base = parent_word_q.child_base;
+      job_o.old_leaf = 1'b0;
+      job_o.old_bits = parent_word_q.child_bitmap;
+      job_o.new_base = NodePtrWidth'(base_q);
+      job_o.new_leaf = 1'b1;
+      job_o.new_bits = parent_word_q.child_bitmap;
+      job_o.new_single = count_q == ChildCountWidth'(1);
+      job_o.new_valid = 1'b0;
+    end else begin
+      job_valid_o[LevelIdxBits'(parent_level)] = settle_q && state_q == RecCommit;
+      job_o.new_base = NodePtrWidth'({parent_row_q, 1'b0});
+      job_o.new_leaf = 1'b0;
+      job_o.new_bits = ChildBits'(1);
+      job_o.new_single = 1'b1;
+      job_o.new_valid = 1'b1;
+      job_o.new_word = commit_word;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_q <= 1'b0;
+    end else if (state_q == RecIdle) begin
+      committed_q <= 1'b0;
+    end else if (commit_gnt) begin
+      committed_q <= 1'b1;
+    end
+  end
+
+  // The engine's next walk is repeated if it read the parent's row
+  assign commit_valid_o = commit_gnt;
+  assign commit_level_o = parent_level;
+  assign commit_row_o   = parent_row_q;
+
+  // ---------------------------------------------------------------------------
+  // Free of the old array
+  // ---------------------------------------------------------------------------
+
+  assign free_valid_o   = state_q == RecFree;
+
+  always_comb begin
+    free_o            = '0;
+    free_o.pool       = PoolIdWidth'(parent_level);
+    free_o.base       = PoolAddrWidth'(parent_word_q.child_base);
+    free_o.unit_count = gbl_route_child_units(count_q, 1'b0);
+    free_o.now        = 1'b0;
+    free_o.keep       = 1'b0;
+    free_o.mark       = mark_q;
+  end
+
+endmodule
