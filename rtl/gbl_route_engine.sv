@@ -14,7 +14,11 @@
 // clocks) and the commit with a read-modify-write (about 40 clocks), so about
 // 2,600 clocks. An allocation waiting for blocks in limbo adds its own wait, and
 // a command behind a prune waits for the prune's reclaim walk, one read of each
-// detached word and the frees of what they name.
+// detached word and the frees of what they name. A delete or prune that leaves
+// its keeper without children also runs the reconversion before it completes:
+// one read of each node of the parent's array (64 accesses at most), a leaf
+// copy (96), the first commit's drain mark, the second commit and its own
+// mark, so about 2,700 clocks more with one free cycle in 16.
 module gbl_route_engine
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
