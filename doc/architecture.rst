@@ -436,20 +436,33 @@ of its array without the detached children, and when no block is found it
 writes nothing and completes with no space.
 
 An array of full nodes in which no node has a child any more holds twice the
-memory it needs. The reconversion below is planned but not built yet, so
-today such a keeper stays a full node. When a commit leaves the keeper without children, the engine
-reads the keeper's siblings afterwards. If none of them has a child, it copies
-the keeper's parent's array as leaves (each full node's low half is already
-laid out as a leaf) and commits at the keeper's parent with the leaf flag set.
-This second commit is part of the same command, which completes after its
-drain mark. It allocates with the reserve bit, and when it finds no space it
-is skipped, which changes nothing a lookup sees. It is also skipped when any
-sibling it reads has bad parity, because the copy would change the word's form
-and give a corrupted prefix part good parity. That row is logged and counted,
-but the command completes ok, because its delete has committed. Only a parity
-error found before the first commit gives a command status parity. A walk of
-the next command that reached the old array read the parent's row, so it is
-repeated after the second commit as after the first.
+memory it needs, so such an array goes back to leaves. When a delete or prune
+commit leaves its keeper without children, the back end starts the
+reconversion job before it completes the command. The job reads every node of
+the keeper's parent's array, the keeper included, through the bank's
+maintenance port. If none of them has a child, it copies the array as leaves
+(each full node's low half is already laid out as a leaf, so the copier keeps
+that half and gives it its own parity), and commits at the keeper's parent
+with the leaf flag set and the new child base. This second commit is part of
+the same command. It waits for the first commit's drain mark like any commit,
+frees the old array with its own mark, and the command completes only after
+that mark has passed. The job allocates with the reserve bit, and when it
+finds no space it is skipped, which changes nothing a lookup sees. It is also
+skipped when any node it reads has bad parity or holds a free record, because
+the copy would change the word's form and give a corrupted prefix part good
+parity. That row is logged and counted as every bad engine read is, but the
+command completes ok, because its delete has committed. Only a parity error
+found before the first commit gives a command status parity. A keeper whose
+parent is a root row is handled the same way, because a root row has the
+node format with its leaf flag. A keeper that is the root entry itself has no
+parent array and stays as it is. A walk of the next command that reached the
+old array read the parent's row, and the walk is repeated on any commit to a
+row of its path, the second commit included.
+
+The job sits in ``gbl_route_reconvert`` and shares the allocator, free port
+and node-bank copiers with the back end, which waits for it. Its reads share
+each bank's second maintenance requester with the reclaim walk, which never
+runs inside a command.
 
 Reclaiming pruned subtrees
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

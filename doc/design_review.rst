@@ -498,9 +498,10 @@ who had no part in them.
      - medium-high
      - The reconversion is skipped on any bad sibling, the row is logged, and
        the command completes ok. Only errors before the first commit give
-       status parity. The reconversion itself is not built yet, so a keeper
-       that loses its last child stays a full node (a known issue).
-     - none, the reconversion is not built
+       status parity.
+     - ``route_engine small reconvert`` (a sibling stored with inverted
+       parity: one report of its row, status ok, the array kept, then
+       converted once the word is repaired)
    * - DR-36
      - A prune on a full node bank had no stated outcome, and the delete's
        fallback (an empty prefix part in place) would erase prefixes the prune

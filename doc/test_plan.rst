@@ -176,6 +176,16 @@ row logged, the blocks under it counted
 in ROUTE_LEAK and left allocated, all
 else freed
 reset during a reclaim walk              route_engine reclaim_reset
+a keeper left without children: its      route_engine reconvert, remove_nodes
+parent's array of two or 64 full nodes
+copied back as leaves under a root row
+and a level-1 node, pools back to their
+figure with the leaves; a sibling with
+a child, a bad sibling word (row
+logged, status ok) and a full node bank
+skip the copy; the next walk repeated
+after the second commit
+reset during a reconversion              route_engine reconvert_reset
 a drain mark held across 32,768          route_engine mark_wrap
 admissions
 500K route updates per second            top route_update_rate; route_engine rate
@@ -188,8 +198,8 @@ flaps, modify, a random burst over a     route_dependent_flap, route_dependent_m
 few /16s                                 route_dependent_region
 a delete that leaves its node a prefix   route_engine delete_in_place
 or a child rewrites it in place without
-a node block, a prune leaves a
-childless full node, a gather of a bad
+a node block, a prune's childless node
+goes back to a leaf, a gather of a bad
 result word changes nothing
 a delete or prune that empties its node  route_engine remove_nodes, collapse
 removes it: a leaf beside a sibling,
@@ -297,6 +307,11 @@ usage back to its figure before the
 chain and equal to the reachable count
 after every delete, lookups across each
 delete under full load
+arrays of 24 IPv4 level-3 nodes and two  top route_reconvert_leaves
+IPv6 level-1 nodes that gain and lose
+children: pool usage back to the
+leaf-array figure and equal to the
+reachable count, lookups at full rate
 =======================================  ============================================
 
 Long prefixes

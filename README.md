@@ -375,10 +375,12 @@ rewrites only their rows below.
   `ROUTE_LEAK` and the pool registers settle only once the next route command
   has started. Reset during the walk is tested in the route engine's bench
   only.
-- A node that loses its last child to a delete or prune stays a full node,
-  and an array of full nodes none of which has a child any more is not copied
-  back as leaves, so it holds twice the half rows it needs. The sibling
-  reconversion that the architecture describes for this is not built.
+- An array of full nodes none of whose nodes has a child any more is copied
+  back as leaves only by the delete or prune that takes the last child of one
+  of them. An array left childless by the node-bank fallback, by a
+  reconversion skipped for a bad word or a full node bank, or by a prune that
+  empties its node in place stays full until a later keeper in it loses its
+  last child.
 - A delete that finds no node block for the copy that removes its node
   writes the node empty in place. That node stays in its parent's array until
   it takes a prefix again and a later delete empties it, or a prune covers it.
