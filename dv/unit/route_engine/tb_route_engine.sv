@@ -3564,17 +3564,21 @@ module tb_route_engine;
     bit          half;
     bit          leaf;
 
-    // Arrays of two under a root entry and under a level-1 node, both families
+    // An array of two under a root entry and one of three, an odd count of
+    // leaves, under a level-1 node, both families
     for (int family = 0; family < 2; family++) begin
       for (int unsigned level = 1; level <= 2; level++) begin
         int unsigned vrf;
         addr_t a;
         addr_t b;
+        addr_t c;
         vrf = 40 + 2 * family + level;
         a = random_addr();
         b = sibling_at(family, level - 1, a);
+        c = with_chunk(family, 1, a, key_chunk(family, a, 1) ^ 1);
         run(OpRouteAdd, vrf, family, length_at(family, level, 3), a, random_fwd());
         run(OpRouteAdd, vrf, family, length_at(family, level, 3), b, random_fwd());
+        if (level == 2) run(OpRouteAdd, vrf, family, length_at(family, level, 3), c, random_fwd());
         expect_form(vrf, family, a, level, 1'b1, "node of a new array of two");
         prior = usage();
         run(OpRouteAdd, vrf, family, length_at(family, level + 1, 1), a, random_fwd());
@@ -3590,13 +3594,14 @@ module tb_route_engine;
         // The last child goes and the array is copied back as leaves
         allocs_before = node_allocs;
         run(OpRouteDelete, vrf, family, length_at(family, level + 1, 1), b);
-        expect_reconversions(converted, 1, "last child of an array of two");
-        expect_node_allocs(allocs_before, 1, "reconversion of an array of two");
+        expect_reconversions(converted, 1, "last child of an array of two or three");
+        expect_node_allocs(allocs_before, 1, "reconversion of an array of two or three");
         expect_form(vrf, family, a, level, 1'b1, "sibling after the reconversion");
         expect_form(vrf, family, b, level, 1'b1, "keeper after the reconversion");
+        if (level == 2) expect_form(vrf, family, c, level, 1'b1, "third node of the array");
         wait_idle();
         repeat (2 * RetireDelay) @(posedge clk);
-        expect_usage(prior, "array of two back to leaves");
+        expect_usage(prior, "array of two or three back to leaves");
         chk_around(vrf, family, length_at(family, level, 3), a);
         chk_around(vrf, family, length_at(family, level, 3), b);
         chk_around(vrf, family, length_at(family, level + 1, 1), b);
