@@ -503,6 +503,10 @@ gbl_group_region_chk        c_op_done                   a region check, set or c
 gbl_route_reclaim_chk       c_pipelined                 two or more reclaim reads in flight
 gbl_route_reclaim_chk       c_release_before_mark       a prune's completion sent before its
                                                         reclaim walk may start
+gbl_route_reconvert_chk     c_commit                    an array of full nodes committed back as
+                                                        leaves
+gbl_route_reconvert_chk     c_bad_word                  a sibling read with bad parity that stops
+                                                        a reconversion
 ==========================  ==========================  ============================================
 
 The cases in the tables above are checked by their directed tests, each of
