@@ -1157,6 +1157,99 @@ task automatic body_route_delete_removes_nodes();
   lk_require(RsnNone, 500, "delete removes nodes");
 endtask
 
+// Arrays of full nodes whose children all go: the delete of the last child
+// copies the array back as leaves, and the pools return to their figures with
+// the leaves alone. Lookups run at full rate against the versioned model.
+task automatic ch_reconvert(input string what, input ms_route_t nodes[$],
+                            input ms_route_t children[$]);
+  ms_route_t doomed   [$];
+  longint    baseline [PoolCount];
+  string     changed;
+
+  foreach (nodes[i]) void'(rt_track_op(OpRouteAdd, nodes[i].vrf, nodes[i].family, nodes[i].len,
+                                       nodes[i].addr, nodes[i].fwd));
+  rt_run({what, ", leaves"});
+  repeat (200) @(posedge clk_i);
+  ch_count({what, ", leaves"});
+  for (int p = 0; p < int'(PoolCount); p++) baseline[p] = ch_reach_units[p];
+  foreach (children[i])
+    void'(rt_track_op(OpRouteAdd, children[i].vrf, children[i].family, children[i].len,
+                      children[i].addr, children[i].fwd));
+  rt_run({what, ", children"});
+  ch_count({what, ", full nodes"});
+  lk_check(ch_units_changed(baseline) != "", $sformatf(
+           "%s: the children took no node memory", what));
+  doomed = children;
+  doomed.shuffle();
+  foreach (doomed[i]) begin
+    void'(rt_track_op(OpRouteDelete, doomed[i].vrf, doomed[i].family, doomed[i].len,
+                      doomed[i].addr));
+    rt_run({what, ", delete"});
+  end
+  repeat (200) @(posedge clk_i);
+  ch_count({what, ", every child deleted"});
+  changed = ch_units_changed(baseline);
+  lk_check(changed == "", $sformatf(
+           "%s: the pools hold other figures than with the leaves alone, in units:%s", what,
+           changed));
+endtask
+
+task automatic body_route_reconvert_leaves();
+  ms_route_t beside   [$];
+  ms_route_t nodes    [$];
+  ms_route_t children [$];
+  bit [127:0] v6;
+  rt_setup();
+  beside.push_back(ch_route(9, FamilyV4, 0, 0, lk_fwd(FwdNexthop, 1)));
+  beside.push_back(ch_route(9, FamilyV4, 8, 32'h0A00_0000, lk_fwd(FwdNexthop, 2)));
+  beside.push_back(ch_route(9, FamilyV6, 0, 0, lk_fwd(FwdNexthop, 3)));
+  foreach (beside[i])
+    void'(rt_track_op(OpRouteAdd, beside[i].vrf, beside[i].family, beside[i].len, beside[i].addr,
+                      beside[i].fwd));
+  rt_run("reconversion, routes beside");
+
+  rt_pool.delete();
+  foreach (beside[i]) rt_pool.push_back(ch_prefix(beside[i]));
+  rt_track_on = 1'b1;
+  rt_stream_depth = 16;
+  rt_stream_start();
+
+  // 24 level-3 nodes under 10.0.0.0/8, each a /17 with a /21 below it
+  nodes.delete();
+  children.delete();
+  for (int unsigned c = 0; c < 24; c++) begin
+    bit [31:0] addr;
+    addr = 32'h0A00_0000 | ((c * 32'd10 % 64) << 18);
+    nodes.push_back(ch_route(9, FamilyV4, 17, addr, lk_fwd(FwdNexthop, 100 + c)));
+    children.push_back(ch_route(9, FamilyV4, 21, addr | 32'h0000_3000,
+                                lk_fwd(FwdNexthop, 200 + c)));
+  end
+  foreach (nodes[i]) rt_pool.push_back(ch_prefix(nodes[i]));
+  foreach (children[i]) rt_pool.push_back(ch_prefix(children[i]));
+  ch_reconvert("IPv4 array of 24 on level 3", nodes, children);
+
+  // Two IPv6 level-1 nodes under the root row, each with a host route below
+  v6 = 128'h2001_0DB8_0000_0000_0000_0000_0000_0000;
+  nodes.delete();
+  children.delete();
+  for (int unsigned c = 0; c < 2; c++) begin
+    bit [127:0] addr;
+    addr = v6 ^ (128'(c) << 125);
+    nodes.push_back(ch_route(9, FamilyV6, 6, addr, lk_fwd(FwdNexthop, 300 + c)));
+    children.push_back(ch_route(9, FamilyV6, 64, addr | 128'h1234, lk_fwd(FwdNexthop,
+                                                                           400 + c)));
+  end
+  foreach (nodes[i]) rt_pool.push_back(ch_prefix(nodes[i]));
+  foreach (children[i]) rt_pool.push_back(ch_prefix(children[i]));
+  ch_reconvert("IPv6 array of two under the root row", nodes, children);
+
+  rt_stream_stop();
+  rt_track_on = 1'b0;
+  vsb_report("reconversion");
+  rt_require_spanning(50, "reconversion");
+  lk_require(RsnNone, 500, "reconversion");
+endtask
+
 // ---------------------------------------------------------------------------
 // Test list
 // ---------------------------------------------------------------------------
@@ -1167,3 +1260,4 @@ endtask
 `GBL_RT_TEST(route_delete_reserve_sequence)
 `GBL_RT_TEST(route_scrub_odd_leaf)
 `GBL_RT_TEST(route_delete_removes_nodes)
+`GBL_RT_TEST(route_reconvert_leaves)
