@@ -134,7 +134,7 @@ module gbl_route_engine
   logic                                                    walk_commit_valid;
   logic                  [   LevelWidth-1:0]               walk_commit_level;
   logic                  [ MntAddrWidth-1:0]               walk_commit_row;
-  gbl_route_path_t       [     PathTable-1:0]              path_table;
+  gbl_route_path_t       [    PathTable-1:0]               path_table;
   logic                                                    reconvert_arm;
   logic                                                    reconvert_start;
   logic                                                    reconvert_busy;
