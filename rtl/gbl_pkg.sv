@@ -289,6 +289,9 @@ package gbl_pkg;
   localparam int unsigned SramReadLatency = 2;
   localparam int unsigned SramGroupRows = 4;
 
+  // Rows of one RAM macro tile
+  localparam int unsigned SramTileDepth = 2048;
+
   // Requesters at every table's port arbiter, in priority order for initialization
   localparam int unsigned MntReqs = 4;
   localparam int unsigned MntInit = 0;

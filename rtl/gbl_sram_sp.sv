@@ -8,7 +8,11 @@
 // the select between groups is left to the clock that uses the word. With
 // RequestEarly the request comes one clock before the access and is loaded into
 // registers kept apart for each group, with the tile row enables decoded ahead,
-// so no path crosses the macro field. No reset on the array: every word is
+// so no path crosses the macro field. With TileCarry the requester's add
+// comes apart: tile_addr_i holds the tile-row bits before the add's carry and
+// tile_carry_i that carry, while addr_i is the whole address. Both decodes are
+// registered, and the carry's own register selects between them in the access
+// clock. No reset on the array: every word is
 // written by the initialization engine before first use. A fill write puts
 // wdata_i into row addr_i of every 2,048-row tile in one clock.
 module gbl_sram_sp
@@ -17,6 +21,7 @@ module gbl_sram_sp
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 32,
     parameter bit RequestEarly = 1'b0,
+    parameter bit TileCarry = 1'b0,
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                clk_i,
@@ -25,11 +30,13 @@ module gbl_sram_sp
     input  logic                we_i,
     input  logic                fill_i = 1'b0,
     input  logic [AddrBits-1:0] addr_i,
+    input  logic [AddrBits-1:0] tile_addr_i = '0,
+    input  logic                tile_carry_i = 1'b0,
     input  logic [   Width-1:0] wdata_i,
     output logic [   Width-1:0] rdata_o
 );
 
-  localparam int unsigned MacroDepth = 2048;
+  localparam int unsigned MacroDepth = SramTileDepth;
   localparam int unsigned MacroWidth = 39;
   localparam int unsigned FlopBitsMax = 4096;
 `ifdef SYNTHESIS
@@ -63,6 +70,27 @@ module gbl_sram_sp
     end
   endfunction
 
+  // Tile row enables of the request, and with TileCarry those one tile row on
+  logic [TileRows-1:0] row_en_stay;
+  logic [TileRows-1:0] row_en_step;
+  logic                row_carry;
+
+  if (TileCarry) begin : g_tile_carry
+    logic [AddrBits-1:0] tile_addr_step;
+
+    assign tile_addr_step = tile_addr_i + AddrBits'(MacroDepth);
+    assign row_en_stay    = row_enables(req_i, fill_i, tile_addr_i);
+    assign row_en_step    = row_enables(req_i, fill_i, tile_addr_step);
+    assign row_carry      = tile_carry_i;
+  end else begin : g_tile_whole
+    logic unused_tile_inputs;
+
+    assign unused_tile_inputs = ^{tile_addr_i, tile_carry_i};
+    assign row_en_stay        = row_enables(req_i, fill_i, addr_i);
+    assign row_en_step        = '0;
+    assign row_carry          = 1'b0;
+  end
+
   // ---------------------------------------------------------------------------
   // Access clock: each group's request
   // ---------------------------------------------------------------------------
@@ -74,17 +102,23 @@ module gbl_sram_sp
   logic [Groups-1:0][    Width-1:0] group_wdata;
 
   if (RequestEarly) begin : g_early
-    logic [TileRows-1:0] row_en_early;
+    // The macros take only the row inside their tile, so the group registers
+    // hold no more of the address, and the tile-row bits end at the enables
+    localparam int unsigned GroupAddrBits = UseMacro ? TileAddrBits : AddrBits;
 
-    assign row_en_early = row_enables(req_i, fill_i, addr_i);
+    if (!TileCarry) begin : g_no_step
+      logic unused_step;
+
+      assign unused_step = ^{row_en_step, row_carry};
+    end
 
     for (genvar group = 0; group < Groups; group++) begin : g_group
       // One copy per group, placed beside its tiles, so synthesis must not merge them
-      (* keep *)logic [GroupRows-1:0] row_en_q;
-      (* keep *)logic                 we_q;
-      (* keep *)logic                 fill_q;
-      (* keep *)logic [ AddrBits-1:0] addr_q;
-      (* keep *)logic [    Width-1:0] wdata_q;
+      (* keep *)logic [    GroupRows-1:0] row_en_q;
+      (* keep *)logic                     we_q;
+      (* keep *)logic                     fill_q;
+      (* keep *)logic [GroupAddrBits-1:0] addr_q;
+      (* keep *)logic [        Width-1:0] wdata_q;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -92,7 +126,7 @@ module gbl_sram_sp
         end else begin
           for (int row = 0; row < GroupRows; row++) begin
             row_en_q[row] <= (group * GroupRows + row < TileRows) &&
-                row_en_early[(group*GroupRows+row)%TileRows];
+                row_en_stay[(group*GroupRows+row)%TileRows];
           end
         end
       end
@@ -108,21 +142,42 @@ module gbl_sram_sp
         end else begin
           we_q    <= we_i;
           fill_q  <= fill_i;
-          addr_q  <= addr_i;
+          addr_q  <= addr_i[GroupAddrBits-1:0];
           wdata_q <= wdata_i;
         end
       end
 
-      assign group_row_en[group] = row_en_q;
-      assign group_we[group]     = we_q;
-      assign group_fill[group]   = fill_q;
-      assign group_addr[group]   = addr_q;
-      assign group_wdata[group]  = wdata_q;
+      if (TileCarry) begin : g_step
+        (* keep *)logic [GroupRows-1:0] row_step_q;
+        (* keep *)logic                 carry_q;
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            row_step_q <= '0;
+            carry_q    <= 1'b0;
+          end else begin
+            for (int row = 0; row < GroupRows; row++) begin
+              row_step_q[row] <= (group * GroupRows + row < TileRows) &&
+                  row_en_step[(group*GroupRows+row)%TileRows];
+            end
+            carry_q <= row_carry;
+          end
+        end
+
+        assign group_row_en[group] = carry_q ? row_step_q : row_en_q;
+      end else begin : g_stay
+        assign group_row_en[group] = row_en_q;
+      end
+
+      assign group_we[group]    = we_q;
+      assign group_fill[group]  = fill_q;
+      assign group_addr[group]  = AddrBits'(addr_q);
+      assign group_wdata[group] = wdata_q;
     end
   end else begin : g_direct
     logic [TileRows-1:0] row_en;
 
-    assign row_en = row_enables(req_i, fill_i, addr_i);
+    assign row_en = row_carry ? row_en_step : row_en_stay;
 
     for (genvar group = 0; group < Groups; group++) begin : g_group
       for (genvar row = 0; row < GroupRows; row++) begin : g_row

@@ -7,6 +7,7 @@ module gbl_sram_sp #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 32,
     parameter bit RequestEarly = 1'b0,
+    parameter bit TileCarry = 1'b0,
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk_i,
@@ -15,6 +16,8 @@ module gbl_sram_sp #(
     (* keep *) input logic we_i,
     (* keep *) input logic fill_i = 1'b0,
     (* keep *) input logic [AddrBits-1:0] addr_i,
+    (* keep *) input logic [AddrBits-1:0] tile_addr_i = '0,
+    (* keep *) input logic tile_carry_i = 1'b0,
     (* keep *) input logic [Width-1:0] wdata_i,
     output logic [Width-1:0] rdata_o
 );
