@@ -105,11 +105,20 @@ clock asks no table for a read in any later clock, and a lookup whose match
 came from an inline prefix part does not read the result memory. Where a table
 is asked a clock ahead of its access, the request is decided from the same
 results that trap the lookup or end its walk in that clock, so this also holds
-for the read that such a table would have begun in the next clock.
+for the read that such a table would have begun in the next clock. The one
+exception is the trie's parity trap: a level asks the next node bank before
+its own word's parity is known, and the next level drops the word of that read
+unchecked.
 
 The level's compute clock is the tightest path. We build the key's bit masks a
-clock early and fold the child base into the carry-save popcount, so one
-carry-propagate add remains. The best match rides with the key as its result
+clock early and fold the child base's low bits into the carry-save popcount, so
+one short carry-propagate add remains, and its carry picks the base's high bits
+or their increment. The next bank's tile-row enables do not wait for the sum.
+The level hands the next bank the row without the count, whose tile-row bits
+come straight from the word, and beside it the count's carry into those bits.
+The count is below a tile's 2,048 rows, so at most one carry arrives. The
+wrapper decodes both the row's tile row and the one after it, registers both,
+and the carry's own register picks between them in the access clock. The best match rides with the key as its result
 base and only those bitmap bits that lie below its position, masked in the
 compute clock with masks built a clock early. So the popcount for its result
 address, done once in clock 34, needs no decode of the position.
@@ -912,7 +921,13 @@ only registers cross the field.
   that the client presents one clock early. A client that knows its next
   address a clock ahead, as a trie level does in its compute clock, loses no
   clock. A client whose address arrives at its input port takes one clock for
-  it.
+  it. With ``TileCarry`` the client gives the tile-row bits before its add's
+  carry and the carry apart. Both decodes, with and without the carry, are
+  registered in each group beside a copy of the carry, which selects between
+  them ahead of the macros' enables. The trie's node banks use it, and their
+  arbiter passes the early row, so the whole row joins after the arbiter's mux.
+* With macros, a group's address register holds only the row inside a tile,
+  since the tile-row bits end at the enables.
 * The port arbiter decides in that early clock too. The lookup's request is
   known a clock ahead and wins as before, and the maintenance grant leaves a
   register in the access clock, so a grant still returns its word two clocks
@@ -971,13 +986,18 @@ waiver against every table being a single-port SRAM macro, because one macro
 tile holds 79,872 bits.
 
 Since the next level's request is decided in a level's compute clock, the
-decision uses that clock's own results: the child bit for the key's chunk, the
-word's parity and the node's kind. A walk that ends there, or a lookup trapped
-there on parity, does not ask the next bank, so a bad word in the row that its
-child count points at can neither trap it nor log an error. The bucket and
-activity tables are asked only after a good group word in the same way, so a
-trapped lookup stamps no bucket as active. The cost is that the parity tree
-and the child bit sit on the request's path.
+decision uses that clock's own results: the child bit for the key's chunk and
+the node's kind. A walk that ends there does not ask the next bank. The word's
+parity is left off the request, because its tree and the request's fan-out to
+the arbiter's mux and the row decode took the slack of the path into the next
+bank's enables. A lookup trapped there on parity therefore still reads the
+next bank, but it reaches the next level inactive, which drops the word
+without a parity check, so a bad word in the row that its child count points
+at can neither trap it nor log an error. Such a read takes one clock from the
+bank's maintenance, in a clock that a lookup with good parity would have taken
+too. The bucket and activity tables are asked only after a good group word, so
+a trapped lookup stamps no bucket as active. The child bit still sits on the
+request's path.
 
 Layout of one trie level
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -617,6 +617,9 @@ against the RTL.
        tables (asked only after a good group word). The architecture's
        sentence on trapped lookups is reworded to what holds. The cost is
        that parity and the child bit sit on the request path of DR-44.
+       Parity has since left the next node bank's request for timing: a
+       lookup trapped on parity reads the next bank, whose level drops the
+       word unchecked, so neither a trap nor a second error can follow.
      - ``top small lookup_walk_end_parity``, ``top small
        lookup_trap_second_parity``; the result memory and group table case
        has no test of its own

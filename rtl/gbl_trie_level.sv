@@ -4,8 +4,9 @@
 // request clock (c0), the key's bit masks for this level are built in c1, and
 // in c2 the row comes back and we check parity, update the best match and
 // compute the next level's row. Only the child count and base add sit in c2's
-// long path. The best match's bitmap is kept masked to the bits below its
-// position, so the end of the walk only counts it. A node's or leaf's prefix
+// long path, and the next bank's row enables wait only on the add's carry. The
+// best match's bitmap is kept masked to the bits below its position, so the end
+// of the walk only counts it. A node's or leaf's prefix
 // part in the inline form has its entries compared with path positions built in
 // c1, and its hit carries the forwarding index in the bitmap's place.
 module gbl_trie_level
@@ -21,7 +22,8 @@ module gbl_trie_level
     localparam int unsigned KeyOutWidth = (Level + 1 < Levels) ? KeyWidth - Stride : 1,
     localparam int unsigned MatchBits = ChildBits + InternalBits,
     localparam int unsigned PosWidth = $clog2(MatchBits),
-    localparam int unsigned InternalIdxWidth = $clog2(InternalBits)
+    localparam int unsigned InternalIdxWidth = $clog2(InternalBits),
+    localparam int unsigned CountWidth = $clog2(ChildBits + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -49,9 +51,12 @@ module gbl_trie_level
     output logic               perr_valid_o,
     output logic [RowBits-1:0] perr_row_o,
 
-    // Next level's bank request, asked for one clock early
+    // Next level's bank request, asked for one clock early, with the row's
+    // tile-row bits as the child base gives them and the count's carry into them
     output logic                   lk_active_next_o,
     output logic [NextRowBits-1:0] lk_row_next_o,
+    output logic [NextRowBits-1:0] lk_tile_row_next_o,
+    output logic                   lk_tile_carry_next_o,
 
     // Lookup in the next level's request clock
     output logic                      lk_valid_o,
@@ -123,7 +128,7 @@ module gbl_trie_level
   logic      [  InternalBits-1:0] path_below_c2;
 
   gbl_node_t                      node_c2;
-  logic      [     HalfWidth-1:0] half_word_c2;
+  logic      [     LeafWidth-1:0] half_word_c2;
   logic      [     LeafWidth-1:0] prefix_word_c2;
   gbl_leaf_t                      prefix_c2;
   logic                           parity_bad_c2;
@@ -143,11 +148,17 @@ module gbl_trie_level
   logic      [     MatchBits-1:0] inline_bitmap_c2;
   logic                           array_match_c2;
   logic                           match_c2;
+  logic                           request_c2;
   logic                           descend_c2;
   logic      [     ChildBits-1:0] child_count_bits_c2;
   logic      [  NodePtrWidth-1:0] child_addend_c2;
+  logic      [      CountWidth:0] child_low_c2;
+  logic      [  NodePtrWidth-1:0] child_high_c2;
+  logic      [  NodePtrWidth-1:0] child_high_step_c2;
   logic      [  NodePtrWidth-1:0] child_sum_c2;
   logic      [   NextRowBits-1:0] child_row_c2;
+  logic      [   NextRowBits-1:0] tile_row_c2;
+  logic                           tile_carry_c2;
 
   // ---------------------------------------------------------------------------
   // Request clock
@@ -246,12 +257,21 @@ module gbl_trie_level
 
   // Row decode and parity
   assign node_c2 = gbl_node_t'(sram_rdata_i[NodeWidth-1:0]);
-  assign half_word_c2 = half_c2 ? sram_rdata_i[2*HalfWidth-1:HalfWidth]
-                                : sram_rdata_i[HalfWidth-1:0];
-  assign prefix_word_c2 = leaf_c2 ? half_word_c2[LeafWidth-1:0] :
-      {node_c2.internal_bitmap, node_c2.result_base};
+  assign half_word_c2 = half_c2 ? sram_rdata_i[HalfWidth+LeafWidth-1:HalfWidth]
+                                : sram_rdata_i[LeafWidth-1:0];
+  assign prefix_word_c2 = leaf_c2 ? half_word_c2 : {node_c2.internal_bitmap, node_c2.result_base};
   assign prefix_c2 = gbl_leaf_t'(prefix_word_c2);
-  assign parity_bad_c2 = leaf_c2 ? ^half_word_c2 : ^sram_rdata_i;
+
+  // Each half's parity comes from the word as it arrives and the half flag
+  // picks at the end, which keeps the flag's fanout off the tree ahead of the
+  // next bank's request
+  logic parity_low_c2;
+  logic parity_high_c2;
+
+  assign parity_low_c2 = ^sram_rdata_i[HalfWidth-1:0];
+  assign parity_high_c2 = ^sram_rdata_i[2*HalfWidth-1:HalfWidth];
+  assign parity_bad_c2 = leaf_c2 ? (half_c2 ? parity_high_c2 : parity_low_c2) :
+      (parity_low_c2 ^ parity_high_c2);
 
   assign last_c2 = lookup_c2.family ? V6Last : V4Last;
   assign internal_c2 = prefix_c2.internal_bitmap;
@@ -368,7 +388,8 @@ module gbl_trie_level
   // select of the best-match lanes.
   assign array_match_c2 = !inline_c2 && (full_hit_c2 || (|segment_hit_c2));
   assign match_c2 = active_c2 && (array_match_c2 || inline_hit_c2);
-  assign descend_c2 = active_c2 && !parity_bad_c2 && !leaf_c2 && !last_c2 && child_hit_c2;
+  assign request_c2 = active_c2 && !leaf_c2 && !last_c2 && child_hit_c2;
+  assign descend_c2 = request_c2 && !parity_bad_c2;
 
   always_comb begin
     lookup_next_c2      = lookup_c2;
@@ -390,31 +411,56 @@ module gbl_trie_level
     end
   end
 
-  // Next row: the child base is an operand of the count tree. A full-node
-  // array starts on an even half-row, so its base is halved before the add.
+  // Next row: the child base's low bits are an operand of the count tree, and
+  // its carry picks the high bits or their increment, both made from the word.
+  // A full-node array starts on an even half-row, so its base is halved first.
   assign child_count_bits_c2 = node_c2.child_bitmap & below_mask_c2;
   assign child_addend_c2 = node_c2.child_leaf ? node_c2.child_base : (node_c2.child_base >> 1);
 
   gbl_trie_csa_sum #(
       .Bits (ChildBits),
-      .Width(NodePtrWidth)
+      .Width(CountWidth + 1)
   ) u_child_sum (
       .bits_i  (child_count_bits_c2),
-      .addend_i(child_addend_c2),
-      .sum_o   (child_sum_c2)
+      .addend_i({1'b0, child_addend_c2[CountWidth-1:0]}),
+      .sum_o   (child_low_c2)
   );
+
+  assign child_high_c2 = (child_addend_c2 >> CountWidth) << CountWidth;
+  assign child_high_step_c2 = child_high_c2 + (NodePtrWidth'(1) << CountWidth);
+  assign child_sum_c2 = (child_low_c2[CountWidth] ? child_high_step_c2 : child_high_c2) |
+      NodePtrWidth'(child_low_c2[CountWidth-1:0]);
 
   assign child_row_c2 = NextRowBits'(node_c2.child_leaf ? (child_sum_c2 >> 1) : child_sum_c2);
 
-  assign perr_valid_o = active_c2 && parity_bad_c2;
-  assign perr_row_o   = row_c2;
+  // Next bank's row without the count, which is the halved base for either
+  // kind of array, and the carry that the count brings into its tile-row bits.
+  // The count is below a tile's rows, so at most one carry arrives.
+  localparam int unsigned TileBit = $clog2(SramTileDepth);
+
+  assign tile_row_c2 = NextRowBits'(node_c2.child_base >> 1);
+
+  if (NextRowBits > TileBit) begin : g_tile_carry
+    assign tile_carry_c2 = child_low_c2[CountWidth] && (node_c2.child_leaf ?
+        (&tile_row_c2[TileBit-1:CountWidth-1]) : (&tile_row_c2[TileBit-1:CountWidth]));
+  end else begin : g_one_tile
+    assign tile_carry_c2 = 1'b0;
+  end
+
+  assign perr_valid_o         = active_c2 && parity_bad_c2;
+  assign perr_row_o           = row_c2;
 
   // ---------------------------------------------------------------------------
   // Next level's request clock
   // ---------------------------------------------------------------------------
 
-  assign lk_active_next_o = descend_c2;
-  assign lk_row_next_o    = child_row_c2;
+  // The next bank is asked before the parity tree settles. A bad word's
+  // request reads a row that the next level drops, because the lookup reaches
+  // it inactive, and takes only that clock from maintenance.
+  assign lk_active_next_o     = request_c2;
+  assign lk_row_next_o        = child_row_c2;
+  assign lk_tile_row_next_o   = tile_row_c2;
+  assign lk_tile_carry_next_o = tile_carry_c2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -470,6 +516,11 @@ module gbl_trie_level
   // The stages above are built for the wrapper's read latency
   if (SramReadLatency != 2) begin : g_read_latency
     $error("the read stages are built for a read latency of two clocks");
+  end
+
+  // The parity halves cover the whole row
+  if (RowWidth != 2 * HalfWidth) begin : g_row_halves
+    $error("a row is two half rows");
   end
 
 endmodule

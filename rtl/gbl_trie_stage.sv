@@ -2,7 +2,8 @@
 //
 // The bank's port arbiter and RAM wrapper sit beside the level's compute
 // stage. A node level's bank is asked one clock early, in the previous level's
-// compute clock, and the root table in its own request clock. The default
+// compute clock, with the row's tile-row bits before that level's carry and
+// the carry apart, and the root table in its own request clock. The default
 // level is the large build's largest bank, which the layout takes as its top.
 module gbl_trie_stage
   import gbl_pkg::*;
@@ -23,6 +24,8 @@ module gbl_trie_stage
     // Bank request, one clock before the access at a node level
     input logic               bank_req_i,
     input logic [RowBits-1:0] bank_row_i,
+    input logic [RowBits-1:0] bank_tile_row_i,
+    input logic               bank_tile_carry_i,
 
     // Maintenance port
     input  gbl_mnt_req_t [MntReqs-1:0] mnt_req_i,
@@ -52,6 +55,8 @@ module gbl_trie_stage
     // Next level's bank request
     output logic                   lk_active_next_o,
     output logic [NextRowBits-1:0] lk_row_next_o,
+    output logic [NextRowBits-1:0] lk_tile_row_next_o,
+    output logic                   lk_tile_carry_next_o,
 
     // Lookup in the next level's request clock
     output logic                      lk_valid_o,
@@ -76,6 +81,8 @@ module gbl_trie_stage
   logic                sram_we;
   logic                sram_fill;
   logic [ RowBits-1:0] sram_addr;
+  logic [ RowBits-1:0] sram_tile_addr;
+  logic                sram_tile_carry;
   logic [RowWidth-1:0] sram_wdata;
   logic [RowWidth-1:0] sram_rdata;
 
@@ -88,7 +95,7 @@ module gbl_trie_stage
       .rst_ni      (rst_ni),
       .lk_req_i    (bank_req_i),
       .lk_we_i     (1'b0),
-      .lk_addr_i   (bank_row_i),
+      .lk_addr_i   (bank_tile_row_i),
       .lk_wdata_i  ('0),
       .mnt_req_i   (mnt_req_i),
       .mnt_gnt_o   (mnt_gnt_o),
@@ -96,64 +103,75 @@ module gbl_trie_stage
       .sram_req_o  (sram_req),
       .sram_we_o   (sram_we),
       .sram_fill_o (sram_fill),
-      .sram_addr_o (sram_addr),
+      .sram_addr_o (sram_tile_addr),
       .sram_wdata_o(sram_wdata),
       .sram_rdata_i(sram_rdata)
   );
 
+  // The arbiter passes the lookup's row without the previous level's carry,
+  // whose tile-row bits the wrapper decodes, and the whole row joins after its
+  // mux. The lookup's add is then on no path through the arbiter.
+  assign sram_addr       = bank_req_i ? bank_row_i : sram_tile_addr;
+  assign sram_tile_carry = bank_req_i && bank_tile_carry_i;
+
   gbl_sram_sp #(
       .Depth       (Rows),
       .Width       (RowWidth),
-      .RequestEarly(RequestEarly)
+      .RequestEarly(RequestEarly),
+      .TileCarry   (RequestEarly)
   ) u_sram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (sram_req),
-      .we_i   (sram_we),
-      .fill_i (sram_fill),
-      .addr_i (sram_addr),
-      .wdata_i(sram_wdata),
-      .rdata_o(sram_rdata)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (sram_req),
+      .we_i        (sram_we),
+      .fill_i      (sram_fill),
+      .addr_i      (sram_addr),
+      .tile_addr_i (sram_tile_addr),
+      .tile_carry_i(sram_tile_carry),
+      .wdata_i     (sram_wdata),
+      .rdata_o     (sram_rdata)
   );
 
   gbl_trie_level #(
       .Level(Level)
   ) u_level (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .lk_valid_i      (lk_valid_i),
-      .lk_active_i     (lk_active_i),
-      .lk_family_i     (lk_family_i),
-      .lk_bad_vrf_i    (lk_bad_vrf_i),
-      .lk_perr_i       (lk_perr_i),
-      .lk_leaf_i       (lk_leaf_i),
-      .lk_half_i       (lk_half_i),
-      .lk_row_i        (lk_row_i),
-      .lk_key_i        (lk_key_i),
-      .best_hit_i      (best_hit_i),
-      .best_inline_i   (best_inline_i),
-      .best_len_i      (best_len_i),
-      .best_bitmap_i   (best_bitmap_i),
-      .best_base_i     (best_base_i),
-      .sram_rdata_i    (sram_rdata),
-      .perr_valid_o    (perr_valid_o),
-      .perr_row_o      (perr_row_o),
-      .lk_active_next_o(lk_active_next_o),
-      .lk_row_next_o   (lk_row_next_o),
-      .lk_valid_o      (lk_valid_o),
-      .lk_active_o     (lk_active_o),
-      .lk_family_o     (lk_family_o),
-      .lk_bad_vrf_o    (lk_bad_vrf_o),
-      .lk_perr_o       (lk_perr_o),
-      .lk_leaf_o       (lk_leaf_o),
-      .lk_half_o       (lk_half_o),
-      .lk_row_o        (lk_row_o),
-      .lk_key_o        (lk_key_o),
-      .best_hit_o      (best_hit_o),
-      .best_inline_o   (best_inline_o),
-      .best_len_o      (best_len_o),
-      .best_bitmap_o   (best_bitmap_o),
-      .best_base_o     (best_base_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .lk_valid_i          (lk_valid_i),
+      .lk_active_i         (lk_active_i),
+      .lk_family_i         (lk_family_i),
+      .lk_bad_vrf_i        (lk_bad_vrf_i),
+      .lk_perr_i           (lk_perr_i),
+      .lk_leaf_i           (lk_leaf_i),
+      .lk_half_i           (lk_half_i),
+      .lk_row_i            (lk_row_i),
+      .lk_key_i            (lk_key_i),
+      .best_hit_i          (best_hit_i),
+      .best_inline_i       (best_inline_i),
+      .best_len_i          (best_len_i),
+      .best_bitmap_i       (best_bitmap_i),
+      .best_base_i         (best_base_i),
+      .sram_rdata_i        (sram_rdata),
+      .perr_valid_o        (perr_valid_o),
+      .perr_row_o          (perr_row_o),
+      .lk_active_next_o    (lk_active_next_o),
+      .lk_row_next_o       (lk_row_next_o),
+      .lk_tile_row_next_o  (lk_tile_row_next_o),
+      .lk_tile_carry_next_o(lk_tile_carry_next_o),
+      .lk_valid_o          (lk_valid_o),
+      .lk_active_o         (lk_active_o),
+      .lk_family_o         (lk_family_o),
+      .lk_bad_vrf_o        (lk_bad_vrf_o),
+      .lk_perr_o           (lk_perr_o),
+      .lk_leaf_o           (lk_leaf_o),
+      .lk_half_o           (lk_half_o),
+      .lk_row_o            (lk_row_o),
+      .lk_key_o            (lk_key_o),
+      .best_hit_o          (best_hit_o),
+      .best_inline_o       (best_inline_o),
+      .best_len_o          (best_len_o),
+      .best_bitmap_o       (best_bitmap_o),
+      .best_base_o         (best_base_o)
   );
 
 endmodule

@@ -97,8 +97,12 @@ module gbl_trie_walk
 
     logic                      early_active;
     logic [   NextRowBits-1:0] early_row;
+    logic [   NextRowBits-1:0] early_tile_row;
+    logic                      early_tile_carry;
     logic                      bank_req;
     logic [       RowBits-1:0] bank_row;
+    logic [       RowBits-1:0] bank_tile_row;
+    logic                      bank_tile_carry;
     logic                      next_valid;
     logic                      next_active;
     logic                      next_family;
@@ -156,55 +160,63 @@ module gbl_trie_walk
     assign level_lk_req[level] = lk_active_c0;
 
     if (level == 0) begin : g_root_req
-      assign bank_req = level_lk_req[level];
-      assign bank_row = lk_row_c0;
+      assign bank_req        = level_lk_req[level];
+      assign bank_row        = lk_row_c0;
+      assign bank_tile_row   = lk_row_c0;
+      assign bank_tile_carry = 1'b0;
     end else begin : g_early_req
-      assign bank_req = g_level[level-1].early_active;
-      assign bank_row = g_level[level-1].early_row;
+      assign bank_req        = g_level[level-1].early_active;
+      assign bank_row        = g_level[level-1].early_row;
+      assign bank_tile_row   = g_level[level-1].early_tile_row;
+      assign bank_tile_carry = g_level[level-1].early_tile_carry;
     end
 
     gbl_trie_stage #(
         .Level(level)
     ) u_stage (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .bank_req_i      (bank_req),
-        .bank_row_i      (bank_row),
-        .mnt_req_i       (node_mnt_req_i[level]),
-        .mnt_gnt_o       (node_mnt_gnt_o[level]),
-        .mnt_rsp_o       (node_mnt_rsp_o[level]),
-        .lk_valid_i      (lk_valid_c0),
-        .lk_active_i     (lk_active_c0),
-        .lk_family_i     (lk_family_c0),
-        .lk_bad_vrf_i    (lk_bad_vrf_c0),
-        .lk_perr_i       (lk_perr_c0),
-        .lk_leaf_i       (lk_leaf_c0),
-        .lk_half_i       (lk_half_c0),
-        .lk_row_i        (lk_row_c0),
-        .lk_key_i        (lk_key_c0),
-        .best_hit_i      (best_hit_c0),
-        .best_inline_i   (best_inline_c0),
-        .best_len_i      (best_len_c0),
-        .best_bitmap_i   (best_bitmap_c0),
-        .best_base_i     (best_base_c0),
-        .perr_valid_o    (perr_valid),
-        .perr_row_o      (perr_row),
-        .lk_active_next_o(early_active),
-        .lk_row_next_o   (early_row),
-        .lk_valid_o      (next_valid),
-        .lk_active_o     (next_active),
-        .lk_family_o     (next_family),
-        .lk_bad_vrf_o    (next_bad_vrf),
-        .lk_perr_o       (next_perr),
-        .lk_leaf_o       (next_leaf),
-        .lk_half_o       (next_half),
-        .lk_row_o        (next_row),
-        .lk_key_o        (next_key),
-        .best_hit_o      (next_best_hit),
-        .best_inline_o   (next_best_inline),
-        .best_len_o      (next_best_len),
-        .best_bitmap_o   (next_best_bitmap),
-        .best_base_o     (next_best_base)
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .bank_req_i          (bank_req),
+        .bank_row_i          (bank_row),
+        .bank_tile_row_i     (bank_tile_row),
+        .bank_tile_carry_i   (bank_tile_carry),
+        .mnt_req_i           (node_mnt_req_i[level]),
+        .mnt_gnt_o           (node_mnt_gnt_o[level]),
+        .mnt_rsp_o           (node_mnt_rsp_o[level]),
+        .lk_valid_i          (lk_valid_c0),
+        .lk_active_i         (lk_active_c0),
+        .lk_family_i         (lk_family_c0),
+        .lk_bad_vrf_i        (lk_bad_vrf_c0),
+        .lk_perr_i           (lk_perr_c0),
+        .lk_leaf_i           (lk_leaf_c0),
+        .lk_half_i           (lk_half_c0),
+        .lk_row_i            (lk_row_c0),
+        .lk_key_i            (lk_key_c0),
+        .best_hit_i          (best_hit_c0),
+        .best_inline_i       (best_inline_c0),
+        .best_len_i          (best_len_c0),
+        .best_bitmap_i       (best_bitmap_c0),
+        .best_base_i         (best_base_c0),
+        .perr_valid_o        (perr_valid),
+        .perr_row_o          (perr_row),
+        .lk_active_next_o    (early_active),
+        .lk_row_next_o       (early_row),
+        .lk_tile_row_next_o  (early_tile_row),
+        .lk_tile_carry_next_o(early_tile_carry),
+        .lk_valid_o          (next_valid),
+        .lk_active_o         (next_active),
+        .lk_family_o         (next_family),
+        .lk_bad_vrf_o        (next_bad_vrf),
+        .lk_perr_o           (next_perr),
+        .lk_leaf_o           (next_leaf),
+        .lk_half_o           (next_half),
+        .lk_row_o            (next_row),
+        .lk_key_o            (next_key),
+        .best_hit_o          (next_best_hit),
+        .best_inline_o       (next_best_inline),
+        .best_len_o          (next_best_len),
+        .best_bitmap_o       (next_best_bitmap),
+        .best_base_o         (next_best_base)
     );
 
     assign level_perr_valid[level] = perr_valid;
@@ -214,7 +226,16 @@ module gbl_trie_walk
     if (level == Levels - 1) begin : g_last
       logic unused_next_walk;
       assign unused_next_walk = ^{
-        next_active, next_family, next_leaf, next_half, next_row, next_key, early_active, early_row
+        next_active,
+        next_family,
+        next_leaf,
+        next_half,
+        next_row,
+        next_key,
+        early_active,
+        early_row,
+        early_tile_row,
+        early_tile_carry
       };
     end
   end

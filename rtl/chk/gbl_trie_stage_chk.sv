@@ -14,7 +14,9 @@ module gbl_trie_stage_chk
     input logic               sram_req,
     input logic               sram_we,
     input logic               sram_fill,
-    input logic [RowBits-1:0] sram_addr
+    input logic [RowBits-1:0] sram_addr,
+    input logic [RowBits-1:0] sram_tile_addr,
+    input logic               sram_tile_carry
 );
 
   default clocking @(posedge clk_i);
@@ -27,8 +29,18 @@ module gbl_trie_stage_chk
   a_lk_read_only :
   assert property (bank_req_i |-> sram_req && !sram_we && !sram_fill && (sram_addr == bank_row_i));
 
+  // The tile-row bits given apart, with their carry, are the address's own
+  localparam int unsigned TileBit = $clog2(SramTileDepth);
+
+  if (RowBits > TileBit) begin : g_tile
+    logic [RowBits-1:0] tile_addr_sum;
+
+    assign tile_addr_sum = sram_tile_addr + (RowBits'(sram_tile_carry) << TileBit);
+
+    a_tile_row :
+    assert property (sram_req |-> (tile_addr_sum >> TileBit) == (sram_addr >> TileBit));
+  end
+
 endmodule
 
-bind gbl_trie_stage gbl_trie_stage_chk #(
-    .Level(Level)
-) u_trie_stage_chk (.*);
+bind gbl_trie_stage gbl_trie_stage_chk #(.Level(Level)) u_trie_stage_chk (.*);
