@@ -108,6 +108,7 @@ file mkdir $out_dir
 report_results > $out_dir/results.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
 report_checks -path_count 20 > $out_dir/checks.rpt
+report_checks -path_count 5000 -format end > $out_dir/endpoints.rpt
 report_design_area > $out_dir/area.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_memories > $out_dir/memories.rpt

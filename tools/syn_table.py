@@ -16,6 +16,7 @@ RESULT_LINE = re.compile(r"^(cells|registers|area|worst slack|total negative sla
 CHECK_ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)$")
 CHECK_STARTPOINT = re.compile(r"^Startpoint (\S+), ")
 CHECK_STAGE = re.compile(r"^\s+-?[\d.]+\s+-?[\d.]+\s+[v^]\s+\d+\s.* -> ")
+ENDPOINT_LINE = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$")
 
 
 class ReportError(Exception):
@@ -118,6 +119,37 @@ def parse_checks(unit_dir):
     }
 
 
+def group_name(pin):
+    """A register bus or port: the endpoint with its cell suffix and last bit indexes cut."""
+    name = pin.split("$")[0]
+    head, _, leaf = name.rpartition(".")
+    leaf = re.sub(r"(\[\d+\])+$", "", leaf.split("/")[0])
+    return f"{head}.{leaf}" if head else leaf
+
+
+def parse_groups(unit_dir, count):
+    """The worst endpoint of each of the count worst path groups, by ideal-clock timing."""
+    text = read_text(unit_dir / "endpoints.rpt")
+    groups = {}
+    for line in text.splitlines():
+        if not line.startswith("Endpoint "):
+            continue
+        match = ENDPOINT_LINE.match(line)
+        if not match:
+            raise ReportError(f"endpoints.rpt: unread line: {line}")
+        group = group_name(match.group(1))
+        slack = float(match.group(2))
+        if group not in groups or slack < groups[group][0]:
+            groups[group] = (slack, match.group(3))
+    if not groups:
+        raise ReportError("endpoints.rpt lists no endpoint")
+    # The report lists the worst endpoints first, so its groups are the worst
+    # only if it holds as many as asked for
+    if len(groups) < count:
+        raise ReportError(f"endpoints.rpt holds {len(groups)} path groups, fewer than {count}")
+    return sorted(groups.items(), key=lambda item: item[1][0])[:count]
+
+
 def summarize(unit_dir):
     summary = parse_run_record(unit_dir)
     summary.update(parse_results(unit_dir))
@@ -137,6 +169,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("build_dir", type=Path)
     parser.add_argument("tops", nargs="+")
+    parser.add_argument("--groups", type=int, default=0,
+                        help="also list the worst path groups of each top, by ideal-clock timing")
     args = parser.parse_args()
 
     header = (
@@ -172,6 +206,16 @@ def main():
         )
 
         (unit_dir / "summary.json").write_text(json.dumps(summary, indent=2) + "\n")
+
+        if args.groups:
+            try:
+                groups = parse_groups(unit_dir, args.groups)
+            except ReportError as error:
+                failed.append(top)
+                print(f"{top:<18} FAILED: {error}")
+                continue
+            for group, (slack, start) in groups:
+                print(f"  {slack:>8.0f}  {group}  from {start}")
 
     periods = sorted({f"{period:.0f}" for period in periods})
     print()

@@ -44,7 +44,7 @@ SYN_UNITS   ?= gbl_key_hash gbl_trie_walk gbl_result_merge gbl_ecmp_select \
                gbl_mem_init gbl_port_arbiter gbl_long_prefix gbl_route_unit \
                gbl_group_engine
 
-# $(call syn_tops,TOPS,TABLE)
+# $(call syn_tops,TOPS,TABLE[,TABLE_OPTIONS])
 define syn_tops
 	@status=0; for top in $(1); do \
 	  out=$(SYN_DIR)/$$top; \
@@ -54,7 +54,7 @@ define syn_tops
 	    $$top rtl/gbl_$(SYN_BUILD).f $$out syn/gbl.sdc $(SYN_THREADS) \
 	    > $$out/syn.log 2>&1 || { echo "synth: $$top failed, see $$out/syn.log"; status=1; }; \
 	done; \
-	python3 tools/syn_table.py $(SYN_DIR) $(1) > $(SYN_DIR)/$(2) || status=1; \
+	python3 tools/syn_table.py $(SYN_DIR) $(1) $(3) > $(SYN_DIR)/$(2) || status=1; \
 	cat $(SYN_DIR)/$(2); \
 	exit $$status
 endef
@@ -64,8 +64,10 @@ endef
 synth-units:
 	$(call syn_tops,$(SYN_UNITS),units.txt)
 
+# The whole top also lists its ten worst path groups, a group being a
+# register bus or port, by ideal-clock timing
 synth:
-	$(call syn_tops,gbl_top,top.txt)
+	$(call syn_tops,gbl_top,top.txt,--groups 10)
 
 # Layout of unit tops on ASAP7: gatesyn, then laypnr under the stock
 # OpenROAD-flow-scripts (pnr/config.mk, pnr/gbl.sdc), then eqcheck of each
