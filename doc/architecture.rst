@@ -1016,7 +1016,9 @@ fan-out of 166 to the row's bits, then the child count, the add and the row's
 high bits, and leaves at the next level's row output at 2,134 ps of the
 2,163 ps allowed. So the next bank's decode, arbiter and crossing must fit in
 the 600 ps that the port leaves, which a crossing of a field this size does
-not.
+not. That run predates the short child add and the tile-row carry taken
+apart, which take the add off the path into the next bank's enables, and the
+stage has not been synthesized alone or laid out since.
 
 We laid the stage out twice on four cores, and it does not meet. Both runs put
 the 320 macros on a die of 1.65 mm by 1.65 mm (2.7 mm²) at 40 % utilization,
