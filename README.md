@@ -215,7 +215,7 @@ cover_early, has not been run.
 | failover after a liveness fall | within 16 clocks | 3 to 4 clocks (4 in the last CI run) | `make test` (`top small lookup_failover`) |
 | route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 101 to 104 clocks per update, inline writing on | `make test` (`route_engine small rate`, `route_engine large rate`) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
-| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | -18 ps by ideal-clock timing and +23 ps by the layout estimate, on the trie walk's level-3 compute clock into the level-4 bank's early row enable, after the node pools' list count and listed flag were registered a clock ahead (one run on the tree of this row's commit); before that -119 and +10 ps on the per-zone list counts (c832ab9), -6 and +6 ps with zones by address bits (476ca6d), -152 and +35 ps before that, and +59 and +12 ps before exact sizes | `make synth` |
+| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | -119 ps by ideal-clock timing and +21 ps by the layout estimate (f8c9d6c), on a node pool's operation order into its list counts through unbuffered fan-outs, after the trie's child add was shortened and its tile-row carry taken apart, which put the trie walk's worst path at +383 ps; the best run is on the tree just before (385a740), +70 and +17 ps, on the trie walk's row enables of the level-5 bank; before that -18 and +23 ps on the level-4 bank's row enables, after the node pools' list count and listed flag were registered a clock ahead; before that -119 and +10 ps on the per-zone list counts (c832ab9), -6 and +6 ps with zones by address bits (476ca6d), -152 and +35 ps before that, and +59 and +12 ps before exact sizes | `make synth` |
 | worst setup slack of each unit alone, large build, slow corner | at least 0 at 3.0 ns | see the table below | `make synth-units` |
 | unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | every unit top laid out meets every figure: the large build's next-hop table (64 RAM macros) and the host table on the tree with the RAM wrapper's group registers, the group engine at the small build's sizes and the trie walk and route unit at the formal build's on the tree before it, and the other 11 unit tops on earlier trees, not laid out again (see Layout); the trie's level-4 stage with its bank misses setup at WC by 3,272 ps after the clock tree at best, in two attempts (see the known issues) | `make pnr`, the rows of single units by `make pnr-rows` |
 | small build's synthesized top in one top-level test, from unknown register values | passes, control outputs known | `top small lookup_one_group` passes, control outputs known in every clock out of reset | `make pnr` |
@@ -237,18 +237,21 @@ Each unit top is synthesized alone at the slow corner with the clock of
 3.0 ns, and every port takes a fifth of the period for the neighbouring
 unit's register and the wire (`syn/gbl.sdc`). The first slack is the
 synthesis tool's estimate of the layout and the second is ideal-clock timing
-of the netlist. Figures from `make synth-units`, large build. The trie walk,
-the result merge, the ECMP selector, the next-hop table, the port arbiter, the
-scrubber, the long-prefix unit and the group engine were taken on this tree,
-after the result memory's early request and the host table's response
-registers, the key unit after the RAM wrapper's group registers, the route
-unit on the tree just before them, and the rest on earlier trees.
+of the netlist. Figures from `make synth-units`, large build. The trie walk
+was taken on f8c9d6c. The result merge, the ECMP selector, the next-hop table,
+the port arbiter, the scrubber, the long-prefix unit and the group engine were
+taken on an earlier tree, after the result memory's early request and the host
+table's response registers, the key unit after the RAM wrapper's group
+registers, the route unit on the tree just before them, and the rest on
+earlier trees. The RAM wrapper's group address registers now hold only the
+row bits of one tile in every table asked a clock early, which the figures of
+the units other than the trie walk predate.
 
 | unit | cells | estimate ps | ideal clock ps | worst path |
 | --- | ---: | ---: | ---: | --- |
 | `gbl_admit` | 32,727 | +348 | +770 | result store read pointer to result data |
 | `gbl_key_hash` | 8,372 | +323 | +992 | lookup valid input to seed port grant output |
-| `gbl_trie_walk` | 117,785 | +22 | +99 | level 8's half-row flag through its word's parity and level 9's lookup request into level 9's initialization grant output, which initialization now gets in the choosing clock (before: 123,116 cells, +202 and +123) |
+| `gbl_trie_walk` | 115,408 | +306 | +176 | level 5's child count and add into its row register for level 6, with the next bank's tile-row carry taken apart, its request ahead of the word's parity and the group address registers holding only a tile's row bits (before: 117,785 cells, +22 and +99, on level 8's half-row flag through the parity into an initialization grant output) |
 | `gbl_result_merge` | 13,529 | +538 | +340 | walk valid input to a row enable register of one of the result memory's 32 groups, asked a clock ahead (before: 9,170 cells, +551 and +718) |
 | `gbl_ecmp_select` | 11,904 | +985 | +906 | bucket table's maintenance request input to a group's read row register; with the bucket and activity tables asked a clock early, in the clock of the bucket add, it was 15,537 cells, +291 and -211 from the group word through the add into a bucket group's row enable, so they stay asked in the access clock (before: 11,883 cells, +893 and +774) |
 | `gbl_nexthop` | 7,683 | +1,225 | +825 | context valid input to a group's row enable register (before the group registers loaded in every clock: 8,499 cells, +1,204 and +875) |
@@ -450,15 +453,28 @@ rewrites only their rows below.
   (`top large measure_capacity`), so the banks are no longer sized by the
   sizing rule of 1.25 times the measured use and the provisioned bits per
   prefix are not given for the new formats.
-- The whole top misses 3.0 ns at the slow corner by 18 ps by ideal-clock
-  timing, while the layout estimate has it met with 23 ps to spare (`make
-  synth`, one run), on the trie walk's path from a level's compute clock into
-  the next bank's early row enable, logic that did not change in that run.
-  The run before it missed by 119 ps on the node pools' per-zone list counts,
-  which the zones of a quarter each brought in. The current list's count and
+- The whole top misses 3.0 ns at the slow corner by 119 ps by ideal-clock
+  timing, while the layout estimate has it met with 21 ps to spare (`make
+  synth` on f8c9d6c). The ten worst path groups all lie in the route unit's
+  node pools, from a pool's operation order into its list counts, base, heads
+  and list-valid flags (-119 to +120 ps). The worst path drives fan-outs of 25
+  to 62 pins from single small cells that synthesis leaves for the layout to
+  buffer, so ideal-clock timing counts their slew in full, and the estimate,
+  which counts that buffering, puts every node pool path at +111 ps or more
+  and its own worst, +21 ps, in the scrubber. That logic did not change in the
+  run. The trie walk's path from a level's compute clock
+  into the next bank's early row enable, the worst on the tree just before
+  (385a740: +70 ps by ideal-clock timing and +17 ps by the estimate, met, the
+  best run so far), is off the list: its child add now covers only the low
+  bits of the base, the next bank's tile-row bits come from the word with the
+  add's carry beside them, and the request no longer waits for the parity
+  tree, which put the walk's worst endpoint in the whole top at +383 ps. Before
+  that the top missed by 18 ps on the same trie path, and before that by
+  119 ps on the node pools' per-zone list counts, which the zones of a quarter
+  each brought in. The current list's count and
   listed flag are now registered a clock ahead of their update (asserted equal
   to the flops wherever used), which took every node pool path out of the 20
-  worst. Earlier trees missed by 6 ps (zones by address bits), by 152 ps (the
+  worst in the runs on 385a740 and the tree before it. Earlier trees missed by 6 ps (zones by address bits), by 152 ps (the
   tail-piece bases, since loaded off the table grant) and met by 59 ps before
   exact sizes. Pipelining has been made in rounds: the executor, key unit and
   down bits; the route engine's leak counter, the prune's decode and the group
@@ -467,7 +483,8 @@ rewrites only their rows below.
   layout estimate and 147 ps by ideal-clock timing (`make synth-units`).
   Synthesis draws the netlist anew on any change of the text, and runs on
   intermediate versions of this tree moved paths with unchanged logic by up to
-  about 100 ps.
+  about 100 ps, and the node pools by about 190 ps between 385a740 and
+  f8c9d6c.
 - The small build's whole top, synthesized for the gate-level run of
   `make pnr`, meets 3.0 ns with 2 ps to spare by the layout estimate and
   62 ps by ideal-clock timing, on the route engine's walk into its plan and on
