@@ -43,6 +43,9 @@ every node-boundary length (IPv4 /2,     top lookup_node_boundary, lookup_every_
 leaves and full nodes side by side       trie_walk leaf_mix, top lookup_random_v4
 random prefix sets, both families        top lookup_random, lookup_random_v4,
                                          lookup_random_v6, trie_walk random
+child arrays across a bank's first tile  trie_walk tile_boundary
+boundary, so that child counts carry
+into the next bank's tile-row bits
 next hop, underlay, overlay              top lookup_nexthop, lookup_underlay,
                                          lookup_overlay
 drop and trap routes, miss actions       top lookup_drop_trap, lookup_miss,
@@ -61,10 +64,11 @@ the testbench's own walk of the image
 first; unused result words with bad
 parity never read (DR-21, DR-22)
 activity written on every hit            top lookup_activity
-a walk that ends, or a lookup trapped,   top lookup_walk_end_parity,
-in a compute clock reads no further      lookup_trap_second_parity
-level: no trap or second log from a bad
-row it would have read (DR-45)
+a walk that ends in a compute clock      top lookup_walk_end_parity,
+reads no further level, and a lookup     lookup_trap_second_parity
+trapped there on parity takes no trap
+or second log from the bad row it still
+reads (DR-45)
 CRC-32 and CRC-16 against Python         top lookup_crc, key_hash vectors
 symmetric hashing, per-VRF seeds         top lookup_symmetric, lookup_vrf_seeds
 =======================================  ============================================
@@ -473,6 +477,8 @@ gbl_trie_walk_chk           c_mnt_beside_lookup         a maintenance grant in t
 gbl_trie_walk_chk           c_perr_walk                 a walk that leaves with a parity error
 gbl_trie_walk_chk           c_bad_vrf_walk              a walk of a VRF out of range
 gbl_trie_walk_chk           c_full_rate                 keys on 16 clocks in a row
+gbl_trie_stage_chk          c_tile_carry                a node bank asked with a child count's
+                                                        carry into its tile-row bits
 gbl_ecmp_select_chk         c_group_perr                a parity error in a group word
 gbl_ecmp_select_chk         c_bucket_perr               a parity error in a bucket word
 gbl_ecmp_select_chk         c_back_to_back              lookup bucket reads in two clocks in a row

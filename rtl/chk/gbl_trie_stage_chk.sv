@@ -39,6 +39,9 @@ module gbl_trie_stage_chk
 
     a_tile_row :
     assert property (sram_req |-> (tile_addr_sum >> TileBit) == (sram_addr >> TileBit));
+
+    c_tile_carry :
+    cover property (sram_req && sram_tile_carry);
   end
 
 endmodule

@@ -442,6 +442,16 @@ module tb_trie_walk
     if (InlineLeaves && image.inline_percent > 0) require(inline_hits > 0, "no inline hits");
   endtask
 
+  // Random routes with the child arrays of every bank of more than one tile
+  // row placed across its first tile boundary
+  task automatic test_tile_boundary();
+    int unsigned rows_below;
+    rows_below = 16;
+    void'($value$plusargs("ROWS_BELOW=%d", rows_below));
+    image.start_below_tile(rows_below);
+    test_random();
+  endtask
+
   task automatic test_default_route();
     int unsigned vrf;
     vrf = VrfCount - 1;
@@ -983,6 +993,7 @@ module tb_trie_walk
 
   `GBL_TB_TEST(random)
   `GBL_TB_TEST(default_route)
+  `GBL_TB_TEST(tile_boundary)
   `GBL_TB_TEST(stride_multiple)
   `GBL_TB_TEST(boundaries)
   `GBL_TB_TEST(leaf_mix)

@@ -204,6 +204,15 @@ package tb_trie_walk_pkg;
       end
     endfunction
 
+    // Child arrays of every bank with a second tile row start the given rows
+    // below it, so that arrays straddle the tile boundary and child counts
+    // carry into the next bank's tile-row bits
+    function void start_below_tile(int unsigned rows);
+      for (int unsigned level = 1; level < Levels; level++) begin
+        if (NodeRows[level] > SramTileDepth) next_half[level] = 2 * (SramTileDepth - rows);
+      end
+    endfunction
+
     // Adds a route once; returns 0 for a duplicate
     function bit add(int unsigned vrf, bit family, addr_t addr, int unsigned len,
                      bit hidden = 1'b0);
