@@ -483,7 +483,7 @@ rewrites only their rows below.
   layout estimate and 147 ps by ideal-clock timing (`make synth-units`).
   Synthesis draws the netlist anew on any change of the text, and runs on
   intermediate versions of this tree moved paths with unchanged logic by up to
-  about 100 ps, and the node pools by about 190 ps between 385a740 and
+  about 100 ps, and the node pools by at least 190 ps between 385a740 and
   f8c9d6c.
 - The small build's whole top, synthesized for the gate-level run of
   `make pnr`, meets 3.0 ns with 2 ps to spare by the layout estimate and
