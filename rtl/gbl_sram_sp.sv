@@ -195,7 +195,7 @@ module gbl_sram_sp
   // array writes from group 0's copy alone
   logic unused_group_copies;
 
-  assign unused_group_copies = ^{group_fill, group_wdata};
+  assign unused_group_copies = ^{group_fill, group_wdata, group_addr};
 
   // ---------------------------------------------------------------------------
   // Clock after the access: tile words
@@ -261,15 +261,26 @@ module gbl_sram_sp
       end
     end
 
-    // The word is put where the macro of its tile row would show it
+    // The word is put where the macro of its tile row would show it. Each
+    // tile row reads only its own rows, with the address bits that its macros
+    // take, so a wrong tile-row enable shows in the word.
     for (genvar group = 0; group < Groups; group++) begin : g_group
       for (genvar row = 0; row < GroupRows; row++) begin : g_row
         if (group * GroupRows + row < TileRows) begin : g_tile
-          logic [Width-1:0] word_c1;
+          logic [   Width-1:0] word_c1;
+          logic [AddrBits-1:0] tile_addr;
+
+          if (TileRows > 1) begin : g_tiles
+            assign tile_addr = {
+              RowBits'(group * GroupRows + row), group_addr[group][TileAddrBits-1:0]
+            };
+          end else begin : g_one
+            assign tile_addr = group_addr[group];
+          end
 
           always_ff @(posedge clk_i) begin
             if (group_row_en[group][row] && !group_we[group]) begin
-              word_c1 <= mem[group_addr[group]];
+              word_c1 <= mem[tile_addr];
             end
           end
 
