@@ -941,6 +941,12 @@ only registers cross the field.
   The last select, between groups, moves into the clock that uses the word,
   where it costs a few gates and one wire from the group registers.
 
+In simulation the behavioural array stands for the macros, and each tile row
+of it reads only its own rows, with the address bits that its macros take. A
+wrong tile-row enable then reads a wrong word, which the testbenches see,
+where a read by the whole address would have returned the right word through
+the wrong tile.
+
 The read latency, from the access clock to the clock that uses the word, is
 ``SramReadLatency`` in the main package, two clocks, and every client and the
 arbiter's response take it from there. The host table's ways add a register
