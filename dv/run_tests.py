@@ -283,13 +283,13 @@ def main():
             passed.append(key)
             if key in known:
                 fixed.append(key)
-            print(f"PASS {name} ({seconds:.0f} s)", flush=True)
+            print(f"PASS {name} ({seconds:.0f} s, {run_cpu:.0f} CPU-s)", flush=True)
         elif key in known:
             known_hits.append(key)
             print(f"KNOWN FAILURE {name}: {known[key]} (exit {code}, {log})", flush=True)
         else:
             failed.append((key, f"exit {code}, {log}"))
-            print(f"FAIL {name} (exit {code}, {log})", flush=True)
+            print(f"FAIL {name} (exit {code}, {run_cpu:.0f} CPU-s, {log})", flush=True)
     runners.shutdown()
 
     # Figures measured against the targets, as the tests printed them
