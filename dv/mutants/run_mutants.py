@@ -21,6 +21,7 @@ import os
 import shutil
 import subprocess
 import sys
+import tempfile
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 REPO = os.path.dirname(os.path.dirname(HERE))
@@ -95,8 +96,14 @@ def run_one(row, out_dir, timeout):
         cmd += ["--cxx-opt=-O0"]
     for test in row["test"].split(","):
         cmd += ["--only", test]
-    result = subprocess.run(cmd, capture_output=True, text=True)
-    text = result.stdout
+    # wait4 gives the CPU seconds of the build and runs, printed with the verdict
+    with tempfile.TemporaryFile(mode="w+") as output:
+        process = subprocess.Popen(cmd, stdout=output, stderr=subprocess.STDOUT, text=True)
+        _, _, usage = os.wait4(process.pid, 0)
+        output.seek(0)
+        text = output.read()
+    cpu = f"{usage.ru_utime + usage.ru_stime:.0f} CPU-s"
+    row = dict(row, cpu=cpu)
     if "PREPARE FAILED" in text:
         return row, "error", "test inputs could not be generated"
     if "BUILD FAILED" in text:
@@ -155,6 +162,8 @@ def main():
 
         for row, verdict, why in pool.map(check, rows):
             label = f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}"
+            if "cpu" in row:
+                label += f" ({row['cpu']})"
             if verdict == "proved":
                 killed += 1
                 print(f"PROVED {label}: {equivalent[row['id']]} ({why})")
