@@ -136,18 +136,40 @@ module gbl_node_alloc_pool_chk
   ) == 32'(op_zone)))
   else $error("pool %0d lists a block that leaves its zone", Pool);
 
-  for (genvar zone = 0; zone < Zones; zone++) begin : g_zone
-    for (genvar order = 0; order < UnitBits; order++) begin : g_order
-      a_head_in_zone :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          list_valid_q[zone][order] |-> (zone_of(
-          head_q[zone][order]
-      ) == zone) && (zone_of(
-          last_unit(head_q[zone][order], OrderWidth'(order))
-      ) == zone))
-      else $error("pool %0d zone %0d order %0d: head outside the zone", Pool, zone, order);
+  // Every listed head, checked in one loop so that the pool's heads cost one
+  // assertion per clock rather than one per zone and order
+  logic                    head_outside;
+  logic [ZoneIdxWidth-1:0] head_outside_zone;
+  logic [  OrderWidth-1:0] head_outside_order;
+
+  always_comb begin
+    head_outside       = 1'b0;
+    head_outside_zone  = '0;
+    head_outside_order = '0;
+    for (int unsigned zone = 0; zone < Zones; zone++) begin
+      for (int unsigned order = 0; order < UnitBits; order++) begin
+        if (list_valid_q[zone][order] && !head_outside && ((zone_of(
+                head_q[zone][order]
+            ) != zone) || (zone_of(
+                last_unit(head_q[zone][order], OrderWidth'(order))
+            ) != zone))) begin
+          head_outside       = 1'b1;
+          head_outside_zone  = ZoneIdxWidth'(zone);
+          head_outside_order = OrderWidth'(order);
+        end
+      end
     end
   end
+
+  a_head_in_zone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !head_outside)
+  else
+    $error(
+        "pool %0d zone %0d order %0d: head outside the zone",
+        Pool,
+        head_outside_zone,
+        head_outside_order
+    );
 
 endmodule
 
