@@ -20,8 +20,9 @@ build's ``group_weight_few_idle``, ``group_hit_cancel``, ``group_raw_progress``,
 ``group_remove_parity`` and ``long_capacity``, ``group_remove_bound`` and
 ``group_remove_bound_load`` in both builds, the small build's
 ``group_hit_cancel_held``, ``route_update_rate`` and ``route_churn`` in both
-builds, and the small build's ``route_churn_full`` and
-``route_delete_reserve_sequence``. The long
+builds, the small build's ``route_churn_full``,
+``route_delete_reserve_sequence`` and ``route_delete_reset_full``, and
+``route_delete_full_memory`` in both builds. The long
 loads that measure memory per prefix, capacity and the update rate are in
 ``dv/top/measure.list`` (``make measure``). The requirements' corner cases and the review findings
 map to tests as below. A case whose unit is not built yet is kept here with
@@ -297,6 +298,30 @@ usage back to its figure before the
 chain and equal to the reachable count
 after every delete, lookups across each
 delete under full load
+deletes on a full result memory, filled  top route_delete_full_memory (small and
+with 64-word arrays until an add         large, in ``dv/top/long.list``)
+completes with no space, then with
+lookups at full rate two deletes in a
+row (five words to four, then one that
+needs a 64-word block), an add, and
+deletes that shrink arrays of two to 64
+words in random order with adds between
+them that take freed space: every
+delete completes ok, and at the end
+pool usage equals the reachable count
+and every pool's units add up to its
+size
+reset after the last beat of a delete    top route_delete_reset_full (small, in
+on a full result memory and before its   ``dv/top/long.list``)
+completion: every pool free after
+reset, and after the same fill the same
+delete completes ok with nothing lost
+an array of full nodes whose children    top route_delete_childless_full
+are deleted one by one (IPv4 level 4,
+IPv6 level 8): pool usage after every
+delete as the formats give it, and the
+array copied back as leaves once no
+node in it has a child
 =======================================  ============================================
 
 Long prefixes
