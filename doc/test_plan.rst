@@ -21,7 +21,8 @@ build's ``group_weight_few_idle``, ``group_hit_cancel``, ``group_raw_progress``,
 ``group_remove_bound_load`` in both builds, the small build's
 ``group_hit_cancel_held``, ``route_update_rate`` and ``route_churn`` in both
 builds, the small build's ``route_churn_full``,
-``route_delete_reserve_sequence`` and ``route_delete_reset_full``, and
+``route_delete_reserve_sequence``, ``route_delete_full_reserve`` and
+``route_delete_reset_full``, and
 ``route_delete_full_memory`` in both builds. The long
 loads that measure memory per prefix, capacity and the update rate are in
 ``dv/top/measure.list`` (``make measure``). The requirements' corner cases and the review findings
@@ -299,8 +300,8 @@ chain and equal to the reachable count
 after every delete, lookups across each
 delete under full load
 deletes on a full result memory, filled  top route_delete_full_memory (small and
-with 64-word arrays until an add         large, in ``dv/top/long.list``)
-completes with no space, then with
+with 64-word arrays until an add         large), route_delete_full_reserve (small),
+completes with no space, then with       all in ``dv/top/long.list``
 lookups at full rate two deletes in a
 row (five words to four, then one that
 needs a 64-word block), an add, and
@@ -310,7 +311,10 @@ them that take freed space: every
 delete completes ok, and at the end
 pool usage equals the reachable count
 and every pool's units add up to its
-size
+size; the second test first fills every
+free block below 64 words with two-word
+arrays, so that the first delete splits
+the reserve block
 reset after the last beat of a delete    top route_delete_reset_full (small, in
 on a full result memory and before its   ``dv/top/long.list``)
 completion: every pool free after
