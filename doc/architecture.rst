@@ -939,6 +939,9 @@ only registers cross the field.
   registered in each group beside a copy of the carry, which selects between
   them ahead of the macros' enables. The trie's node banks use it, and their
   arbiter passes the early row, so the whole row joins after the arbiter's mux.
+  The carry is given only with the lookup's own request, so a maintenance or
+  initialization access, which takes the port only when no lookup asks, always
+  enables the tile row of its exact address.
 * With macros, a group's address register holds only the row inside a tile,
   since the tile-row bits end at the enables.
 * The port arbiter decides in that early clock too. The lookup's request is

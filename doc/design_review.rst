@@ -845,3 +845,59 @@ says so, with the test that shows it.
        elaboration checks the record and an even unit count.
      - ``node_alloc formal`` runs of the long list and the formal build's
        ``gbl_alloc_pool`` proofs, whose node pools have two-unit records
+
+Review of the trie level's request timing
+-----------------------------------------
+
+The trie level's request that no longer waits for its word's parity, its short
+add with the tile-row carry given apart, and the RAM wrapper's two registered
+decodes were written into the architecture together with their RTL, and that
+text was then given with the requirements to a reviewer who had no part in it
+and read no RTL. We checked each finding against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-70
+     - The carry joins after the arbiter's mux and is computed in every clock,
+       so a maintenance write granted in a clock whose level computed a carry
+       without asking lands one tile row (2,048 rows) away.
+     - high
+     - Does not hold in the RTL: the stage gives the wrapper the carry only
+       with the lookup's own request, and a maintenance grant never meets a
+       lookup request. The architecture now says so.
+     - ``a_tile_row`` in the stage's checker (the enabled tile row equals
+       the exact row's on every access) in every trie walk and top-level test;
+       ``trie_walk tile_boundary``
+   * - DR-71
+     - The sum and its carry still cross the bank's field to every group's
+       address and carry registers in the compute clock, so the large banks'
+       layout keeps a late net with a sink in every group.
+     - medium-high
+     - Not fixed. Each group could add the in-tile row and the count itself in
+       the access clock. The largest trie stage's layout miss stays listed in
+       the README.
+     - none, the level-4 stage was not laid out again
+   * - DR-72
+     - A copy that re-pairs leaves into new rows, or widens leaves into full
+       nodes, gives a corrupted sibling fresh good parity.
+     - medium
+     - Does not hold: a leaf row carries a parity bit per half, and the
+       copier's conversions keep a bad half or row bad (the parity of the
+       source is folded into the new one).
+     - ``top small route_parity_sibling``, ``route_engine small parity``
+   * - DR-73
+     - A wrong tile-row enable that also enables the right tile, or a carry
+       tied to zero, is not seen when no live row lies above the first tile.
+     - low
+     - Partly fixed before the review: the behavioural array reads each tile
+       row only from its own rows, ``a_tile_row`` checks the enabled tile row
+       against the exact row, and a test places child arrays across the first
+       tile boundary. No assertion checks that only one tile row is enabled.
+     - ``trie_walk tile_boundary``
