@@ -5,8 +5,9 @@
 // allocations and frees, so different pools work at once. Here we route
 // requests to the pools, return allocation responses in request order, and
 // hold freed blocks in a limbo FIFO until their drain mark has passed. A free
-// of blocks that were never published skips limbo. The pools' usage counters
-// on pool_stat_o show each step a clock after it is taken.
+// of blocks that were never published skips limbo. A free with keep goes
+// through limbo as any other and then into its pool's hold. The pools' usage
+// counters on pool_stat_o show each step a clock after it is taken.
 //
 // Blocks. A request asks for a number of units and gets the first units of
 // the smallest free block that holds them, split as far as the order that
@@ -95,6 +96,7 @@ module gbl_node_alloc
     logic [PoolIdWidth-1:0]     pool;
     logic [PoolAddrWidth-1:0]   base;
     logic [UnitsWidth-1:0]      unit_count;
+    logic                       keep;
     logic [DrainCountWidth-1:0] mark;
   } limbo_entry_t;
 
@@ -102,10 +104,6 @@ module gbl_node_alloc
     logic                   bad_pool;
     logic [PoolIdWidth-1:0] pool;
   } order_entry_t;
-
-  // Held-block requests and kept frees are not served yet
-  logic unused_hold;
-  assign unused_hold = ^{alloc_req_i.held, free_i.keep};
 
   // Pool ids past the last pool are refused before any use. The clamp only
   // keeps the per-pool reads inside their arrays.
@@ -132,6 +130,8 @@ module gbl_node_alloc
   logic           [PoolCount-1:0]                    pool_free_ready;
   logic           [PoolCount-1:0][PoolAddrWidth-1:0] pool_free_base;
   logic           [PoolCount-1:0][   UnitsWidth-1:0] pool_free_units;
+  logic           [PoolCount-1:0]                    pool_free_keep;
+  logic           [PoolCount-1:0]                    pool_hold_ready;
   logic           [PoolCount-1:0]                    pool_limbo_pending;
   logic           [PoolCount-1:0]                    pool_perr_valid;
   logic           [PoolCount-1:0][ MntAddrWidth-1:0] pool_perr_addr;
@@ -150,6 +150,7 @@ module gbl_node_alloc
         .alloc_ready_o  (pool_alloc_ready[pool]),
         .alloc_units_i  (alloc_req_i.unit_count),
         .alloc_reserve_i(alloc_req_i.reserve),
+        .alloc_held_i   (alloc_req_i.held),
         .rsp_valid_o    (pool_rsp_valid[pool]),
         .rsp_o          (pool_rsp[pool]),
         .rsp_ack_i      (pool_rsp_ack[pool]),
@@ -157,6 +158,8 @@ module gbl_node_alloc
         .free_ready_o   (pool_free_ready[pool]),
         .free_base_i    (pool_free_base[pool]),
         .free_units_i   (pool_free_units[pool]),
+        .free_keep_i    (pool_free_keep[pool]),
+        .hold_ready_o   (pool_hold_ready[pool]),
         .limbo_pending_i(pool_limbo_pending[pool]),
         .mnt_req_o      (mnt_req_o[pool]),
         .mnt_lock_o     (mnt_lock_o[pool]),
@@ -254,6 +257,7 @@ module gbl_node_alloc
   logic         [     LimboDepth-1:0] limbo_passed_q;
   logic         [     LimboDepth-1:0] limbo_passed_d;
   logic                               limbo_head_passed;
+  logic                               limbo_head_ready;
   logic                               free_pool_ok;
   logic                               free_accept;
   logic                               free_direct;
@@ -266,7 +270,10 @@ module gbl_node_alloc
   always_comb begin
     free_ready_o = ready_q;
     if (free_pool_ok) begin
-      if (free_i.now) free_ready_o = ready_q && pool_free_ready[pool_idx(free_i.pool)];
+      if (free_i.now) begin
+        free_ready_o = ready_q && (free_i.keep ? pool_hold_ready[pool_idx(free_i.pool)] :
+            pool_free_ready[pool_idx(free_i.pool)]);
+      end
       else free_ready_o = ready_q && (32'(limbo_count_q) < LimboDepth);
     end
   end
@@ -297,25 +304,29 @@ module gbl_node_alloc
       retire_count_i, limbo_head.mark
   );
 
-  // The head leaves once its mark has passed and its pool's slot is free; a
-  // direct free to the same pool goes first.
-  assign limbo_pop = (limbo_count_q != '0) && limbo_head_passed && pool_free_ready[pool_idx(
-      limbo_head.pool
-  )] && !(free_direct && (free_i.pool == limbo_head.pool));
+  // The head leaves once its mark has passed and its pool's slot, or its
+  // hold for a kept block, is free. A direct free to the same pool goes first.
+  assign limbo_head_ready = limbo_head.keep ? pool_hold_ready[pool_idx(limbo_head.pool)] :
+      pool_free_ready[pool_idx(limbo_head.pool)];
+  assign limbo_pop = (limbo_count_q != '0) && limbo_head_passed && limbo_head_ready
+      && !(free_direct && (free_i.pool == limbo_head.pool));
 
   always_comb begin
     pool_free_valid = '0;
     pool_free_base  = '0;
     pool_free_units = '0;
+    pool_free_keep  = '0;
     if (limbo_pop) begin
       pool_free_valid[limbo_head.pool] = 1'b1;
       pool_free_base[limbo_head.pool]  = limbo_head.base;
       pool_free_units[limbo_head.pool] = limbo_head.unit_count;
+      pool_free_keep[limbo_head.pool]  = limbo_head.keep;
     end
     if (free_direct) begin
       pool_free_valid[free_i.pool] = 1'b1;
       pool_free_base[free_i.pool]  = free_i.base;
       pool_free_units[free_i.pool] = free_i.unit_count;
+      pool_free_keep[free_i.pool]  = free_i.keep;
     end
   end
 
@@ -347,6 +358,7 @@ module gbl_node_alloc
           pool: free_i.pool,
           base: free_i.base,
           unit_count: free_i.unit_count,
+          keep: free_i.keep,
           mark: free_i.mark
       };
     end

@@ -10,6 +10,12 @@
 // requests and the record checks are formed in gbl_node_alloc_port, the request
 // slots and block pieces are kept in gbl_node_alloc_slot, and the usage
 // counters and the bad record report in gbl_node_alloc_report.
+//
+// A free with keep fills the pool's one-entry hold instead of the lists, and
+// the block stays counted as allocated there. A held request answers the
+// held block's base and frees the block's units past its own through the free
+// slot at once. While a block taken whole from the reserve is out, a request
+// with the reserve bit that finds nothing waits for it.
 module gbl_node_alloc_pool
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -26,6 +32,7 @@ module gbl_node_alloc_pool
     output logic alloc_ready_o,
     input logic [UnitsWidth-1:0] alloc_units_i,
     input logic alloc_reserve_i,
+    input logic alloc_held_i,
     output logic rsp_valid_o,
     output gbl_alloc_rsp_t rsp_o,
     input logic rsp_ack_i,
@@ -33,6 +40,8 @@ module gbl_node_alloc_pool
     output logic free_ready_o,
     input logic [PoolAddrWidth-1:0] free_base_i,
     input logic [UnitsWidth-1:0] free_units_i,
+    input logic free_keep_i,
+    output logic hold_ready_o,
     input logic limbo_pending_i,
     output gbl_mnt_req_t mnt_req_o,
     output logic mnt_lock_o,
@@ -214,7 +223,28 @@ module gbl_node_alloc_pool
   order_t                              search_order;
   logic                                alloc_live;
   logic                                reserve_short;
+  logic                                whole_take;
+  logic                                alloc_reserve;
+  logic                                alloc_held;
   logic             [    UnitBits-1:0] list_single;
+
+  // Hold, and the reserve block while it is out
+  logic                                hold_valid_q;
+  unit_t                               hold_base_q;
+  logic             [    UnitsWidth:0] hold_units_q;
+  logic                                hold_fill;
+  logic                                hold_free;
+  logic                                held_go;
+  logic                                held_fits;
+  unit_t                               held_rest_base;
+  logic             [    UnitsWidth:0] held_rest_units;
+  logic                                whole_q;
+  logic                                whole_d;
+  logic                                reserve_out_q;
+  unit_t                               reserve_base_q;
+  logic                                reserve_grant;
+  logic                                reserve_back;
+  logic                                slot_free_valid;
 
 
   // ---------------------------------------------------------------------------
@@ -296,7 +326,7 @@ module gbl_node_alloc_pool
           blocks: PoolAddrWidth'(1),
           granted: 1'b0,
           grant_units: alloc_units,
-          returned: free_valid_i && free_ready_o,
+          returned: (slot_free_valid && free_ready_o) || held_go,
           return_units: free_return_units
       };
 
@@ -324,6 +354,8 @@ module gbl_node_alloc_pool
     rsp_grant     = 1'b0;
     rsp_late_d    = rsp_late_q;
     rsp_refuse    = 1'b0;
+    whole_d       = whole_q;
+    reserve_grant = 1'b0;
     stat_step_d   = stat_step_idle;
     free_take     = 1'b0;
     tail_d        = tail_q;
@@ -359,14 +391,19 @@ module gbl_node_alloc_pool
       SeqIdle: begin
         step_d      = '0;
         rd_issued_d = '0;
-        if (alloc_live && alloc_bad) begin
+        if (held_go) begin
+          // The held block's rest goes into the free slot in this clock
+          rsp_grant  = held_fits;
+          rsp_refuse = !held_fits;
+        end else if (alloc_live && !alloc_held && alloc_bad) begin
           rsp_refuse = 1'b1;
-        end else if (alloc_live && search_found && !reserve_short
-            && !(free_valid && prefer_free_q)) begin
+        end else if (alloc_live && !alloc_held && search_found && !reserve_short
+            && !(whole_take && reserve_out_q) && !(free_valid && prefer_free_q)) begin
           op_base_d     = head_q[search_zone][order_idx(search_order)];
           op_zone_d     = search_zone;
           op_order_d    = search_order;
-          op_target_d   = alloc_order;
+          op_target_d   = whole_take ? search_order : alloc_order;
+          whole_d       = whole_take;
           prefer_free_d = 1'b1;
           state_d       = SeqPopRead;
         end else if (free_valid) begin
@@ -377,7 +414,8 @@ module gbl_node_alloc_pool
           keep_row_load = 1'b1;
           prefer_free_d = 1'b0;
           state_d       = SeqFreeStep;
-        end else if (alloc_live && (!search_found || reserve_short) && !limbo_pending_i) begin
+        end else if (alloc_live && !alloc_held && (!search_found || reserve_short)
+            && !limbo_pending_i && !(alloc_reserve && reserve_out_q)) begin
           rsp_refuse = 1'b1;
         end
       end
@@ -406,6 +444,7 @@ module gbl_node_alloc_pool
             perr_raise = 1'b1;
             perr_row = row_of(op_base_q);
             lock_d = 1'b0;
+            whole_d = 1'b0;
             state_d = SeqIdle;
           end
         end
@@ -432,7 +471,12 @@ module gbl_node_alloc_pool
             end
             stat_step_d.granted = 1'b1;
             lock_d              = 1'b0;
-            tail_d              = 32'(alloc_units) != (32'(1) << op_target_q);
+            tail_d              = !whole_q && (32'(alloc_units) != (32'(1) << op_target_q));
+            if (whole_q) begin
+              stat_step_d.grant_units = (UnitsWidth + 1)'(1) << op_target_q;
+              reserve_grant           = 1'b1;
+              whole_d                 = 1'b0;
+            end
             rsp_late_d          = (!IsResult && !Pair && tail_d && alloc_units[0]) || alloc_pad;
             rsp_grant           = !rsp_late_d;
             state_d             = tail_d ? SeqTailStep : (alloc_pad ? SeqPadWrite : SeqIdle);
@@ -827,6 +871,57 @@ module gbl_node_alloc_pool
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Hold and reserve block
+  // ---------------------------------------------------------------------------
+
+  // A held request waits in the idle state until the hold is filled and the
+  // free slot is empty, and keeps the slot closed to other frees meanwhile.
+  // Asked for more than the hold, it is refused and the whole hold is freed.
+  assign held_go = (state_q == SeqIdle) && alloc_live && alloc_held && hold_valid_q && !free_valid;
+  assign hold_free = alloc_live && alloc_held && hold_valid_q;
+  assign held_fits = !alloc_bad && (alloc_units <= hold_units_q);
+  assign held_rest_base = held_fits ? hold_base_q + unit_t'(alloc_units) : hold_base_q;
+  assign held_rest_units = held_fits ? hold_units_q - alloc_units : hold_units_q;
+
+  assign hold_ready_o = built_q && !hold_valid_q;
+  assign hold_fill = free_valid_i && free_keep_i && hold_ready_o;
+  assign slot_free_valid = free_valid_i && !free_keep_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+      hold_base_q  <= '0;
+      hold_units_q <= '0;
+    end else if (hold_fill) begin
+      hold_valid_q <= 1'b1;
+      hold_base_q  <= unit_t'(free_base_i);
+      hold_units_q <= gbl_alloc_round(Pair, (UnitsWidth + 1)'(free_units_i));
+    end else if (held_go) begin
+      hold_valid_q <= 1'b0;
+    end
+  end
+
+  // The reserve block is out from its whole grant until a free of its base
+  // reaches the free slot, which then frees it whole
+  assign reserve_back = reserve_out_q && (unit_t'(free_base_i) == reserve_base_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      whole_q        <= 1'b0;
+      reserve_out_q  <= 1'b0;
+      reserve_base_q <= '0;
+    end else begin
+      whole_q <= whole_d;
+      if (reserve_grant) begin
+        reserve_out_q  <= 1'b1;
+        reserve_base_q <= op_base_q;
+      end else if (slot_free_valid && free_ready_o && reserve_back) begin
+        reserve_out_q <= 1'b0;
+      end
+    end
+  end
+
   // Lists that have been abandoned. The blocks behind the bad record keep
   // their records, which nothing tells apart from those of the refilled list,
   // so a merge step at such a list merges only with its head until reset. The
@@ -892,15 +987,20 @@ module gbl_node_alloc_pool
       .search_order_o     (search_order),
       .search_zone_o      (search_zone),
       .reserve_short_o    (reserve_short),
+      .whole_take_o       (whole_take),
       .alloc_valid_i      (alloc_valid_i),
       .alloc_ready_o      (alloc_ready_o),
       .alloc_units_i      (alloc_units_i),
       .alloc_reserve_i    (alloc_reserve_i),
+      .alloc_held_i       (alloc_held_i),
       .rsp_ack_i          (rsp_ack_i),
       .alloc_live_o       (alloc_live),
+      .alloc_reserve_o    (alloc_reserve),
+      .alloc_held_o       (alloc_held),
       .rsp_grant_i        (rsp_grant),
       .rsp_refuse_i       (rsp_refuse),
-      .rsp_base_i         (rsp_late_q ? block_base : op_base_q),
+      .rsp_base_i         (held_go ? hold_base_q : (rsp_late_q ? block_base : op_base_q)),
+      .rsp_whole_i        (whole_q),
       .block_base_o       (block_base),
       .rsp_valid_o        (rsp_valid_o),
       .rsp_o              (rsp_o),
@@ -909,10 +1009,15 @@ module gbl_node_alloc_pool
       .alloc_bad_o        (alloc_bad),
       .alloc_pad_o        (alloc_pad),
       .pad_unit_o         (pad_unit),
-      .free_valid_i       (free_valid_i),
+      .free_valid_i       (slot_free_valid),
       .free_ready_o       (free_ready_o),
       .free_base_i        (free_base_i),
       .free_units_i       (free_units_i),
+      .free_whole_i       (reserve_back),
+      .free_hold_i        (hold_free),
+      .held_load_i        (held_go),
+      .held_base_i        (held_rest_base),
+      .held_units_i       (held_rest_units),
       .free_return_units_o(free_return_units),
       .free_piece_valid_o (free_valid),
       .free_piece_base_o  (free_base),

@@ -7,7 +7,10 @@
 // the reserve order when no larger block is free. The free slot holds one free of n units and
 // hands it to the sequencer as the aligned pieces of n from its base up,
 // largest first. After a grant the tail of the block beyond the units asked is
-// given back as its aligned pieces, smallest first.
+// given back as its aligned pieces, smallest first. A request with the held
+// bit takes the pool's held block, and the rest of that block is loaded into
+// the free slot as if freed. A request with the reserve bit that can only be
+// met from the last block of the reserve order takes that block whole.
 module gbl_node_alloc_slot
   import gbl_pkg::*;
   import gbl_node_alloc_pkg::*;
@@ -29,15 +32,20 @@ module gbl_node_alloc_slot
     output logic [OrderWidth-1:0] search_order_o,
     output logic [ZoneIdxWidth-1:0] search_zone_o,
     output logic reserve_short_o,
+    output logic whole_take_o,
     input logic alloc_valid_i,
     output logic alloc_ready_o,
     input logic [UnitsWidth-1:0] alloc_units_i,
     input logic alloc_reserve_i,
+    input logic alloc_held_i,
     input logic rsp_ack_i,
     output logic alloc_live_o,
+    output logic alloc_reserve_o,
+    output logic alloc_held_o,
     input logic rsp_grant_i,
     input logic rsp_refuse_i,
     input logic [UnitBits-1:0] rsp_base_i,
+    input logic rsp_whole_i,
     output logic rsp_valid_o,
     output gbl_alloc_rsp_t rsp_o,
     output logic [UnitsWidth:0] alloc_units_o,
@@ -51,6 +59,11 @@ module gbl_node_alloc_slot
     input logic [PoolAddrWidth-1:0] free_base_i,  // bits above the pool's size are zero
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [UnitsWidth-1:0] free_units_i,
+    input logic free_whole_i,
+    input logic free_hold_i,
+    input logic held_load_i,
+    input logic [UnitBits-1:0] held_base_i,
+    input logic [UnitsWidth:0] held_units_i,
     output logic [UnitsWidth:0] free_return_units_o,
     output logic free_piece_valid_o,
     output logic [UnitBits-1:0] free_piece_base_o,
@@ -86,6 +99,16 @@ module gbl_node_alloc_slot
     return order;
   endfunction
 
+  // Alignment of a unit, with unit 0 aligned to every order
+  function automatic order_t unit_align(input unit_t unit);
+    order_t order;
+    order = order_t'(UnitBits);
+    for (int bit_index = UnitBits - 1; bit_index >= 0; bit_index--) begin
+      if (unit[bit_index]) order = order_t'(bit_index);
+    end
+    return order;
+  endfunction
+
   function automatic order_t highest_set(input count_t count);
     order_t order;
     order = '0;
@@ -103,6 +126,7 @@ module gbl_node_alloc_slot
   count_t alloc_units_q;
   order_t alloc_order_q;
   logic   alloc_reserve_q;
+  logic   alloc_held_q;
   logic   alloc_pad_q;
   count_t alloc_last_q;
   count_t alloc_rounded;
@@ -118,6 +142,7 @@ module gbl_node_alloc_slot
       alloc_units_q   <= '0;
       alloc_order_q   <= '0;
       alloc_reserve_q <= 1'b0;
+      alloc_held_q    <= 1'b0;
       alloc_pad_q     <= 1'b0;
       alloc_last_q    <= '0;
     end else if (alloc_valid_i && alloc_ready_o) begin
@@ -125,6 +150,7 @@ module gbl_node_alloc_slot
       alloc_units_q   <= alloc_rounded;
       alloc_order_q   <= alloc_order;
       alloc_reserve_q <= alloc_reserve_i;
+      alloc_held_q    <= alloc_held_i;
       alloc_pad_q     <= Halves && alloc_units_i[0] && (alloc_rounded != count_t'(alloc_units_i));
       alloc_last_q    <= count_t'(alloc_units_i) - count_t'(1);
     end else if (rsp_ack_i) begin
@@ -132,7 +158,9 @@ module gbl_node_alloc_slot
     end
   end
 
-  assign alloc_units_o = alloc_units_q;
+  assign alloc_units_o   = alloc_units_q;
+  assign alloc_reserve_o = alloc_reserve_q;
+  assign alloc_held_o    = alloc_held_q;
   assign alloc_pad_o   = alloc_pad_q;
   assign alloc_order_o = alloc_order_q;
 
@@ -142,16 +170,19 @@ module gbl_node_alloc_slot
   // Response, held until the top takes it
   logic  rsp_valid_q;
   logic  rsp_ok_q;
+  logic  rsp_whole_q;
   unit_t rsp_base_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
       rsp_ok_q    <= 1'b0;
+      rsp_whole_q <= 1'b0;
       rsp_base_q  <= '0;
     end else if (rsp_grant_i || rsp_refuse_i) begin
       rsp_valid_q <= 1'b1;
       rsp_ok_q    <= rsp_grant_i;
+      rsp_whole_q <= rsp_grant_i && rsp_whole_i;
       rsp_base_q  <= rsp_grant_i ? rsp_base_i : '0;
     end else if (rsp_ack_i) begin
       rsp_valid_q <= 1'b0;
@@ -161,7 +192,7 @@ module gbl_node_alloc_slot
   assign alloc_live_o = alloc_busy_q && !rsp_valid_q;
   assign rsp_valid_o  = rsp_valid_q;
   assign rsp_o.ok     = rsp_ok_q;
-  assign rsp_o.whole  = 1'b0;
+  assign rsp_o.whole  = rsp_whole_q;
   assign rsp_o.base   = PoolAddrWidth'(rsp_base_q);
 
   // Zone and list to take from. A request held at its exact size takes the
@@ -224,30 +255,50 @@ module gbl_node_alloc_slot
       search_order_o
   )];
 
+  // A smaller request with the reserve bit takes that last block whole, so
+  // that it comes back whole when freed. A request of the reserve order takes
+  // it as any request would.
+  assign whole_take_o = Reserve && alloc_reserve_q && !alloc_held_q
+      && (32'(alloc_order_q) < LargestOrder) && (32'(search_order_o) == LargestOrder)
+      && last_block[order_idx(
+      search_order_o
+  )];
+
   // ---------------------------------------------------------------------------
   // Free slot, loaded from limbo or by a free of unpublished blocks
   // ---------------------------------------------------------------------------
 
+  // A free hands out the largest aligned piece at its base that fits the
+  // units left. From a block's first unit that is the units' pieces largest
+  // first. The rest of a held block starts inside it, so its pieces first
+  // rise to the alignment of the units left and then fall.
   logic   free_valid_q;
   unit_t  free_base_q;
   count_t free_left_q;
   count_t free_left_next;
+  order_t free_fit_order;
+  order_t free_base_order;
+  logic   free_load;
 
-  assign free_ready_o        = built_i && !free_valid_q;
-  assign free_return_units_o = gbl_alloc_round(Pair, count_t'(free_units_i));
-  assign free_piece_order_o  = highest_set(free_left_q);
+  assign free_ready_o        = built_i && !free_valid_q && !free_hold_i;
+  assign free_load           = (free_valid_i && free_ready_o) || held_load_i;
+  assign free_return_units_o = held_load_i ? held_units_i :
+      (free_whole_i ? count_t'(1) << LargestOrder : gbl_alloc_round(Pair, count_t'(free_units_i)));
+  assign free_fit_order      = highest_set(free_left_q);
+  assign free_base_order     = unit_align(free_base_q);
+  assign free_piece_order_o  = (free_base_order < free_fit_order) ? free_base_order : free_fit_order;
   assign free_piece_base_o   = free_base_q;
   assign free_piece_valid_o  = free_valid_q;
-  assign free_left_next      = free_left_q & ~(count_t'(1) << free_piece_order_o);
+  assign free_left_next      = free_left_q - (count_t'(1) << free_piece_order_o);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_valid_q <= 1'b0;
       free_base_q  <= '0;
       free_left_q  <= '0;
-    end else if (free_valid_i && free_ready_o) begin
+    end else if (free_load) begin
       free_valid_q <= free_return_units_o != '0;
-      free_base_q  <= unit_t'(free_base_i);
+      free_base_q  <= held_load_i ? held_base_i : unit_t'(free_base_i);
       free_left_q  <= free_return_units_o;
     end else if (free_take_i) begin
       free_valid_q <= free_left_next != '0;

@@ -33,7 +33,10 @@ module gbl_node_alloc_chk
     input logic           [    PoolIdWidth-1:0] limbo_head_pool,
     input logic           [  PoolAddrWidth-1:0] limbo_head_base,
     input logic           [     UnitsWidth-1:0] limbo_head_units,
-    input logic           [DrainCountWidth-1:0] limbo_head_mark
+    input logic           [DrainCountWidth-1:0] limbo_head_mark,
+    input logic                                 limbo_head_keep,
+    input logic                                 limbo_head_passed,
+    input logic           [      PoolCount-1:0] pool_hold_ready
 );
 
   localparam int unsigned LiveSlots = 8;
@@ -72,6 +75,12 @@ module gbl_node_alloc_chk
     return gbl_alloc_pair(32'(pool), PoolUnits[pool]) ? 2 : 1;
   endfunction
 
+  // Units of a block taken whole from the reserve
+  function automatic logic [UnitsWidth:0] whole_units(input logic [PoolIdWidth-1:0] pool);
+    if (32'(pool) >= PoolCount) return '0;
+    return (UnitsWidth + 1)'(1) << gbl_alloc_largest_order(32'(pool), PoolUnits[pool]);
+  endfunction
+
   function automatic logic [PoolAddrWidth-1:0] align_mask(input logic [PoolIdWidth-1:0] pool,
                                                           input logic [UnitsWidth-1:0] unit_count);
     return (PoolAddrWidth'(1) << gbl_alloc_order(held_units(pool, unit_count))) - 1'b1;
@@ -94,7 +103,8 @@ module gbl_node_alloc_chk
   assign alloc_accept   = alloc_valid_i && alloc_ready_o;
   assign free_accept    = free_valid_i && free_ready_o;
   assign answered       = order_shadow_q[shadow_rd_q];
-  assign answered_units = held_units(answered.pool, answered.unit_count);
+  assign answered_units = alloc_rsp_o.whole ? whole_units(answered.pool) :
+      held_units(answered.pool, answered.unit_count);
   assign answered_end   = 64'(alloc_rsp_o.base) + 64'(answered_units);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -299,6 +309,30 @@ module gbl_node_alloc_chk
   ))))
   else $error("free of a block outside its pool, misaligned or empty");
 
+  // A block is taken whole only by a smaller request with the reserve bit, in
+  // the result pool
+  a_whole_from_reserve :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_done_o && alloc_rsp_o.whole |->
+      alloc_rsp_o.ok && answered.reserve && !answered.held
+      && (32'(answered.pool) == PoolResult)
+      && (held_units(answered.pool, answered.unit_count) < whole_units(answered.pool)))
+  else $error("block taken whole outside a reserve request");
+
+  // The engine holds one reserve at a time, so a kept free never finds its
+  // pool's hold full
+  a_kept_hold_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_valid_i && free_i.keep && free_i.now && (32'(free_i.pool) < PoolCount) |->
+      pool_hold_ready[free_i.pool])
+  else $error("kept free found the hold full");
+
+  a_kept_limbo_hold_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (limbo_count_q != '0) && limbo_head_keep && limbo_head_passed
+      && (32'(limbo_head_pool) < PoolCount) |-> pool_hold_ready[limbo_head_pool])
+  else $error("kept block out of limbo found the hold full");
+
   a_limbo_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       limbo_pop |-> limbo_released == limbo_expected)
@@ -345,5 +379,6 @@ bind gbl_node_alloc gbl_node_alloc_chk #(
     .limbo_head_base (limbo_head.base),
     .limbo_head_units(limbo_head.unit_count),
     .limbo_head_mark (limbo_head.mark),
+    .limbo_head_keep (limbo_head.keep),
     .*
 );

@@ -33,7 +33,17 @@ module gbl_node_alloc_pool_chk
     input logic                 [       Zones-1:0][UnitBits-1:0] stray_q,
     input gbl_alloc_stat_step_t                                  stat_step_d,
     input logic                                                  init_done_i,
-    input gbl_mnt_req_t                                          req
+    input gbl_mnt_req_t                                          req,
+    input logic                                                  free_valid_i,
+    input logic                                                  free_keep_i,
+    input logic                                                  hold_ready_o,
+    input logic                                                  hold_valid_q,
+    input logic                                                  held_go,
+    input logic                                                  held_fits,
+    input logic                                                  reserve_grant,
+    input logic                                                  reserve_out_q,
+    input logic                                                  alloc_live,
+    input logic                                                  alloc_held
 );
 
   logic abandon;
@@ -103,6 +113,30 @@ module gbl_node_alloc_pool_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == SeqUnlinkRead) && (32'(op_order_q) < UnitBits) |-> !stray_q[op_zone][op_order_q])
   else $error("pool %0d unlinks a buddy off the head of an abandoned order", Pool);
+
+  // Hold and reserve block. The top offers a kept free only to an empty hold,
+  // the engine asks a held block for no more than it holds, and only one
+  // block is taken whole from the reserve at a time.
+  localparam int unsigned LargestOrder = gbl_alloc_largest_order(Pool, Units);
+
+  a_hold_fill_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_valid_i && free_keep_i |-> hold_ready_o && !hold_valid_q)
+  else $error("pool %0d kept a block over a full hold", Pool);
+
+  a_held_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_go |-> held_fits)
+  else $error("pool %0d held request larger than its held block", Pool);
+
+  a_held_takes_no_list_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_live && alloc_held |-> !(state_q inside {SeqPopRead, SeqPopCheck, SeqSplit}))
+  else $error("pool %0d took a list block for a held request", Pool);
+
+  a_whole_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reserve_grant |-> !reserve_out_q && (op_order_q == OrderWidth'(LargestOrder)))
+  else $error("pool %0d took a second block whole, or one of another order", Pool);
 
   // Every free block lies inside one zone: each block put on a list, and
   // each list head

@@ -1951,6 +1951,248 @@ module tb_node_alloc;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Reserve taken whole, kept frees and held requests
+  // ---------------------------------------------------------------------------
+
+  bit last_whole;
+
+  always @(negedge clk) if (started && rst_n && alloc_done) last_whole = alloc_rsp.whole;
+
+  // A free as the engine sends it, with the model's units given apart: a
+  // kept block stays allocated in the model as limbo units that never leave,
+  // so the held request that takes it back is checked against its mark
+  task automatic reserve_free(int unsigned pool, int unsigned base, int unsigned unit_count,
+                              int unsigned model_units, bit now, bit keep);
+    longint unsigned mark;
+    int idx = find_live(pool, base);
+    if (idx < 0) fail($sformatf("reserve free of unknown block %0d", base));
+    else live[pool].delete(idx);
+    while (free_port_busy) @(negedge clk);
+    free_port_busy = 1'b1;
+    @(negedge clk);
+    mark = admit_total;
+    free_valid = 1'b1;
+    free_data = '{
+        pool: PoolIdWidth'(pool),
+        base: PoolAddrWidth'(base),
+        unit_count: UnitsWidth'(unit_count),
+        now: now,
+        keep: keep,
+        mark: admit_count
+    };
+    #1;
+    while (!free_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    for (int unsigned unit = base; unit < base + model_units; unit++) begin
+      if (unit_state[pool][unit] != UnitLive) fail("reserve free of a unit that is not live");
+      unit_state[pool][unit] = (now && !keep) ? UnitFree : UnitLimbo;
+      unit_mark[pool][unit]  = mark;
+    end
+    if (!now && !keep)
+      model_limbo.push_back('{pool: pool, base: base, unit_count: model_units, mark: mark});
+    last_free_cycle[pool] = cycle + 1;
+    @(negedge clk);
+    free_valid     = 1'b0;
+    free_port_busy = 1'b0;
+  endtask
+
+  task automatic held_send(int unsigned pool, int unsigned unit_count);
+    @(negedge clk);
+    alloc_valid = 1'b1;
+    alloc_req = '{
+        pool: PoolIdWidth'(pool),
+        unit_count: UnitsWidth'(unit_count),
+        reserve: 1'b1,
+        held: 1'b1
+    };
+    #1;
+    while (!alloc_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    pending.push_back('{pool: pool, unit_count: unit_count, reserve: 1'b1, accepted: cycle,
+                      strict: 1'b0});
+    // The answer comes from the hold, not the lists, so the model's free
+    // space does not decide it. Its units are checked against their mark.
+    last_free_cycle[pool] = cycle + 1;
+    @(negedge clk);
+    alloc_valid = 1'b0;
+  endtask
+
+  // Fill the result pool with adds until only the reserve block is free
+  task automatic reserve_fill(int unsigned pool);
+    int unsigned top = largest_order(pool);
+    do begin
+      alloc_send(pool, 1 << top, 1'b0, 1'b0);
+      wait_done();
+    end while (last_ok);
+    do begin
+      alloc_send(pool, 1, 1'b0, 1'b0);
+      wait_done();
+    end while (last_ok);
+    if (count_units(pool, UnitFree) != (1 << top) || blocks_from(pool, top) != 1) begin
+      fail($sformatf("fill left %0d free units", count_units(pool, UnitFree)));
+    end
+  endtask
+
+  // One delete through the whole-take path: the array at old_base of
+  // old_units shrinks to new_units, and stays at old_base.
+  task automatic reserve_delete(int unsigned pool, int unsigned old_base, int unsigned old_units,
+                                int unsigned new_units, bit hold_wait);
+    int unsigned top = largest_order(pool);
+    int unsigned reserve_base;
+    int unsigned new_held = held_units(pool, new_units);
+    int unsigned old_held = held_units(pool, old_units);
+    alloc_send(pool, new_units, 1'b0, 1'b1);
+    wait_done();
+    if (!last_ok || !last_whole) fail($sformatf("delete to %0d units: ok %0d whole %0d",
+                                                new_units, last_ok, last_whole));
+    reserve_base = last_base;
+    for (int unsigned unit = reserve_base + new_held; unit < reserve_base + (1 << top); unit++) begin
+      if (unit_state[pool][unit] != UnitFree) fail("reserve block not free in the model");
+      unit_state[pool][unit] = UnitLive;
+    end
+    check_stats("after the whole take");
+    // The old array's free fills the hold after its mark
+    if (hold_wait) retire_hold = 1'b1;
+    reserve_free(pool, old_base, old_units, old_held, 1'b0, 1'b1);
+    held_send(pool, new_units);
+    if (hold_wait) begin
+      wait_clocks(400);
+      if (pending.size() != 1) fail("held request answered before its block drained");
+      retire_hold = 1'b0;
+    end
+    wait_done();
+    if (!last_ok || last_whole || last_base != old_base) begin
+      fail($sformatf("held request: ok %0d whole %0d base %0d, expected %0d", last_ok, last_whole,
+                     last_base, old_base));
+    end
+    for (int unsigned unit = old_base + new_held; unit < old_base + old_held; unit++) begin
+      unit_state[pool][unit] = UnitFree;
+    end
+    // The engine frees the reserve block with the new array's size, and the
+    // pool frees it whole
+    reserve_free(pool, reserve_base, new_units, 1 << top, 1'b0, 1'b0);
+    wait_quiet();
+    check_stats($sformatf("after the delete from %0d to %0d units", old_units, new_units));
+    if (blocks_from(pool, top) != 1) fail("reserve block not back after the delete");
+    if (u_dut.g_pool[PoolResult].u_pool.reserve_out_q) fail("reserve still out after its free");
+  endtask
+
+  // The surplus of a shrunk held block is on the lists again
+  task automatic surplus_take(int unsigned pool, int unsigned base, int unsigned old_units,
+                              int unsigned new_units);
+    int unsigned new_held = held_units(pool, new_units);
+    int unsigned old_held = held_units(pool, old_units);
+    if (old_held == new_held) begin
+      alloc_send(pool, 1, 1'b0, 1'b0);
+      wait_done();
+      if (last_ok) fail("an add took a block with only the reserve free");
+      return;
+    end
+    alloc_send(pool, old_held - new_held, 1'b0, 1'b0);
+    wait_done();
+    if (!last_ok || last_base != base + new_held) begin
+      fail($sformatf("surplus of %0d units: ok %0d base %0d, expected %0d", old_held - new_held,
+                     last_ok, last_base, base + new_held));
+    end
+  endtask
+
+  // Deletes from five words to four, 33 to 32 and four to four on a full
+  // result memory, each taking the reserve whole, with the surplus added
+  // back between them
+  task automatic test_reserve_whole();
+    int unsigned pool = PoolResult;
+    int unsigned old_units[3] = '{5, 33, 4};
+    int unsigned new_units[3] = '{4, 32, 4};
+    int unsigned bases[3];
+    foreach (old_units[idx]) begin
+      alloc_send(pool, old_units[idx], 1'b0, 1'b0);
+      wait_done();
+      bases[idx] = last_base;
+    end
+    reserve_fill(pool);
+    check_stats("full");
+    foreach (old_units[idx]) begin
+      reserve_delete(pool, bases[idx], old_units[idx], new_units[idx], idx == 1);
+      if (32'(pool_stat[pool].allocated + pool_stat[pool].free + pool_stat[pool].leaked)
+          != usable_units(pool)) begin
+        fail("usage counters do not add up to the pool");
+      end
+      surplus_take(pool, bases[idx], old_units[idx], new_units[idx]);
+      check_stats("after the surplus add");
+    end
+    free_all(1'b1);
+    wait_quiet();
+    check_stats("after frees");
+    check_initial_lists(pool);
+  endtask
+
+  // While the reserve block is out, a reserve request that finds nothing
+  // waits for it instead of failing, and an add still fails
+  task automatic test_reserve_out_wait();
+    int unsigned pool = PoolResult;
+    int unsigned top = largest_order(pool);
+    int unsigned old_base;
+    int unsigned reserve_base;
+    alloc_send(pool, 3, 1'b0, 1'b0);
+    wait_done();
+    old_base = last_base;
+    reserve_fill(pool);
+    alloc_send(pool, 2, 1'b0, 1'b1);
+    wait_done();
+    if (!last_whole) fail("reserve not taken whole");
+    reserve_base = last_base;
+    for (int unsigned unit = reserve_base + 2; unit < reserve_base + (1 << top); unit++) begin
+      unit_state[pool][unit] = UnitLive;
+    end
+    alloc_send(pool, 1, 1'b0, 1'b0);
+    wait_done();
+    if (last_ok) fail("an add took a block with nothing free");
+    alloc_send(pool, 1, 1'b0, 1'b1);
+    wait_clocks(400);
+    if (pending.size() != 1) fail("reserve request did not wait for the reserve block");
+    // An aborted delete frees the reserve block at once, and whole
+    reserve_free(pool, reserve_base, 2, 1 << top, 1'b1, 1'b0);
+    wait_done();
+    if (!last_ok || !last_whole || last_base != reserve_base) fail("waiting reserve request");
+    for (int unsigned unit = reserve_base + 1; unit < reserve_base + (1 << top); unit++) begin
+      unit_state[pool][unit] = UnitLive;
+    end
+    reserve_free(pool, reserve_base, 1, 1 << top, 1'b0, 1'b0);
+    wait_quiet();
+    check_stats("after the reserve came back");
+    free_all(1'b1);
+    wait_quiet();
+    check_stats("after frees");
+    check_initial_lists(pool);
+  endtask
+
+  // Reset with the hold full and the reserve block out clears both
+  task automatic test_reserve_hold_reset();
+    int unsigned pool = PoolResult;
+    int unsigned old_base;
+    alloc_send(pool, 5, 1'b0, 1'b0);
+    wait_done();
+    old_base = last_base;
+    reserve_fill(pool);
+    alloc_send(pool, 4, 1'b0, 1'b1);
+    wait_done();
+    if (!last_whole) fail("reserve not taken whole");
+    reserve_free(pool, old_base, 5, 5, 1'b1, 1'b1);
+    wait_clocks(20);
+    if (!u_dut.g_pool[PoolResult].u_pool.hold_valid_q) fail("kept free did not fill the hold");
+    apply_reset();
+    wait_ready();
+    if (u_dut.g_pool[PoolResult].u_pool.hold_valid_q) fail("reset left the hold full");
+    if (u_dut.g_pool[PoolResult].u_pool.reserve_out_q) fail("reset left the reserve out");
+    check_stats("after reset");
+    check_initial_lists(pool);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test processes
   // ---------------------------------------------------------------------------
 
@@ -1979,6 +2221,9 @@ module tb_node_alloc;
   `GBL_TB_TEST(zone_merge)
   `GBL_TB_TEST(bad_leftover_cascade)
   `GBL_TB_TEST(stale_split)
+  `GBL_TB_TEST(reserve_whole)
+  `GBL_TB_TEST(reserve_out_wait)
+  `GBL_TB_TEST(reserve_hold_reset)
 `ifdef GBL_TB_ONLY
   `include "tb_only.svh"
 `endif
