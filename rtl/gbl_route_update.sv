@@ -11,6 +11,12 @@
 // node written in place. The walk is let go as the plan is counted, so that
 // the next command walks meanwhile, and no plan is taken while the reclaim
 // walk of a prune still frees.
+//
+// A delete or prune whose result array took the reserve block whole commits,
+// frees its old array into the allocator's hold, takes that block back at the
+// new array's size once it has drained, copies the array into it and commits
+// again at the same word. The reserve block is then freed and the command
+// completes.
 module gbl_route_update
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -81,7 +87,8 @@ module gbl_route_update
     UpdCommit    = 4'd7,
     UpdCommitRun = 4'd8,
     UpdFree      = 4'd9,
-    UpdCpl       = 4'd10
+    UpdCpl       = 4'd10,
+    UpdHeld      = 4'd11
   } upd_e;
 
   typedef logic [PoolAddrWidth-1:0] pool_addr_t;
@@ -110,6 +117,14 @@ module gbl_route_update
   logic           [      FreeWidth-1:0] free_slot;
   gbl_alloc_req_t                       free_now_req;
 
+  // Reserve taken whole, and the second pass into the held block
+  logic                                 whole_q;
+  logic                                 second_q;
+  logic                                 reserve_free_q;
+  logic           [  PoolAddrWidth-1:0] reserve_base_q;
+  logic                                 held_start;
+  logic                                 copy_start;
+
   // Commit
   logic                                 committed_q;
   logic           [DrainCountWidth-1:0] mark_q;
@@ -125,6 +140,8 @@ module gbl_route_update
 
   // Build
   logic           [Levels-1:0][PoolAddrWidth-1:0] chain_base;
+  logic                                           plan_result_job_valid;
+  gbl_route_result_job_t                          plan_result_job;
 
   // Padded tables
   logic           [      BankTable-1:0] write_gnt_table;
@@ -136,13 +153,18 @@ module gbl_route_update
   // ---------------------------------------------------------------------------
 
   assign plan_load_o = state_q == UpdIdle && walk_ready_i && !reclaim_busy_i;
+
+  // The first pass's frees are out and its old result array is kept
+  assign held_start = state_q == UpdFree && free_mask_q == '0 && whole_q && !second_q;
+  assign copy_start = state_q == UpdBuild && second_q;
   assign plan_count_o = state_q == UpdPlan;
   assign plan_order_o = state_q == UpdCount;
 
   // A removal asks for one block, its copy's. When the pool has none, the
   // plan falls back and is counted again, so a delete never fails on a node
   // bank.
-  assign alloc_end = state_q == UpdAlloc && alloc_need_q == '0 && order_count_q == '0;
+  assign alloc_end = (state_q == UpdAlloc || state_q == UpdHeld) && alloc_need_q == '0
+      && order_count_q == '0;
   assign plan_fallback_o = alloc_end && alloc_fail_q && plan_i.remove;
 
   always_ff @(posedge clk_i) begin
@@ -201,7 +223,7 @@ module gbl_route_update
       input logic [SlotWidth-1:0] slot, input gbl_route_units_t rj_units,
       input logic [PoolIdWidth-1:0] cj_pool, input gbl_route_units_t cj_units,
       input logic [LevelWidth-1:0] target, input logic full, input logic inline_write,
-      input logic reserve);
+      input logic reserve, input logic held);
     gbl_alloc_req_t req;
     logic [LevelWidth-1:0] level;
     gbl_route_units_t units;
@@ -218,16 +240,12 @@ module gbl_route_update
     end
     req.unit_count = units;
     req.reserve    = reserve;
-    req.held       = 1'b0;
+    req.held       = held && (slot == SlotWidth'(SlotRj));
     return req;
   endfunction
 
-  // No request takes the reserve whole yet
-  logic unused_whole;
-  assign unused_whole = alloc_rsp_i.whole;
-
   assign alloc_slot = first_slot(alloc_need_q);
-  assign alloc_valid_o = state_q == UpdAlloc && alloc_need_q != '0;
+  assign alloc_valid_o = (state_q == UpdAlloc || state_q == UpdHeld) && alloc_need_q != '0;
   assign alloc_req_o = slot_req(
       alloc_slot,
       plan_i.rj_units,
@@ -236,7 +254,8 @@ module gbl_route_update
       plan_i.target,
       plan_i.full,
       plan_i.inline_write,
-      plan_i.reserve
+      plan_i.reserve,
+      second_q
   );
   assign done_slot = order_fifo_q[order_rd_q];
 
@@ -260,6 +279,10 @@ module gbl_route_update
       order_wr_q    <= '0;
       order_rd_q    <= '0;
       order_count_q <= '0;
+    end else if (held_start) begin
+      alloc_need_q         <= '0;
+      alloc_need_q[SlotRj] <= 1'b1;
+      alloc_ok_q           <= '0;
     end else begin
       if (alloc_valid_o && alloc_ready_i) begin
         alloc_need_q[alloc_slot] <= 1'b0;
@@ -275,6 +298,33 @@ module gbl_route_update
       end
       order_count_q <= order_count_q + (SlotWidth + 1)'(alloc_valid_o && alloc_ready_i)
           - (SlotWidth + 1)'(alloc_done_i);
+    end
+  end
+
+  // A result array that took the reserve whole goes through the second pass
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      whole_q        <= 1'b0;
+      second_q       <= 1'b0;
+      reserve_free_q <= 1'b0;
+      reserve_base_q <= '0;
+    end else if (state_q == UpdCount) begin
+      whole_q        <= 1'b0;
+      second_q       <= 1'b0;
+      reserve_free_q <= 1'b0;
+    end else begin
+      if (state_q == UpdAlloc && alloc_done_i && alloc_rsp_i.ok && alloc_rsp_i.whole
+          && done_slot == SlotWidth'(SlotRj)) begin
+        whole_q        <= 1'b1;
+        reserve_base_q <= alloc_rsp_i.base;
+      end
+      if (held_start) begin
+        second_q       <= 1'b1;
+        reserve_free_q <= 1'b1;
+      end
+      if (state_q == UpdFree && second_q && free_valid_o && free_ready_i) begin
+        reserve_free_q <= 1'b0;
+      end
     end
   end
 
@@ -298,16 +348,32 @@ module gbl_route_update
   gbl_route_jobs u_jobs (
       .plan_i            (plan_i),
       .gather_i          (result_gather_i),
-      .build_i           (state_q == UpdBuild),
+      .build_i           (state_q == UpdBuild && !second_q),
       .commit_i          (state_q == UpdCommit && commit_ready_q),
       .rj_base_i         (slot_base_q[SlotRj]),
       .cj_base_i         (slot_base_q[SlotCj]),
       .chain_base_i      (chain_base),
       .node_job_valid_o  (node_job_valid_o),
       .node_job_o        (node_job_o),
-      .result_job_valid_o(result_job_valid_o),
-      .result_job_o      (result_job_o)
+      .result_job_valid_o(plan_result_job_valid),
+      .result_job_o      (plan_result_job)
   );
+
+  // The second pass copies the new array out of the reserve block as an
+  // array rebuild that keeps every entry
+  always_comb begin
+    result_job_valid_o = plan_result_job_valid;
+    result_job_o       = plan_result_job;
+    if (copy_start) begin
+      result_job_valid_o     = 1'b1;
+      result_job_o           = '0;
+      result_job_o.old_base  = WordPtrWidth'(reserve_base_q);
+      result_job_o.old_count = plan_i.rj_new_count;
+      result_job_o.old_bits  = plan_i.rj_new_bits;
+      result_job_o.new_base  = WordPtrWidth'(slot_base_q[SlotRj]);
+      result_job_o.new_bits  = plan_i.rj_new_bits;
+    end
+  end
 
   for (genvar level = 0; level < Levels; level++) begin : g_chain_base
     assign chain_base[level] = slot_base_q[SlotChain+level];
@@ -327,7 +393,7 @@ module gbl_route_update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       committed_q <= 1'b0;
-    end else if (state_q == UpdIdle) begin
+    end else if (state_q == UpdIdle || held_start) begin
       committed_q <= 1'b0;
     end else if (commit_gnt) begin
       committed_q <= 1'b1;
@@ -388,7 +454,8 @@ module gbl_route_update
       plan_i.target,
       plan_i.full,
       plan_i.inline_write,
-      plan_i.reserve
+      plan_i.reserve,
+      1'b0
   );
 
   always_comb begin
@@ -400,6 +467,14 @@ module gbl_route_update
       free_o.unit_count = free_now_req.unit_count;
       free_o.base  = slot_base_q[free_now_slot];
       free_o.now   = 1'b1;
+    end else if (state_q == UpdFree && second_q) begin
+      // The reserve block, which the pool frees whole
+      free_valid_o      = reserve_free_q;
+      free_o.pool       = PoolIdWidth'(PoolResult);
+      free_o.unit_count = plan_i.rj_units;
+      free_o.base       = reserve_base_q;
+      free_o.now        = free_late;
+      free_o.mark       = mark_q;
     end else if (state_q == UpdFree) begin
       free_valid_o = free_mask_q != '0;
       free_o.pool  = (free_slot == FreeWidth'(FreeResult)) ? PoolIdWidth'(PoolResult)
@@ -407,6 +482,7 @@ module gbl_route_update
       free_o.unit_count = free_units_table[free_slot];
       free_o.base = free_base_table[free_slot];
       free_o.now = free_late;
+      free_o.keep = whole_q && (free_slot == FreeWidth'(FreeResult));
       free_o.mark = mark_q;
     end
   end
@@ -452,6 +528,9 @@ module gbl_route_update
           if (plan_fallback_o) state_q <= UpdCount;
           else if (alloc_end) state_q <= alloc_fail_q ? UpdFreeNow : UpdBuild;
         end
+        UpdHeld: begin
+          if (alloc_end) state_q <= UpdBuild;
+        end
         UpdFreeNow: begin
           if (alloc_ok_q == '0) state_q <= UpdCpl;
         end
@@ -473,7 +552,8 @@ module gbl_route_update
           end
         end
         UpdFree: begin
-          if (free_mask_q == '0) state_q <= UpdCpl;
+          if (held_start) state_q <= UpdHeld;
+          else if (second_q ? !reserve_free_q : free_mask_q == '0) state_q <= UpdCpl;
         end
         UpdCpl: begin
           if (cpl_ready_i) state_q <= UpdIdle;

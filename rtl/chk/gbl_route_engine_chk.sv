@@ -40,7 +40,12 @@ module gbl_route_engine_chk
     input logic                                 walk_take,
     input logic                                 commit_valid,
     input logic           [     LevelWidth-1:0] commit_level,
-    input logic           [   MntAddrWidth-1:0] commit_row
+    input logic           [   MntAddrWidth-1:0] commit_row,
+    input logic                                 update_whole,
+    input logic                                 update_second,
+    input logic                                 update_reserve_free,
+    input logic                                 update_committed,
+    input logic                                 update_cpl_valid
 );
 
   logic [       7:0]                   open_q;
@@ -200,6 +205,27 @@ module gbl_route_engine_chk
       free_valid_o && !free_ready_i
   ) |-> mark_live);
 
+  // Reserve taken whole. Only the second pass asks for the held block, only
+  // the old result array of a whole take is kept, the reserve block is freed
+  // only after the second commit, and the command completes only after that.
+  a_held_in_second_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_valid_o && alloc_req_o.held |->
+      update_whole && update_second && (32'(alloc_req_o.pool) == PoolResult));
+
+  a_keep_after_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    update_free_valid && free_o.keep |->
+      update_whole && !update_second && (32'(free_o.pool) == PoolResult));
+
+  a_reserve_free_after_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    update_free_valid && update_second |-> update_committed && update_reserve_free);
+
+  a_whole_completes_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    update_cpl_valid && update_whole |-> update_second && !update_reserve_free);
+
   // Table requests and the lock around a read-modify-write
   for (genvar tbl = 0; tbl <= Levels; tbl++) begin : g_table
     a_req_hold :
@@ -241,5 +267,10 @@ bind gbl_route_engine gbl_route_engine_chk u_route_engine_chk (
     .leak_add          (u_reclaim.leak_add_q),
     .update_idle       (u_update.state_q == u_update.UpdIdle),
     .mark_live         (u_update.mark_live_q),
-    .mark              (u_update.mark_q)
+    .mark              (u_update.mark_q),
+    .update_whole       (u_update.whole_q),
+    .update_second      (u_update.second_q),
+    .update_reserve_free(u_update.reserve_free_q),
+    .update_committed   (u_update.committed_q),
+    .update_cpl_valid   (u_update.cpl_valid_o)
 );

@@ -257,6 +257,7 @@ module tb_route_engine;
     int unsigned base;
     int unsigned unit_count;
     bit [DrainCountWidth-1:0] mark;
+    bit keep;
   } limbo_t;
 
   bit free_set[PoolCount][Orders][int unsigned];  // free blocks by order
@@ -273,6 +274,21 @@ module tb_route_engine;
   int unsigned refusals = 0;
   int unsigned refusal_cycle = 0;
   int unsigned node_refusals = 0;
+
+  // With +WHOLE, every result request of a delete or prune smaller than the
+  // reserve block takes a whole 64-word block, as the allocator does for the
+  // last reserve block of a full memory. A kept free then fills the hold
+  // after its mark, and a held request takes it back at the new size, with
+  // the rest of the block freed at once.
+  localparam int unsigned WholeUnits = 1 << Stride;
+  bit          whole_mode = 1'b0;
+  bit          whole_out = 1'b0;
+  int unsigned whole_base;
+  bit          hold_valid = 1'b0;
+  int unsigned hold_base;
+  int unsigned hold_units;
+  int unsigned whole_count = 0;
+  int unsigned held_count = 0;
 
   function automatic int unsigned pool_top_order(int unsigned pool);
     int unsigned order;
@@ -326,6 +342,19 @@ module tb_route_engine;
     end
     limbo.delete();
     alloc_pending.delete();
+    whole_out  = 1'b0;
+    hold_valid = 1'b0;
+  endfunction
+
+  // Units from first up to end as the largest aligned pieces that fit
+  function automatic void release_range(int unsigned pool, int unsigned first, int unsigned last);
+    while (first < last) begin
+      int unsigned order;
+      order = 0;
+      while (first % (1 << (order + 1)) == 0 && first + (1 << (order + 1)) <= last) order++;
+      release_block(pool, first, order);
+      first += 1 << order;
+    end
   endfunction
 
   function automatic int unsigned held_units(int unsigned unit_count);
@@ -417,7 +446,8 @@ module tb_route_engine;
     alloc_done <= 1'b0;
     if (rst_n) begin
       if (alloc_valid && alloc_ready) begin
-        alloc_pending.push_back((32'(alloc_req.unit_count) << 8) | 32'(alloc_req.pool));
+        alloc_pending.push_back((32'(alloc_req.held) << 25) | (32'(alloc_req.reserve) << 24)
+            | (32'(alloc_req.unit_count) << 8) | 32'(alloc_req.pool));
       end
       if (free_valid && free_ready) begin
         int unsigned pool;
@@ -432,16 +462,32 @@ module tb_route_engine;
         end
         allocated[pool].delete(base);
         free_count++;
-        if (free_req.now) begin
+        if (free_req.keep && (!whole_out || pool != PoolResult)) begin
+          $fatal(1, "cycle %0d: kept free without a whole reserve block", cycle);
+        end
+        if (whole_out && pool == PoolResult && base == whole_base) begin
+          whole_out  = 1'b0;
+          unit_count = WholeUnits;
+        end
+        if (free_req.now && free_req.keep) begin
+          limbo.push_back('{pool, base, unit_count, retire_count, 1'b1});
+        end else if (free_req.now) begin
           free_now_count++;
           release_units(pool, base, unit_count);
         end else begin
-          limbo.push_back('{pool, base, unit_count, free_req.mark});
+          limbo.push_back('{pool, base, unit_count, free_req.mark, free_req.keep});
         end
       end
       for (int idx = limbo.size() - 1; idx >= 0; idx--) begin
         if (gbl_mark_passed(retire_count, limbo[idx].mark)) begin
-          release_units(limbo[idx].pool, limbo[idx].base, limbo[idx].unit_count);
+          if (limbo[idx].keep) begin
+            if (hold_valid) $fatal(1, "cycle %0d: kept free found the hold full", cycle);
+            hold_valid = 1'b1;
+            hold_base  = limbo[idx].base;
+            hold_units = held_units(limbo[idx].unit_count);
+          end else begin
+            release_units(limbo[idx].pool, limbo[idx].base, limbo[idx].unit_count);
+          end
           limbo.delete(idx);
         end
       end
@@ -450,8 +496,40 @@ module tb_route_engine;
         int unsigned unit_count;
         int unsigned base;
         pool = alloc_pending[0] & 8'hff;
-        unit_count = alloc_pending[0] >> 8;
-        if (alloc_take(pool, unit_count, base)) begin
+        unit_count = (alloc_pending[0] >> 8) & 16'hffff;
+        alloc_rsp.whole <= 1'b0;
+        if (alloc_pending[0][25]) begin
+          // Held: waits for the hold, then frees the block beyond the new size
+          if (pool != PoolResult || !whole_mode) $fatal(1, "cycle %0d: held request", cycle);
+          if (hold_valid) begin
+            if (held_units(unit_count) > hold_units) begin
+              $fatal(1, "cycle %0d: held request of %0d units for a hold of %0d", cycle,
+                     unit_count, hold_units);
+            end
+            allocated[pool][hold_base] = unit_count;
+            release_range(pool, hold_base + held_units(unit_count), hold_base + hold_units);
+            hold_valid = 1'b0;
+            held_count++;
+            alloc_done     <= 1'b1;
+            alloc_rsp.ok   <= 1'b1;
+            alloc_rsp.base <= PoolAddrWidth'(hold_base);
+            void'(alloc_pending.pop_front());
+            alloc_count++;
+          end
+        end else if (whole_mode && pool == PoolResult && alloc_pending[0][24]
+            && held_units(unit_count) < WholeUnits && !whole_out
+            && alloc_take(pool, WholeUnits, base)) begin
+          allocated[pool][base] = unit_count;
+          whole_out      = 1'b1;
+          whole_base     = base;
+          whole_count++;
+          alloc_done     <= 1'b1;
+          alloc_rsp.ok   <= 1'b1;
+          alloc_rsp.whole <= 1'b1;
+          alloc_rsp.base <= PoolAddrWidth'(base);
+          void'(alloc_pending.pop_front());
+          alloc_count++;
+        end else if (alloc_take(pool, unit_count, base)) begin
           alloc_done     <= 1'b1;
           alloc_rsp.ok   <= 1'b1;
           alloc_rsp.base <= PoolAddrWidth'(base);
@@ -3562,6 +3640,7 @@ module tb_route_engine;
     // same whichever tests the build holds.
     if ($value$plusargs("verilator+seed+%d", seed)) void'($urandom(seed));
     if ($test$plusargs("IDLE")) busy_on = 1'b0;
+    if ($test$plusargs("WHOLE")) whole_mode = 1'b1;
     if ($test$plusargs("STALL")) begin
       alloc_percent = 40;
       free_percent  = 40;
@@ -3586,6 +3665,11 @@ module tb_route_engine;
     $display("OVERLAP %0d commits, %0d during the next walk, %0d on the row it requested then",
              commits_seen, commits_mid_walk, commits_on_request);
     $display("INLINE %0d inline prefix parts in the last structure check", inline_leaves_seen);
+    $display("WHOLE %0d result blocks taken whole, %0d held blocks taken back", whole_count,
+             held_count);
+    if (whole_mode && (whole_count == 0 || held_count != whole_count || whole_out || hold_valid)) begin
+      $fatal(1, "whole-take sequences incomplete: %0d whole, %0d held", whole_count, held_count);
+    end
     $display("TEST LENGTH %0d clocks, watchdog at %0d", cycle, watchdog_limit);
     $display("TEST PASSED");
     $finish;
