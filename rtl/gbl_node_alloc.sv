@@ -258,6 +258,8 @@ module gbl_node_alloc
   logic         [     LimboDepth-1:0] limbo_passed_d;
   logic                               limbo_head_passed;
   logic                               limbo_head_ready;
+  logic         [    PoolIdWidth-1:0] free_idx;
+  logic         [    PoolIdWidth-1:0] head_idx;
   logic                               free_pool_ok;
   logic                               free_accept;
   logic                               free_direct;
@@ -265,16 +267,17 @@ module gbl_node_alloc
   logic                               limbo_pop;
 
   assign free_pool_ok = 32'(free_i.pool) < PoolCount;
-  assign limbo_head   = limbo_q[limbo_rd_q];
+  assign free_idx = pool_idx(free_i.pool);
+  assign head_idx = pool_idx(limbo_head.pool);
+  assign limbo_head = limbo_q[limbo_rd_q];
 
   always_comb begin
     free_ready_o = ready_q;
     if (free_pool_ok) begin
       if (free_i.now) begin
-        free_ready_o = ready_q && (free_i.keep ? pool_hold_ready[pool_idx(free_i.pool)] :
-            pool_free_ready[pool_idx(free_i.pool)]);
-      end
-      else free_ready_o = ready_q && (32'(limbo_count_q) < LimboDepth);
+        free_ready_o = ready_q && (free_i.keep ? pool_hold_ready[free_idx] :
+                                   pool_free_ready[free_idx]);
+      end else free_ready_o = ready_q && (32'(limbo_count_q) < LimboDepth);
     end
   end
 
@@ -306,8 +309,7 @@ module gbl_node_alloc
 
   // The head leaves once its mark has passed and its pool's slot, or its
   // hold for a kept block, is free. A direct free to the same pool goes first.
-  assign limbo_head_ready = limbo_head.keep ? pool_hold_ready[pool_idx(limbo_head.pool)] :
-      pool_free_ready[pool_idx(limbo_head.pool)];
+  assign limbo_head_ready = limbo_head.keep ? pool_hold_ready[head_idx] : pool_free_ready[head_idx];
   assign limbo_pop = (limbo_count_q != '0) && limbo_head_passed && limbo_head_ready
       && !(free_direct && (free_i.pool == limbo_head.pool));
 

@@ -477,9 +477,9 @@ module gbl_node_alloc_pool
               reserve_grant           = 1'b1;
               whole_d                 = 1'b0;
             end
-            rsp_late_d          = (!IsResult && !Pair && tail_d && alloc_units[0]) || alloc_pad;
-            rsp_grant           = !rsp_late_d;
-            state_d             = tail_d ? SeqTailStep : (alloc_pad ? SeqPadWrite : SeqIdle);
+            rsp_late_d = (!IsResult && !Pair && tail_d && alloc_units[0]) || alloc_pad;
+            rsp_grant  = !rsp_late_d;
+            state_d    = tail_d ? SeqTailStep : (alloc_pad ? SeqPadWrite : SeqIdle);
           end
         end
       end

@@ -280,16 +280,22 @@ module gbl_node_alloc_slot
   order_t free_base_order;
   logic   free_load;
 
-  assign free_ready_o        = built_i && !free_valid_q && !free_hold_i;
-  assign free_load           = (free_valid_i && free_ready_o) || held_load_i;
-  assign free_return_units_o = held_load_i ? held_units_i :
-      (free_whole_i ? count_t'(1) << LargestOrder : gbl_alloc_round(Pair, count_t'(free_units_i)));
-  assign free_fit_order      = highest_set(free_left_q);
-  assign free_base_order     = unit_align(free_base_q);
-  assign free_piece_order_o  = (free_base_order < free_fit_order) ? free_base_order : free_fit_order;
-  assign free_piece_base_o   = free_base_q;
-  assign free_piece_valid_o  = free_valid_q;
-  assign free_left_next      = free_left_q - (count_t'(1) << free_piece_order_o);
+  assign free_ready_o = built_i && !free_valid_q && !free_hold_i;
+  assign free_load = (free_valid_i && free_ready_o) || held_load_i;
+  assign free_fit_order = highest_set(free_left_q);
+  assign free_base_order = unit_align(free_base_q);
+  assign free_piece_order_o = (free_base_order < free_fit_order) ? free_base_order : free_fit_order;
+  assign free_piece_base_o = free_base_q;
+  assign free_piece_valid_o = free_valid_q;
+  assign free_left_next = free_left_q - (count_t'(1) << free_piece_order_o);
+
+  // Units loaded: the rest of a held block, the whole reserve block, or a
+  // free rounded as its request was
+  always_comb begin
+    free_return_units_o = gbl_alloc_round(Pair, count_t'(free_units_i));
+    if (free_whole_i) free_return_units_o = count_t'(1) << LargestOrder;
+    if (held_load_i) free_return_units_o = held_units_i;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

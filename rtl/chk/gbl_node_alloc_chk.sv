@@ -99,13 +99,16 @@ module gbl_node_alloc_chk
   logic                               free_accept;
   logic           [             63:0] answered_end;
   logic           [     UnitsWidth:0] answered_units;
+  logic           [     UnitsWidth:0] answered_whole;
+  logic           [     UnitsWidth:0] answered_asked;
 
-  assign alloc_accept   = alloc_valid_i && alloc_ready_o;
-  assign free_accept    = free_valid_i && free_ready_o;
-  assign answered       = order_shadow_q[shadow_rd_q];
-  assign answered_units = alloc_rsp_o.whole ? whole_units(answered.pool) :
-      held_units(answered.pool, answered.unit_count);
-  assign answered_end   = 64'(alloc_rsp_o.base) + 64'(answered_units);
+  assign alloc_accept = alloc_valid_i && alloc_ready_o;
+  assign free_accept = free_valid_i && free_ready_o;
+  assign answered = order_shadow_q[shadow_rd_q];
+  assign answered_whole = whole_units(answered.pool);
+  assign answered_asked = held_units(answered.pool, answered.unit_count);
+  assign answered_units = alloc_rsp_o.whole ? answered_whole : answered_asked;
+  assign answered_end = 64'(alloc_rsp_o.base) + 64'(answered_units);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -316,7 +319,7 @@ module gbl_node_alloc_chk
       alloc_done_o && alloc_rsp_o.whole |->
       alloc_rsp_o.ok && answered.reserve && !answered.held
       && (32'(answered.pool) == PoolResult)
-      && (held_units(answered.pool, answered.unit_count) < whole_units(answered.pool)))
+      && (answered_asked < answered_whole))
   else $error("block taken whole outside a reserve request");
 
   // The engine holds one reserve at a time, so a kept free never finds its
