@@ -51,6 +51,18 @@ module gbl_node_alloc_reuse_chk
   logic alloc_accept;
   logic free_accept;
 
+  // A block taken whole from the reserve holds the reserve order, and its free
+  // names the new array's size, so both count the whole block
+  localparam int unsigned WholeUnits = 1 << gbl_alloc_largest_order(
+      PoolResult, PoolUnits[PoolResult]
+  );
+
+  logic                            whole_out_q;
+  logic        [PoolAddrWidth-1:0] whole_base_q;
+  logic                            whole_free;
+  gbl_free_t                       free_block;
+  int unsigned                     handout_units;
+
   assign alloc_accept = alloc_valid_i && alloc_ready_o;
   assign free_accept  = free_valid_i && free_ready_o;
 
@@ -84,11 +96,32 @@ module gbl_node_alloc_reuse_chk
   logic      reuse_hit;
 
   assign handout = alloc_done_o && alloc_rsp_o.ok && (32'(done_req.pool) < PoolCount);
+  assign handout_units = alloc_rsp_o.whole ? WholeUnits : held(done_req.pool, done_req.unit_count);
+
+  assign whole_free = whole_out_q && (32'(free_i.pool) == PoolResult)
+      && (free_i.base == whole_base_q);
+
+  always_comb begin
+    free_block = free_i;
+    if (whole_free) free_block.unit_count = UnitsWidth'(WholeUnits);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      whole_out_q  <= 1'b0;
+      whole_base_q <= '0;
+    end else if (handout && alloc_rsp_o.whole) begin
+      whole_out_q  <= 1'b1;
+      whole_base_q <= alloc_rsp_o.base;
+    end else if (free_accept && whole_free) begin
+      whole_out_q <= 1'b0;
+    end
+  end
 
   always_comb begin
     reuse_hit = 1'b0;
     if (handout) begin
-      for (int unsigned unit = 0; unit < held(done_req.pool, done_req.unit_count); unit++) begin
+      for (int unsigned unit = 0; unit < handout_units; unit++) begin
         if ((32'(alloc_rsp_o.base) + unit < MaxUnits) &&
             marked_q[done_req.pool][32'(alloc_rsp_o.base)+unit]) begin
           reuse_hit = 1'b1;
@@ -126,7 +159,9 @@ module gbl_node_alloc_reuse_chk
       // A free of unpublished blocks releases at once, any other waits
       if (free_accept && (32'(free_i.pool) < PoolCount)) begin
         if (free_i.now || gbl_mark_passed(retire_count_i, free_i.mark)) begin
-          for (int unsigned unit = 0; unit < held(free_i.pool, free_i.unit_count); unit++) begin
+          for (
+              int unsigned unit = 0; unit < held(free_block.pool, free_block.unit_count); unit++
+          ) begin
             if (32'(free_i.base) + unit < MaxUnits) begin
               marked_q[free_i.pool][32'(free_i.base)+unit] <= 1'b0;
             end
@@ -135,14 +170,14 @@ module gbl_node_alloc_reuse_chk
           for (int slot = WaitDepth - 1; slot >= 0; slot--) begin
             if (!wait_valid_q[slot]) begin
               wait_valid_q[slot] <= 1'b1;
-              wait_free_q[slot]  <= free_i;
+              wait_free_q[slot]  <= free_block;
               break;
             end
           end
         end
       end
       if (handout) begin
-        for (int unsigned unit = 0; unit < held(done_req.pool, done_req.unit_count); unit++) begin
+        for (int unsigned unit = 0; unit < handout_units; unit++) begin
           if (32'(alloc_rsp_o.base) + unit < MaxUnits) begin
             marked_q[done_req.pool][32'(alloc_rsp_o.base)+unit] <= 1'b1;
           end
