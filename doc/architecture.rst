@@ -428,6 +428,24 @@ array. The plan never reads siblings, so such a node stays until an add puts a
 prefix in it again. It is reachable and counted as allocated, so it is not a
 leak. A delete never completes with no space because of a node bank.
 
+A delete or prune whose result array took the reserve block whole, as the
+Node allocator section describes, runs a second pass before it completes.
+Its first commit and frees run as usual, except that the old result array is
+freed with the keep bit. The engine then asks for the held block with the new
+array's size, and the allocator answers once that block has drained. The
+engine copies the new array from the reserve block into the held block, as a
+rebuild that keeps every entry, writes the same commit word again with the
+held block's base, and frees the reserve block with the second commit's
+mark. The command completes after that free, with the second commit's drain
+mark. The second commit waits for the first commit's mark like any commit,
+which has passed by then because the held block leaves limbo only after it.
+A lookup across either commit reads an array with the same entries, and a
+walk of the next command that read the commit row is repeated after each
+commit. With ``+WHOLE`` the route engine bench's allocator model takes every
+such result block whole, which ``route_engine small lengths``,
+``boundaries`` and ``random`` run. No listed run takes a prune through this
+path yet.
+
 A prune on a full node bank works the same way when its node is left empty: the
 node's whole word is rewritten in place with an empty prefix part and a zero
 child bitmap and base, which takes no block, and the reclaim walk below frees
@@ -745,45 +763,52 @@ Like a request that finds nothing, it then waits while the pool has blocks in
 limbo and fails with no space only when limbo is empty. Once no such block is
 left, adds may still take smaller blocks. The engine marks every request of a
 delete or prune command with a reserve bit, and such a request may take the
-last block. A delete can still find no space in one sequence on a full
-result memory: a delete that splits the reserve block for a small array, an
-add that then takes one of the split-off pieces, and a delete that needs a
-whole 64-word block. The same holds without the add, when the first delete
-splits the reserve for a small array and the second needs a whole 64-word
-block, so the reserve guarantees only the first delete after adds have filled
-the memory. Node pools keep no reserve. A delete or prune copies at most
+last block. Node pools keep no reserve. A delete or prune copies at most
 one child array, one node smaller than the one it frees, and when a node pool
 has no block for it the delete falls back to an empty prefix part written in
 place, as the Route engine section describes.
 
-We plan to close that case with a rule that holds for any sequence. It is not
-built yet, because it needs the route engine. A request with the reserve bit
-that can only be met from the last free block of the reserve order takes that
-block whole, and its response says so. The delete commits as usual, and frees
-its old result block with a keep bit. A delete never grows an array, so that
-block holds the new array too. After its drain mark the kept block goes to a
-one-entry hold in the pool instead of onto the lists, as the base and size of
-the whole block freed, whatever pieces limbo carried it in. The engine then
-takes the held block back with a request that names the new array's size. The
-allocator hands out the held block's first units under the ordinary size rule,
-exact up to 32 units with the tail given back as aligned pieces and the whole
-power-of-two block above 32, and puts the rest of the held block on the lists
-at once, without limbo, since it has already drained. A new array can be
-smaller than the held block (five words to four, or a 33-word array held in
-64 words to 32), and without this the surplus would belong to no array and no
-list. The engine copies the array into the block, commits a second time and
-frees the reserve block through limbo, and only then completes the command.
-A result-pool test for the fix would fill the memory, run deletes from five
-words to four, from 33 to 32 and from four to four through the whole-take
-path, and check after each that free, allocated and leaked units add up to the
-pool and that the surplus can be allocated again. While
-the reserve block is out, a request with the reserve bit that finds nothing
-waits, as a request waits on limbo. So every delete finds the reserve block
-free or on its way back, whatever adds ran in between, and one hold per pool
-is enough because one command holds the reserve at a time. The engine needs
-the whole-reserve flag in the allocation response, the keep bit on a free, a
-request that takes the held block, and a second copy and commit in its delete
-and prune sequences.
+A delete that splits the reserve block for a small array would leave the
+next delete that needs a whole 64-word block without space, with or without
+an add between them that takes a split-off piece. So a request with the
+reserve bit for fewer units than the reserve block, which can only be met from
+the last free block of the reserve order, takes that block whole and answers
+with the whole flag. A request of the reserve order takes the block as any
+request does, because the array it replaces frees a block of the same order.
+The delete commits as usual and frees its old result block with the keep bit.
+A delete never grows an array, so that block holds the new array too. After
+its drain mark the kept block goes to a one-entry hold in the pool instead of
+onto the lists, as the base and the rounded size of the whole block freed.
+While it waits there it counts as allocated. The engine then asks for the
+held block with the held bit and the new array's size. The pool answers the
+held block's base, hands out its first units under the ordinary size rule
+(exact up to 32 units, the whole power-of-two block above 32), and loads the
+rest of the block into its free slot at once, without limbo, since it has
+already drained. The free slot splits that rest into the largest aligned
+pieces that fit, rising from its first unit and then falling, and each piece
+merges with its buddy as in any free. So a delete from five words to four
+gives back one word, and a 33-word array held in 64 words that shrinks to 32
+gives back 32. The engine copies the array out of the reserve block into the
+held block, commits a second time at the same word, frees the reserve block
+through limbo and only then completes. Its free names the new array's size,
+and the pool frees the whole block because it keeps the base of the one block
+out. A lookup across either commit sees the old or the new array, and both
+arrays of the second commit hold the same entries.
+
+While the reserve block is out, a request with the reserve bit that finds
+nothing, or that would take a last reserve block whole again, waits as a
+request waits on limbo. So every delete finds the reserve block free or on
+its way back, whatever adds ran in between, and one hold per pool is enough
+because one command holds the reserve at a time. A held request waits in the
+pool until the hold is filled and the free slot is empty. One asked for more
+than the hold is refused and frees the whole hold, which the engine never
+does and an assertion checks. Reset clears the hold and the reserve flag.
+``node_alloc small reserve_whole`` fills the result memory and runs deletes
+from five words to four, from 33 to 32 and from four to four through this
+path, and checks after each that the free, allocated and leaked units add up
+to the pool and that an add takes the surplus again.
+``node_alloc small reserve_out_wait`` and ``node_alloc small
+reserve_hold_reset`` cover the wait and a reset with the hold full.
 
 Group engine
 ------------

@@ -762,9 +762,11 @@ says so, with the test that shows it.
      - The proposal is corrected. The request that takes the held block names
        the new size and is served under the ordinary size rule, the surplus
        goes back to the lists at once, and the hold keeps the base and size of
-       the whole block. Not built, because it needs the route engine.
-     - none yet (the architecture describes the result-pool test the fix
-       needs)
+       the whole block. Built in the allocator and the route engine.
+     - ``node_alloc small reserve_whole`` (five words to four, 33 to 32 and
+       four to four, the surplus added back), ``route_engine small
+       lengths``, ``boundaries`` and ``random`` with ``+WHOLE``, ``top small
+       route_delete_reserve_sequence``
    * - DR-63
      - Parity per row ties two unrelated owners of one row together, so an
        upset in one half stops lookups and changes of the other.

@@ -435,11 +435,12 @@ memory, so the result memory keeps a reserve for deletes: one free block of
 add whose result array would take or split the last free block of that size,
 while no larger block is free, waits while freed result memory is still draining, and completes with
 no space if that still holds once nothing is draining. A delete or prune may
-take the block. So on a table that adds have filled, a delete completes. One
-sequence on a full result memory can still leave a delete without space: a
-delete that splits the reserve block for a small array, an add that then
-takes one of the split-off pieces, and a delete that needs a whole 64-word
-block. That delete completes with no space and changes nothing. A result array
+take the block. A delete or prune whose smaller array would split the last
+such block takes it whole and gives it back before it completes, so on a
+table that adds have filled every delete completes, whatever adds ran in
+between. Such a delete commits twice at the same word, the second time after
+the first commit's drain mark, and so takes at least two drain times before
+it completes. A result array
 of more than 32 words takes a whole block of the next power of two. A route modify changes the
 forwarding index of an existing prefix. A route prune detaches the subtree
 under a prefix and gives its memory back. It completes after its commit's

@@ -151,6 +151,22 @@ the result pool's reserve: adds          node_alloc reserve, reserve_wait
 refused, deletes allowed, smaller
 blocks still given to adds, a refused
 add waiting for limbo
+deletes on a full result memory through  node_alloc reserve_whole
+the reserve taken whole, five words to
+four, 33 to 32 and four to four, each
+followed by an add of the surplus: the
+counters add up to the pool after each
+a reserve request that finds nothing     node_alloc reserve_out_wait
+waits while the reserve block is out,
+and an aborted delete gives it back
+whole
+reset with the hold full and the         node_alloc reserve_hold_reset
+reserve block out
+every delete with a smaller result       route_engine lengths, boundaries (with
+array through the whole-take path: kept  +STALL) and random, each with +WHOLE;
+free, held request, copy and second      checker a_held_in_second_pass,
+commit, lookups checked across both      a_reserve_free_after_commit,
+commits                                  a_whole_completes_last
 an odd node block whose last unit holds  node_alloc stale_last_row
 half of an old full node
 a one-unit block split from old full     node_alloc stale_split
@@ -275,12 +291,12 @@ whose level-3 node has bad parity:
 units the bad word names and reaches,
 every other block comes back, the bad
 word's row is logged
-on a full result memory, a delete that   top route_delete_reserve_sequence (small,
-                                         in ``dv/top/long.list``)
-splits the reserve block for a small
-array, an add that takes a split-off
-piece, then a delete that needs a whole
-64-word block, which must complete ok;
+on a full result memory, a delete to a   top route_delete_reserve_sequence (small,
+small array, which takes the reserve     in ``dv/top/long.list``)
+block whole, an add, then a delete that
+needs a whole 64-word block, which must
+complete ok (the add may be refused for
+space);
 the memory is filled with 64-word
 arrays, and deletes in a 127-entry node
 split the last large free block until

@@ -58,7 +58,12 @@ Software uses `include/gbl_regs.h`.
   block back as aligned pieces, and a larger request its whole power-of-two
   block, with pools of any whole number of units, node pools in four zones
   (small blocks from the low end, large ones from the high end), a reserve in
-  the result memory for deletes, and limbo until the drain mark.
+  the result memory for deletes, and limbo until the drain mark. A delete
+  whose smaller result array would split the last reserve block takes it
+  whole, moves its array back into its old block after a second commit and
+  gives the reserve block back, so on a full result memory every delete
+  completes (`node_alloc small reserve_whole`, `top small
+  route_delete_reserve_sequence`).
 - Host routes placed by one move where one will do, otherwise by cuckoo moves
   (at most eight), with overflow into the ternary table.
 - Forwarding to a next hop, an underlay group or an overlay group, and drop or
@@ -384,13 +389,6 @@ rewrites only their rows below.
   it takes a prefix again and a later delete empties it, or a prune covers it.
   A delete that empties one of its siblings copies it along, where the
   architecture says that delete removes it too.
-- The result pool keeps a reserve for deletes, so on a table that adds have
-  filled a delete completes (`top small route_delete_full`). One sequence on
-  a full result memory can still leave a delete without space: a delete that
-  splits the reserve block for a small array, an add that takes one of the
-  split-off pieces, then a delete that needs a whole 64-word block. No test
-  sets up that case. The Node allocator section of the architecture proposes
-  a fix, which needs the route engine and is not built.
 - A node array of an odd number of half rows above 32 takes a whole
   power-of-two block, and the allocator clears the row of its last leaf before
   it answers, so a scrub never reports that row (`node_alloc small
