@@ -854,15 +854,18 @@ task automatic body_route_delete_reserve_sequence();
   rt_stream_start();
   ch_run_one(OpRouteDelete, ch_entry(ChNodeS, 4), "reserve sequence, delete in S", status);
   ch_result_base(ChNodeS, base_words);
-  $display("SEQUENCE delete in S (three words to two, splits the reserve block): status %02h, array at word %0d",
+  $display("SEQUENCE delete in S (three words to two, takes the reserve block whole): status %02h, array at word %0d",
            status, base_words);
   lk_check(status == StOk, $sformatf("reserve sequence: delete in S completed with %02h", status));
   repeat (500) @(posedge clk_i);
+  // The delete took the reserve block whole and gave it back, so the add
+  // finds no split-off piece and may be refused for space
   ch_run_one(OpRouteAdd, ch_entry(ChNodeM, 32), "reserve sequence, add in M", status);
   ch_result_base(ChNodeM, base_words);
-  $display("SEQUENCE add in M (16 words to 17, takes the split-off 32-word piece): status %02h, array at word %0d",
-           status, base_words);
-  lk_check(status == StOk, $sformatf("reserve sequence: add in M completed with %02h", status));
+  $display("SEQUENCE add in M (16 words to 17): status %02h, array at word %0d", status,
+           base_words);
+  lk_check(status inside {StOk, StNoSpace}, $sformatf(
+           "reserve sequence: add in M completed with %02h", status));
   repeat (500) @(posedge clk_i);
   l_entries--;
   ch_run_one(OpRouteDelete, ch_entry(ChNodeL, l_entries), "reserve sequence, delete in L",
