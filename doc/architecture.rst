@@ -436,8 +436,8 @@ array's size, and the allocator answers once that block has drained. The
 engine copies the new array from the reserve block into the held block, as a
 rebuild that keeps every entry, writes the same commit word again with the
 held block's base, and frees the reserve block with the second commit's
-mark. The command completes after that free, with the second commit's drain
-mark. The second commit waits for the first commit's mark like any commit,
+mark. Any leaf reconversion below runs after that free, and the command
+completes with the second commit's drain mark. The second commit waits for the first commit's mark like any commit,
 which has passed by then because the held block leaves limbo only after it.
 A lookup across either commit reads an array with the same entries, and a
 walk of the next command that read the commit row is repeated after each
