@@ -141,7 +141,9 @@ class Pool:
         key = self.pick(order, units)
         if key is None:
             return None
-        if self.is_result and not reserve and key[1] >= self.largest:
+        # The reserve holds the last block of the largest order only while
+        # nothing larger is free, because a split of a larger block leaves one
+        if self.is_result and not reserve and key[1] == self.largest:
             if sum(1 for k in self.free_at.values() if k >= self.largest) == 1:
                 return None
         large = units > self.rule.get("large_above", 32)
