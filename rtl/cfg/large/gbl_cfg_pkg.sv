@@ -15,10 +15,10 @@ package gbl_cfg_pkg;
   // Node bank rows per level, level 0 being the root table
   localparam int unsigned Levels = 11;
   localparam int unsigned NodeRows[Levels] = '{
-      2048, 8192, 32768, 65536, 131072, 32768, 32768, 65536, 65536, 16384, 8192
+      2048, 6144, 20480, 61440, 100352, 18432, 24576, 32768, 45056, 12288, 6144
   };
   localparam int unsigned NodePtrWidth = 18;
-  localparam int unsigned ResultWords = 262144;
+  localparam int unsigned ResultWords = 71680;
   localparam int unsigned ResultPtrWidth = 19;
 
   // Long-prefix unit
