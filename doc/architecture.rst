@@ -984,10 +984,12 @@ Layout of one trie level
 
 ``gbl_trie_stage`` holds one level's compute stage, its bank's arbiter and its
 RAM wrapper, and is the unit that ``gbl_trie_walk`` repeats. Its default level
-is 4, the large build's largest bank: 131,072 rows of 166 bits in 320 macros
-and 16 groups. Its request enters at a port, as it comes from the previous
-level's compute clock, and the next level's request leaves at a port, so the
-two halves of a compute clock's path meet at the ports' budgets of 600 ps.
+is 4, the large build's largest bank. The runs below were made when that bank
+held 131,072 rows of 166 bits in 320 macros and 16 groups, and it now holds
+100,352 rows in 245 macros and 13 groups. Its request enters at a port, as it
+comes from the previous level's compute clock, and the next level's request
+leaves at a port, so the two halves of a compute clock's path meet at the
+ports' budgets of 600 ps.
 
 Synthesis (``make pnr-rows`` with ``PNR_UNITS=gbl_trie_stage``, 27,027 cells
 with 6,608 registers) puts the compute clock at +29 ps by its estimate of the
@@ -1049,26 +1051,28 @@ random-order load of its stated tables (16K IPv4, 4K IPv6 and 2K host routes,
 ``top small measure_capacity`` in ``make measure``), and the large build's from
 a random-order load of its stated tables (256K IPv4, 64K IPv6 and 16K host
 routes, ``top large measure_capacity``). Each depth is the smallest whole
-number of RAM tiles (2,048 rows, or fewer rows for a bank below one tile) that
-is at least 1.25 times the units in use at that load. The quarter covers the
-copies that copy-on-write holds while a command runs, the split blocks that a
-random load order leaves behind and the reserve. The measured use of every
-bank and the provisioned bits per prefix are in the sizing document.
+number of RAM tiles of 2,048 rows that is at least 1.25 times the units in use
+at that load, and a bank that needs less than one tile takes a whole one,
+because its macro has 2,048 rows in any case. The quarter covers the copies
+that copy-on-write holds while a command runs, the split blocks that a random
+load order leaves behind and the reserve. The small build's depths and use are
+below, and the measured use of every bank of both builds and the provisioned
+bits per prefix are in the sizing document.
 
 ======  =======  ==============  ========
 Level   Rows     Units in use    Use
 ======  =======  ==============  ========
-1       1,024    640             31 %
-2       4,096    4,512           55 %
-3       8,192    6,417           39 %
-4       8,192    11,487          70 %
-5       2,048    2,245           55 %
-6       2,048    2,730           67 %
-7       4,096    3,597           44 %
-8       4,096    5,009           61 %
-9       1,024    1,175           57 %
-10      1,024    855             42 %
-result  32,768   15,578 words    48 %
+1       2,048    604             15 %
+2       4,096    4,212           51 %
+3       4,096    5,817           71 %
+4       6,144    9,532           78 %
+5       2,048    1,874           46 %
+6       2,048    2,482           61 %
+7       4,096    3,363           41 %
+8       4,096    4,334           53 %
+9       2,048    1,175           29 %
+10      2,048    467             11 %
+result  6,144    3,460 words     56 %
 ======  =======  ==============  ========
 
 Node units are half rows. Level 0 is the root table, 128 rows for 64 VRFs and

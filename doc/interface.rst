@@ -906,9 +906,13 @@ With a model allocator that answers at once, the reclaim of 82 words took
 =====  ======  =============================================
 Build  ``A``   Pool that sets it
 =====  ======  =============================================
-large  565     result memory, 2^18 words, five pieces
-small  460     result memory, 2^15 words, five pieces
+large  565     result memory of 2^18 words, five pieces
+small  460     result memory of 2^15 words, five pieces
 =====  ======  =============================================
+
+We took ``A`` for the result memories of the earlier depths. A free's accesses
+grow with its pool's address bits, and no pool of either build now has more
+address bits than those memories had, so the figures still bound every free.
 
 =========================================  ====================================
 Case                                       Outcome
@@ -935,8 +939,8 @@ ports                          256        64        4
 stride                         6          6         2
 IPv4 / IPv6 trie address bits  32 / 64    32 / 64   16 / 16
 levels                         11         11        8
-node rows, all levels          460,800    35,968    232
-result words (2 entries each)  262,144    32,768    64
+node rows, all levels          329,728    32,896    232
+result words (2 entries each)  71,680     6,144     64
 next hops                      65,536     8,192     16
 underlay groups / buckets      4,096 /    512 /     4 / 16
                                131,072    16,384

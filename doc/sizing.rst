@@ -2,101 +2,126 @@ Memory sizing
 =============
 
 The node banks of levels 1 to 10 and the result memory are each served by a
-buddy pool. A pool is built zone by zone as the aligned blocks of its units, so
-a depth can be any whole number of RAM tiles. The depths below were chosen
-when a pool had to hold a power of two of units, and were measured when every
-block was rounded up to a power of two. Blocks now take their exact size, and
-the depths are to be set again from new loads once the inline leaf format is
-in. Node units are half rows and result units are words.
+buddy pool, built zone by zone, so a depth can be any whole number of RAM
+tiles. Node units are half rows and result units are words. We read the use of
+each pool from its usage registers once a load is done and the freed blocks
+have left limbo. Headroom in the tables below is the units of a bank divided by
+the larger of its two measured uses.
 
-Use is read from the pool usage registers once a load is done and the freed
-blocks have left limbo. Headroom in the tables below is the units of a bank
-divided by the units in use.
+Each depth is at least 1.25 times the larger use of the two loads of its
+build, rounded up to whole tiles of the RAM wrapper (2,048 rows). The quarter
+above the measured use covers the blocks that copy-on-write holds while a
+command runs, the split blocks that a random load order leaves behind and the
+result pool's reserve. A bank that needs less than one tile still takes a whole
+2,048-row macro, so it gets the whole tile. Bank 0 is the root table, one row
+for each VRF and family, which no pool serves and whose depth we kept.
+
+The result pointer and the node pointer keep their widths. The smaller result
+memories need fewer address bits, but a narrower result pointer makes the leaf
+narrower, and the small build's leaf holds its three inline prefixes with no
+bit to spare. The node rows also stay within the same five macro columns.
 
 Large build
 -----------
 
-Each depth of the large build is the smallest power of two that is at least
-1.25 times the units in use after a random-order load of the stated tables.
-The quarter above the measured use covers the blocks that copy-on-write holds
-while a command runs and the split blocks that a random load order leaves
-behind.
-
-The large build's figures come from two runs of ``make measure``.
 ``top large measure_bits`` loads the 262,144 IPv4 prefixes of
 ``prefixes_large_v4.txt`` in the file's random order. ``top large
 measure_capacity`` loads those together with the 65,536 IPv6 prefixes and the
 16,384 host routes of ``prefixes_large_v6.txt``, shuffled, and then looks up
-every route. Host routes go to the host table and take no trie memory. Bank 0
-is the root table, one row for each VRF and family, and no pool serves it.
+every route. Host routes go to the host table and take no trie memory. We ran
+both of ``make measure`` on commit 385a740 at the earlier depths. Neither
+refused an add, and a pool's use does not depend on its depth while nothing is
+refused. "Used, IPv4" is from ``top large measure_bits`` and "Used, all" from
+``top large measure_capacity``, and use is taken at the second.
 
 ======  =======  =======  ==========  ==========  =====  ========
 Bank    Rows     Units    Used, IPv4  Used, all   Use    Headroom
 ======  =======  =======  ==========  ==========  =====  ========
 0       2,048    root
-1       8,192    16,384   6,050       8,792       54 %   1.86
-2       32,768   65,536   24,285      32,607      50 %   2.01
-3       65,536   131,072  80,256      102,220     78 %   1.28
-4       131,072  262,144  173,156     192,904     74 %   1.36
-5       32,768   65,536   15,776      34,929      53 %   1.88
-6       32,768   65,536   0           42,823      65 %   1.53
-7       65,536   131,072  0           55,685      42 %   2.35
-8       65,536   131,072  0           80,386      61 %   1.63
-9       16,384   32,768   0           17,963      55 %   1.82
-10      8,192    16,384   0           12,738      78 %   1.29
-result  262,144  262,144  183,823     248,076     95 %   1.06
+1       6,144    12,288   5,454       8,196       67 %   1.50
+2       20,480   40,960   21,921      29,651      72 %   1.38
+3       61,440   122,880  76,481      96,589      79 %   1.27
+4       100,352  200,704  137,939     157,535     78 %   1.27
+5       18,432   36,864   10,153      29,306      79 %   1.26
+6       24,576   49,152   0           38,855      79 %   1.27
+7       32,768   65,536   0           52,165      80 %   1.26
+8       45,056   90,112   0           69,382      77 %   1.30
+9       12,288   24,576   0           17,963      73 %   1.37
+10      6,144    12,288   0           7,076       58 %   1.74
+result  71,680   71,680   55,807      55,814      78 %   1.28
 ======  =======  =======  ==========  ==========  =====  ========
 
-"Used, IPv4" is from ``top large measure_bits`` and "Used, all" from ``top
-large measure_capacity``, and use and headroom are taken at the second. The
-second run places all 344,064 routes, refuses none, leaks no unit and finds
-every route in 344,064 lookups checked against the reference model. Its load
-takes 15,338,757 clocks, 44.6 clocks per route, and the run takes 42 minutes
-of wall time.
+``top large measure_capacity`` placed all 344,064 routes, refused none, leaked
+no unit and found every route in 344,064 lookups checked against the model.
+Its load took 17,455,771 clocks, 50.7 clocks per route, and the run 57 minutes
+of wall time on a shared machine. The inline prefix parts cut the result
+memory's use from 248,076 words to 55,814, so it shrinks from 262,144 words
+to 71,680.
 
-Node rows are 166 bits, so a half row is 83 bits, and result words are 39
-bits. The result memory stays at 262,144 words. Free-list links are now as
-wide as each pool's unit address, but a result record keeps its two links in a
-word's two 18-bit forwarding fields, and the large build's result pointer
-(19 bits, counting entries) names no more words either. At the stated load it
-is 95 percent used, which leaves less than the quarter that the node banks
-keep, so a larger result memory needs a two-word result record and a wider
-result pointer first.
+We replayed the allocation traces of both runs under the design's placement
+rules at the new depths (``dv/scripts/alloc_replay.py``, rule of four zones of
+a quarter each). Neither refuses a request.
+
+Bits per prefix
+---------------
 
 ``top large measure_bits`` places all 262,144 IPv4 prefixes and refuses none.
-They take 299,523 half rows of 83 bits and 183,823 result words of 39 bits,
-which is 122.2 bits per prefix against the target of at most 96. The 1,024 root
-rows in use add 0.65 bits per prefix. The figure counts memory in use, so the
-depths do not change it. The load takes 12,166,576 clocks, 46.4 clocks per
-route, and 31 minutes of wall time on a shared machine.
+They take 251,948 half rows of 83 bits and 55,807 result words of 39 bits,
+which is 88.1 bits per prefix against the target of at most 96. The 1,024 root
+rows in use add 0.65 bits per prefix. The load takes 13,434,408 clocks, 51.2
+clocks per route, and the run took 46 minutes. This figure counts memory in
+use, so the depths do not change it.
 
-The banks and the result memory of levels 1 to 10 provide 86,376,448 bits,
-329.5 bits per IPv4 prefix of the 256K load or 263.6 bits per trie prefix of
-the stated IPv4 and IPv6 load. The root table adds 339,968 bits.
+The provisioned figure counts every bit of the large build's banks and result
+memory. Rows are 166 bits and result words 39 bits.
+
+===========================================  ===========  ===========  ===========
+Memory                                       Bits         Per stated   Per IPv4
+                                                          prefix       prefix
+===========================================  ===========  ===========  ===========
+in use after the 256K IPv4 load                           n/a          88.1
+banks of levels 1 to 10 and result memory    57,190,400   174.5        218.2
+the same with the root table                 57,530,368   175.6        219.5
+earlier depths, banks and result memory      86,376,448   263.6        329.5
+===========================================  ===========  ===========  ===========
+
+A stated prefix is one of the 262,144 IPv4 and 65,536 IPv6 prefixes that the
+large build is sized for, and the IPv4 column divides the same bits by the
+262,144 IPv4 prefixes alone. The target is met by the memory in use. The
+provisioned memory per IPv4 prefix is more than twice the target, because the
+banks also hold the IPv6 table and keep a quarter of headroom. In macros the
+rows take five columns of 39 bits, 195 bits a row, so the tiles hold
+67,092,480 bits with the root table.
 
 Small build
 -----------
 
-The small build's figures come from ``top small measure_capacity`` in ``make
-measure``, which loads the 16,384 IPv4, 4,096 IPv6 and 2,048 host routes of
-``prefixes_small.txt`` in random order, refuses none and finds every route.
-Its depths were set earlier from the same load, as the architecture document
-describes, and this run shows the same use. Node rows are 160 bits and result
-words 39 bits.
+The small build's figures come from ``top small measure_bits``, which loads
+the 16,384 IPv4 prefixes of ``prefixes_small.txt`` in random order, and ``top
+small measure_capacity``, which loads its 16,384 IPv4, 4,096 IPv6 and 2,048
+host routes in random order and looks up every route. We ran both at the
+earlier depths on commit 385a740 and again at the depths below on commit
+94a00ee. Each pool's use was the same in both, and the second runs placed
+every route, refused none, leaked nothing and found every route. The IPv4 load
+takes 91.3 bits per prefix. Node rows are 160 bits and result words 39 bits.
 
-======  =======  ===========  ===========  =====  ========
-Bank    Rows     Units        Units used   Use    Headroom
-======  =======  ===========  ===========  =====  ========
+======  =======  =======  ==========  ==========  =====  ========
+Bank    Rows     Units    Used, IPv4  Used, all   Use    Headroom
+======  =======  =======  ==========  ==========  =====  ========
 0       128      root
-1       1,024    2,048        640          31 %   3.20
-2       4,096    8,192        4,512        55 %   1.82
-3       8,192    16,384       6,417        39 %   2.55
-4       8,192    16,384       11,487       70 %   1.43
-5       2,048    4,096        2,245        55 %   1.82
-6       2,048    4,096        2,730        67 %   1.50
-7       4,096    8,192        3,597        44 %   2.28
-8       4,096    8,192        5,009        61 %   1.64
-9       1,024    2,048        1,175        57 %   1.74
-10      1,024    2,048        855          42 %   2.40
-result  32,768   32,768       15,578       48 %   2.10
-======  =======  ===========  ===========  =====  ========
+1       2,048    4,096    398         604         15 %   6.78
+2       4,096    8,192    3,182       4,212       51 %   1.94
+3       4,096    8,192    4,549       5,817       71 %   1.41
+4       6,144    12,288   8,258       9,532       78 %   1.29
+5       2,048    4,096    630         1,874       46 %   2.19
+6       2,048    4,096    0           2,482       61 %   1.65
+7       4,096    8,192    0           3,363       41 %   2.44
+8       4,096    8,192    0           4,334       53 %   1.89
+9       2,048    4,096    0           1,175       29 %   3.49
+10      2,048    4,096    0           467         11 %   8.77
+result  6,144    6,144    3,460       3,460       56 %   1.78
+======  =======  =======  ==========  ==========  =====  ========
+
+Banks 1, 9 and 10 need less than one tile, so most of their headroom is the
+rounding to a whole tile. The IPv6 routes of this load take no result word, so
+the result memory's use is that of the IPv4 load.

@@ -222,9 +222,9 @@ cover_early, has not been run.
 | member remove in a 4,096-bucket group of 512 members under full lookup load | within the specification's bound (427,008 clocks) | 136,385 clocks | `make test-long` (`top large group_remove_bound`) |
 | initialization after reset | none set | 2,124 clocks (large), 2,112 (small): the 2,048 rows at one a clock (2,050 clocks in `init_scrub small all`), then the allocator's build of its free lists, whose writes take every other clock on the node banks that choose a clock early; 4,138 and 4,131 while initialization too took every other clock there, 2,089 and 2,083 before any table chose early | `make test` (every top-level log) |
 | line and branch coverage of `rtl/` with the listed exclusions, checkers' cover points | 90 %, 90 %, every point | 99.3 % of lines, 97.6 % of branches, 17 of 17 points, on commit 61c9c51 | `make test` |
-| bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 88.1 with all 262,144 placed, with the node pools in zones, measured before node removal and the RAM wrapper's group registers were merged; 87.7 with 692 adds refused before the node pools were split into zones; 122.2 with all placed before the inline prefix parts and the exact-size allocator; the small build's 16K load places all 16,384 at 91.3 on the same tree | `make measure` (`top large measure_bits`, `top small measure_bits`) |
-| stated load of the small build (16K IPv4, 4K IPv6, 2K host), random order, then a lookup of every route | all placed and found | 22,528 of 22,528 placed, every lookup matching the model, fullest pool 61 % (level 6, 2,482 of 4,096 half rows) | `make measure` (`top small measure_capacity`) |
-| stated load of the large build (256K IPv4, 64K IPv6, 16K host), random order, then a lookup of every route | all placed and found | 344,064 of 344,064 placed, every lookup matching the model, fullest pool 74 % (level 3, 96,589 of 131,072 half rows), result memory 21 % (55,814 of 262,144 words), on commit 0fbc687; 95 % of the result memory before the inline prefix parts | `make measure` (`top large measure_capacity`) |
+| bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 88.1 in use with all 262,144 placed, on commit 385a740 with the node pools in zones of a quarter each; the banks and result memory provide 218.2 bits per IPv4 prefix at the depths set from it (174.5 per stated IPv4 and IPv6 prefix, see the sizing document); 122.2 in use before the inline prefix parts and the exact-size allocator; the small build's 16K load places all 16,384 at 91.3 in use | `make measure` (`top large measure_bits`, `top small measure_bits`) |
+| stated load of the small build (16K IPv4, 4K IPv6, 2K host), random order, then a lookup of every route | all placed and found | 22,528 of 22,528 placed, every lookup matching the model, at the depths set from it, fullest pool 78 % (level 4, 9,532 of 12,288 half rows), result memory 56 % (3,460 of 6,144 words), on commit 94a00ee | `make measure` (`top small measure_capacity`) |
+| stated load of the large build (256K IPv4, 64K IPv6, 16K host), random order, then a lookup of every route | all placed and found | 344,064 of 344,064 placed, every lookup matching the model, on commit 385a740 at the earlier depths; the depths set from it would hold it with the fullest pool at 80 % (level 7) and the result memory at 78 %; the runs at those depths have not finished | `make measure` (`top large measure_capacity`) |
 | route updates per second on the full small table under full lookup load | at least 500K | 4.46 M (74.7 clocks per update, 4,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile, measured on commit 9a9a26e and not repeated since | `make measure` (`top small measure_update_rate`) |
 | route updates per second at the top under full lookup load, small build | at least 500K | 2.13 M (156.1 clocks per update, 2,000 mixed updates over 5,150 prefixes), lookups at 312.2 M/s and 54 clocks meanwhile | `make test-long` (`top small route_update_rate`) |
 | route updates per second at the top under full lookup load, large build, 12,078 prefixes loaded | at least 500K | 2.31 M (144.2 clocks per update, 3,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile, measured before blocks took their exact size and not repeated since | `make test-long` (`top large route_update_rate`) |
@@ -403,15 +403,15 @@ rewrites only their rows below.
   random path of at most eight moves, so a /128 can overflow to the ternary
   table while a longer path of moves exists.
 - The large build's 256K IPv4 load (`make measure`, `top large measure_bits`)
-  placed all 262,144 prefixes at 88.1 bits per prefix with the node pools in
-  zones by address bits, before the zones became quarters of each pool, and
-  has not been run since. Before the
-  node pools were split into zones, 692 adds completed with no space, all in
-  the level-3 bank at 57 % allocated. The small build's 16K load places every
-  prefix at 91.3 bits (`top small measure_bits`). The large build's stated
-  load (`top large measure_capacity`) places all 344,064 routes on commit
-  0fbc687 with the level-3 bank 74 % allocated and the result memory 21 %, but
-  the bank depths have not been re-sized from it.
+  places all 262,144 prefixes at 88.1 bits per prefix in use with the node
+  pools in zones of a quarter each (commit 385a740). Before the node pools
+  were split into zones, 692 adds completed with no space, all in the level-3
+  bank at 57 % allocated. The small build's 16K load places every prefix at
+  91.3 bits (`top small measure_bits`). The banks and result memory that the
+  large build provides at its new depths come to 218.2 bits per IPv4 prefix
+  of that load, or 174.5 per stated IPv4 and IPv6 prefix, because they also
+  hold the IPv6 table and keep a quarter of headroom, so the target of 96 is
+  met by the memory in use only.
 - Blocks of up to 32 units take their exact size, and a larger request takes
   its whole power-of-two block. With exact sizes for every request, the small
   build's level-2 node bank (pool 1) fragmented at its stated load. The tail
@@ -443,13 +443,17 @@ rewrites only their rows below.
   order-0 block then makes the allocator abandon that block's list, leaking
   its blocks until reset, or free a neighbour without merging. The scrubber
   reports such a row in any case. Not fixed.
-- The bank depths of both builds still follow the sizing document, which was
-  measured before the inline prefix parts, node removal and the zones. At the
-  large build's stated load the result memory is now 21 % used (95 % before
-  the inline prefix parts) and the fullest node bank 74 %
-  (`top large measure_capacity`), so the banks are no longer sized by the
-  sizing rule of 1.25 times the measured use and the provisioned bits per
-  prefix are not given for the new formats.
+- The bank depths of both builds are 1.25 times the use measured at their
+  stated loads, rounded up to whole RAM tiles (the sizing document). The
+  small build's stated load was run again at its new depths and places every
+  route. The large build's two loads,
+  replayed from their allocation traces under the design's placement rules at
+  the new depths, refuse nothing, but their runs at the new depths have not
+  finished. The long small-build runs of `make test-long`
+  (`route_churn_full`, `route_delete_reserve_sequence`) and the large build's
+  route tests have not been run at the new depths. The smaller banks leave less
+  room for a load of another shape than the generated one, and only the
+  generated loads have been measured.
 - The whole top misses 3.0 ns at the slow corner by 18 ps by ideal-clock
   timing, while the layout estimate has it met with 23 ps to spare (`make
   synth`, one run), on the trie walk's path from a level's compute clock into
@@ -542,8 +546,8 @@ rewrites only their rows below.
   before routing. As in the large next-hop table below, the path runs from a
   port to a macro pin in one clock across a die of this size.
 - The largest trie level stage with its bank, `gbl_trie_stage` at level 4 of
-  the large build (320 RAM macros, 2.7 mm²), does not meet timing after two
-  attempts of `make pnr-rows` with `PNR_UNITS=gbl_trie_stage` on four cores.
+  the large build at its earlier depth (320 RAM macros, 2.7 mm², now 245),
+  does not meet timing after two attempts of `make pnr-rows` with `PNR_UNITS=gbl_trie_stage` on four cores.
   The first missed setup at WC by 3,272 ps after the clock tree, from the
   request input to a far group's write-data register, and by 461 ps on the
   compute clock's path to the next level's row after the global route's
@@ -554,7 +558,7 @@ rewrites only their rows below.
   has no hold, DRC or equivalence figures. The paths are split in the
   architecture document's wrapper section, with the fixes not yet built. No
   smaller bank was laid out in their place.
-- The result memory (128 macros) and the ECMP selector have not been laid out
+- The result memory (35 macros) and the ECMP selector have not been laid out
   at the large build's sizes.
 - The large build's next-hop table, 64 RAM macros, meets every figure laid
   out alone (`make pnr`: setup +611 ps at WC, hold +20 ps at WC and +15 ps at
