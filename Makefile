@@ -47,7 +47,7 @@ measure:
 
 # Allocation traces of the measure loads, replayed under the placement rules
 # of dv/scripts/alloc_replay.py at full size and with node banks at 70 %, and
-# the same with every node bank one eighth over its power of two. A
+# the same with every node bank one eighth over its depth. A
 # load that refuses adds fails its run, and the replay still runs on its trace.
 alloc-replay:
 	-python3 dv/run_tests.py --jobs $(JOBS) --bench top --lists 'trace.list' --out build/trace \

@@ -619,12 +619,11 @@ and the zones meet the figure in the allocator alone.
 With zones by the top two address bits built, ``top large measure_bits``
 places all 262,144 prefixes at 88.1 bits per prefix, on the same denominator,
 and the replay of its own trace under that rule hands out every block the
-design handed out. The zones of a quarter each have not been run through that
-load yet. Their bounds are the same on the shipped banks, which are powers of
-two, but they keep every merge inside a zone and build each zone's blocks on
-their own, so they hand out other blocks from the start. We replayed the new
-trace (``dv/scripts/alloc_replay.py`` with ``--scale 0.7`` and ``--above``)
-at the shipped sizes and with every node bank one eighth larger than its power
+design handed out. The zones of a quarter each had the same bounds on the
+banks of that time, which were powers of two, but they keep every merge inside
+a zone and build each zone's blocks on their own, so they hand out other blocks
+from the start. We replayed the new trace (``dv/scripts/alloc_replay.py`` with
+``--scale 0.7`` and ``--above``) at the sizes then shipped and with every node bank one eighth larger than its power
 of two, such as 147,456 half rows for the level-3 bank of 131,072, where zones
 by the top address bits leave zone 3 empty, each at full size and at 70 %.
 The table gives the requests refused.
@@ -652,7 +651,8 @@ refused 9. The banks one eighth over leave so much room that even the
 degenerate address-bit zones refuse nothing, so on this load the quarters'
 gain for such banks is in the rule and not in a measured figure. The margin
 depends on the trace. Eight zones would double the list flops again, so we
-keep four.
+keep four. With the zones of a quarter each built, ``top large measure_bits``
+places all 262,144 prefixes at 88.1 bits per prefix (commit 385a740).
 
 A node block of an odd number of units ends in the lower half of a row whose
 upper half is a tail piece or another block. Until the engine writes that last

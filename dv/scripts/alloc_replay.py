@@ -330,7 +330,7 @@ def main():
     parser.add_argument("--scale", type=float, default=1.0,
                         help="node pools cut to this share of their units, to compare margins")
     parser.add_argument("--above", action="store_true",
-                        help="node pools one eighth over their bank's power of two, before --scale")
+                        help="node pools one eighth over their bank's depth, before --scale")
     options = parser.parse_args()
     prefixes = unit_bits = word_bits = 0
     if options.log:
