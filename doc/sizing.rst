@@ -79,7 +79,7 @@ memory. Rows are 166 bits and result words 39 bits.
 Memory                                       Bits         Per stated   Per IPv4
                                                           prefix       prefix
 ===========================================  ===========  ===========  ===========
-in use after the 256K IPv4 load                           n/a          88.1
+in use after the 256K IPv4 load              23,088,157   n/a          88.1
 banks of levels 1 to 10 and result memory    57,190,400   174.5        218.2
 the same with the root table                 57,530,368   175.6        219.5
 earlier depths, banks and result memory      86,376,448   263.6        329.5
