@@ -60,7 +60,13 @@ to 71,680.
 
 We replayed the allocation traces of both runs under the design's placement
 rules at the new depths (``dv/scripts/alloc_replay.py``, rule of four zones of
-a quarter each). Neither refuses a request.
+a quarter each). Neither refuses a request. At the new depths, on commit
+8fe52f1, ``top large measure_bits`` places all 262,144 prefixes with the same
+use in every pool, and the replay of its own trace hands out all 200,341
+blocks at the bases the design gave them. ``top large
+measure_capacity`` places all 344,064 routes at the new depths with the same
+use, refuses none, leaks no unit and finds every route, in 17,451,776 clocks
+of load.
 
 Bits per prefix
 ---------------

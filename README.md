@@ -222,9 +222,9 @@ cover_early, has not been run.
 | member remove in a 4,096-bucket group of 512 members under full lookup load | within the specification's bound (427,008 clocks) | 136,385 clocks | `make test-long` (`top large group_remove_bound`) |
 | initialization after reset | none set | 2,124 clocks (large), 2,112 (small): the 2,048 rows at one a clock (2,050 clocks in `init_scrub small all`), then the allocator's build of its free lists, whose writes take every other clock on the node banks that choose a clock early; 4,138 and 4,131 while initialization too took every other clock there, 2,089 and 2,083 before any table chose early | `make test` (every top-level log) |
 | line and branch coverage of `rtl/` with the listed exclusions, checkers' cover points | 90 %, 90 %, every point | 99.3 % of lines, 97.6 % of branches, 17 of 17 points, on commit 61c9c51 | `make test` |
-| bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 88.1 in use with all 262,144 placed, on commit 385a740 with the node pools in zones of a quarter each; the banks and result memory provide 218.2 bits per IPv4 prefix at the depths set from it (174.5 per stated IPv4 and IPv6 prefix, see the sizing document); 122.2 in use before the inline prefix parts and the exact-size allocator; the small build's 16K load places all 16,384 at 91.3 in use | `make measure` (`top large measure_bits`, `top small measure_bits`) |
+| bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 88.1 in use with all 262,144 placed, on commit 385a740 with the node pools in zones of a quarter each and again at the new depths on commit 8fe52f1; the banks and result memory provide 218.2 bits per IPv4 prefix at the depths set from it (174.5 per stated IPv4 and IPv6 prefix, see the sizing document); 122.2 in use before the inline prefix parts and the exact-size allocator; the small build's 16K load places all 16,384 at 91.3 in use | `make measure` (`top large measure_bits`, `top small measure_bits`) |
 | stated load of the small build (16K IPv4, 4K IPv6, 2K host), random order, then a lookup of every route | all placed and found | 22,528 of 22,528 placed, every lookup matching the model, at the depths set from it, fullest pool 78 % (level 4, 9,532 of 12,288 half rows), result memory 56 % (3,460 of 6,144 words), on commit 94a00ee | `make measure` (`top small measure_capacity`) |
-| stated load of the large build (256K IPv4, 64K IPv6, 16K host), random order, then a lookup of every route | all placed and found | 344,064 of 344,064 placed, every lookup matching the model, on commit 385a740 at the earlier depths; the depths set from it would hold it with the fullest pool at 80 % (level 7) and the result memory at 78 %; the runs at those depths have not finished | `make measure` (`top large measure_capacity`) |
+| stated load of the large build (256K IPv4, 64K IPv6, 16K host), random order, then a lookup of every route | all placed and found | 344,064 of 344,064 placed, every lookup matching the model, at the depths set from it on commit 8fe52f1, with the fullest pool at 80 % (level 7, 52,165 of 65,536 half rows) and the result memory at 78 % (55,814 of 71,680 words); the same use on commit 385a740 at the earlier depths | `make measure` (`top large measure_capacity`) |
 | route updates per second on the full small table under full lookup load | at least 500K | 4.46 M (74.7 clocks per update, 4,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile, measured on commit 9a9a26e and not repeated since | `make measure` (`top small measure_update_rate`) |
 | route updates per second at the top under full lookup load, small build | at least 500K | 2.13 M (156.1 clocks per update, 2,000 mixed updates over 5,150 prefixes), lookups at 312.2 M/s and 54 clocks meanwhile | `make test-long` (`top small route_update_rate`) |
 | route updates per second at the top under full lookup load, large build, 12,078 prefixes loaded | at least 500K | 2.31 M (144.2 clocks per update, 3,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile, measured before blocks took their exact size and not repeated since | `make test-long` (`top large route_update_rate`) |
@@ -404,7 +404,8 @@ rewrites only their rows below.
   table while a longer path of moves exists.
 - The large build's 256K IPv4 load (`make measure`, `top large measure_bits`)
   places all 262,144 prefixes at 88.1 bits per prefix in use with the node
-  pools in zones of a quarter each (commit 385a740). Before the node pools
+  pools in zones of a quarter each (commit 385a740, and again at the new
+  depths on commit 8fe52f1). Before the node pools
   were split into zones, 692 adds completed with no space, all in the level-3
   bank at 57 % allocated. The small build's 16K load places every prefix at
   91.3 bits (`top small measure_bits`). The banks and result memory that the
@@ -446,10 +447,8 @@ rewrites only their rows below.
 - The bank depths of both builds are 1.25 times the use measured at their
   stated loads, rounded up to whole RAM tiles (the sizing document). The
   small build's stated load was run again at its new depths and places every
-  route. The large build's two loads,
-  replayed from their allocation traces under the design's placement rules at
-  the new depths, refuse nothing, but their runs at the new depths have not
-  finished. The long small-build runs of `make test-long`
+  route, and so do the large build's two loads (`top large measure_bits` and
+  `top large measure_capacity` on commit 8fe52f1). The long small-build runs of `make test-long`
   (`route_churn_full`, `route_delete_reserve_sequence`) and the large build's
   route tests have not been run at the new depths. The smaller banks leave less
   room for a load of another shape than the generated one, and only the
