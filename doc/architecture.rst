@@ -659,12 +659,11 @@ and the zones meet the figure in the allocator alone.
 With zones by the top two address bits built, ``top large measure_bits``
 places all 262,144 prefixes at 88.1 bits per prefix, on the same denominator,
 and the replay of its own trace under that rule hands out every block the
-design handed out. The zones of a quarter each have not been run through that
-load yet. Their bounds are the same on the shipped banks, which are powers of
-two, but they keep every merge inside a zone and build each zone's blocks on
-their own, so they hand out other blocks from the start. We replayed the new
-trace (``dv/scripts/alloc_replay.py`` with ``--scale 0.7`` and ``--above``)
-at the shipped sizes and with every node bank one eighth larger than its power
+design handed out. The zones of a quarter each had the same bounds on the
+banks of that time, which were powers of two, but they keep every merge inside
+a zone and build each zone's blocks on their own, so they hand out other blocks
+from the start. We replayed the new trace (``dv/scripts/alloc_replay.py`` with
+``--scale 0.7`` and ``--above``) at the sizes then shipped and with every node bank one eighth larger than its power
 of two, such as 147,456 half rows for the level-3 bank of 131,072, where zones
 by the top address bits leave zone 3 empty, each at full size and at 70 %.
 The table gives the requests refused.
@@ -692,7 +691,8 @@ refused 9. The banks one eighth over leave so much room that even the
 degenerate address-bit zones refuse nothing, so on this load the quarters'
 gain for such banks is in the rule and not in a measured figure. The margin
 depends on the trace. Eight zones would double the list flops again, so we
-keep four.
+keep four. With the zones of a quarter each built, ``top large measure_bits``
+places all 262,144 prefixes at 88.1 bits per prefix (commit 385a740).
 
 A node block of an odd number of units ends in the lower half of a row whose
 upper half is a tail piece or another block. Until the engine writes that last
@@ -1051,10 +1051,12 @@ Layout of one trie level
 
 ``gbl_trie_stage`` holds one level's compute stage, its bank's arbiter and its
 RAM wrapper, and is the unit that ``gbl_trie_walk`` repeats. Its default level
-is 4, the large build's largest bank: 131,072 rows of 166 bits in 320 macros
-and 16 groups. Its request enters at a port, as it comes from the previous
-level's compute clock, and the next level's request leaves at a port, so the
-two halves of a compute clock's path meet at the ports' budgets of 600 ps.
+is 4, the large build's largest bank. The runs below were made when that bank
+held 131,072 rows of 166 bits in 320 macros and 16 groups, and it now holds
+100,352 rows in 245 macros and 13 groups. Its request enters at a port, as it
+comes from the previous level's compute clock, and the next level's request
+leaves at a port, so the two halves of a compute clock's path meet at the
+ports' budgets of 600 ps.
 
 Synthesis (``make pnr-rows`` with ``PNR_UNITS=gbl_trie_stage``, 27,027 cells
 with 6,608 registers) puts the compute clock at +29 ps by its estimate of the
@@ -1118,26 +1120,28 @@ random-order load of its stated tables (16K IPv4, 4K IPv6 and 2K host routes,
 ``top small measure_capacity`` in ``make measure``), and the large build's from
 a random-order load of its stated tables (256K IPv4, 64K IPv6 and 16K host
 routes, ``top large measure_capacity``). Each depth is the smallest whole
-number of RAM tiles (2,048 rows, or fewer rows for a bank below one tile) that
-is at least 1.25 times the units in use at that load. The quarter covers the
-copies that copy-on-write holds while a command runs, the split blocks that a
-random load order leaves behind and the reserve. The measured use of every
-bank and the provisioned bits per prefix are in the sizing document.
+number of RAM tiles of 2,048 rows that is at least 1.25 times the units in use
+at that load, and a bank that needs less than one tile takes a whole one,
+because its macro has 2,048 rows in any case. The quarter covers the copies
+that copy-on-write holds while a command runs, the split blocks that a random
+load order leaves behind and the reserve. The small build's depths and use are
+below, and the measured use of every bank of both builds and the provisioned
+bits per prefix are in the sizing document.
 
 ======  =======  ==============  ========
 Level   Rows     Units in use    Use
 ======  =======  ==============  ========
-1       1,024    640             31 %
-2       4,096    4,512           55 %
-3       8,192    6,417           39 %
-4       8,192    11,487          70 %
-5       2,048    2,245           55 %
-6       2,048    2,730           67 %
-7       4,096    3,597           44 %
-8       4,096    5,009           61 %
-9       1,024    1,175           57 %
-10      1,024    855             42 %
-result  32,768   15,578 words    48 %
+1       2,048    604             15 %
+2       4,096    4,212           51 %
+3       4,096    5,817           71 %
+4       6,144    9,532           78 %
+5       2,048    1,874           46 %
+6       2,048    2,482           61 %
+7       4,096    3,363           41 %
+8       4,096    4,334           53 %
+9       2,048    1,175           29 %
+10      2,048    467             11 %
+result  6,144    3,460 words     56 %
 ======  =======  ==============  ========
 
 Node units are half rows. Level 0 is the root table, 128 rows for 64 VRFs and
