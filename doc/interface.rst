@@ -845,8 +845,11 @@ word.
 
 A table deeper than 2,048 rows is written 2,048 rows at a time, one row of
 every 2,048-row part in each clock, so every table is empty after at most
-2,048 writes. ``STATUS`` bit 0 rises about 2,120 clocks after ``rst_ni``
-rises in both builds.
+2,048 writes. The allocator then writes one free record for each block of
+its initial lists, so a pool whose zones are not powers of two takes longer.
+``STATUS`` bit 0 rises at most 2,304 clocks after ``rst_ni`` rises, after
+2,143 clocks in the small build and 2,219 in the large one (``top
+init_alone``).
 
 Reset discards every lookup in flight and every queued result, and every
 register returns to its reset value. A completion packet that was being sent

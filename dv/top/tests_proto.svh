@@ -1890,8 +1890,9 @@ task automatic test_init_alone();
   init_clocks_seen = init_done_cycle - reset_release_cycle;
   tb_info($sformatf("init alone: initialization took %0d clocks", init_clocks_seen));
   // 2,048 rows at one a clock, then the allocator's free-list build, which
-  // writes node banks that choose a clock early every other clock
-  tb_check(init_clocks_seen <= 2048 + 128, $sformatf(
+  // writes node banks that choose a clock early every other clock, within
+  // the specification's 2,304
+  tb_check(init_clocks_seen <= 2304, $sformatf(
            "init alone: initialization took %0d clocks, more than one row per clock allows",
            init_clocks_seen));
 

@@ -52,7 +52,11 @@ Software uses `include/gbl_regs.h`.
   the engine walks the detached subtrees and frees every block that hangs
   under words with good parity, and counts in `ROUTE_LEAK` only the units under
   a bad word (`route_engine small reclaim`, `route_engine small
-  reclaim_parity`, `top small route_reclaim`).
+  reclaim_parity`, `top small route_reclaim`). When a delete or prune takes
+  the last child of a keeper whose parent's array then holds no node with a
+  child, the engine copies that array back as leaves and commits a second time
+  in the same command (`route_engine small reconvert`, `top small
+  route_reconvert_leaves`).
   A buddy allocator per node bank and for the result memory that hands out
   blocks of up to 32 units at the exact size asked and gives the rest of each
   block back as aligned pieces, and a larger request its whole power-of-two
@@ -408,7 +412,9 @@ rewrites only their rows below.
   of them. An array left childless by the node-bank fallback, by a
   reconversion skipped for a bad word or a full node bank, or by a prune that
   empties its node in place stays full until a later keeper in it loses its
-  last child.
+  last child. So does the copy that removes an emptied full node from its
+  parent's array when the nodes left in it have no child, because that copy
+  reads no sibling.
 - A delete that finds no node block for the copy that removes its node
   writes the node empty in place. That node stays in its parent's array until
   it takes a prefix again and a later delete empties it, or a prune covers it.
