@@ -25,7 +25,9 @@ run.
 
 The design is in `doc/architecture.rst`, everything seen at the ports is in
 `doc/interface.rst`, and the review findings are in `doc/design_review.rst`.
-Software uses `include/gbl_regs.h`.
+The test plan, the formal proofs, the memory sizing and the synthesis and
+layout runs each have their own document in `doc/`. Software uses
+`include/gbl_regs.h`.
 
 ## Features that work
 
@@ -169,19 +171,11 @@ below list what is not proved.
 
 ### Synthesis timing per unit
 
-Each unit top is synthesized alone at the slow corner with the clock of
-3.0 ns, and every port takes a fifth of the period for the neighbouring
-unit's register and the wire (`syn/gbl.sdc`). The first slack is the
-synthesis tool's estimate of the layout and the second is ideal-clock timing
-of the netlist. Figures from `make synth-units`, large build. The trie walk
-was taken on f8c9d6c and gave the same on cb36efc. The result merge, the ECMP selector, the next-hop table,
-the port arbiter, the scrubber, the long-prefix unit and the group engine were
-taken on an earlier tree, after the result memory's early request and the host
-table's response registers, the key unit after the RAM wrapper's group
-registers, the route unit on the tree just before them, and the rest on
-earlier trees. The RAM wrapper's group address registers now hold only the
-row bits of one tile in every table asked a clock early, which the figures of
-the units other than the trie walk predate.
+Each unit top is synthesized alone at the slow corner with a 3.0 ns clock
+(`make synth-units`, large build). The first slack is the synthesis tool's
+estimate of the layout and the second is ideal-clock timing of the netlist.
+The synthesis and layout document (`doc/layout.rst`) gives the constraints
+and the tree each row was taken on.
 
 | unit | cells | estimate ps | ideal clock ps | worst path |
 | --- | ---: | ---: | ---: | --- |
@@ -200,64 +194,16 @@ the units other than the trie walk predate.
 | `gbl_route_unit` | 262,550 | +19 | -1 | a node pool's operation order to its list-valid flops, through high-fanout decodes, with zones of a quarter each and list heads and counts cut to the bits a zone needs; the tree just before gave 312,101 cells, +92 and +83, on a pool's operation order to a list head, and a run of this tree a few edits earlier 261,904 cells, +1 and +148 |
 | `gbl_group_engine` | 62,178 | +160 | +152 | aging interval input to the aging tick, after the member tables moved to early requests (before: 55,952 cells, +163 and +317) |
 
-The group engine's paths within 150 ps have been pipelined. The unbalanced
-count is only as wide as the number of groups, which took its carry chain,
-at +140 ps by ideal-clock timing, off the list of worst paths. The next run of the same
-engine then showed the bucket pass's rewrite decision at +75 ps, from the
-buffered word's parity through the rewrite compare into the write request, so
-the buffer now takes each word's parity as it arrives. The route unit's figure is with the node pools in four zones of a quarter each.
-
 ## Layout
 
-`make pnr` takes unit tops through synthesis and then through the router
-under the stock OpenROAD-flow-scripts with the ASAP7 platform and its fakeram
-macros, from one flow configuration (`pnr/config.mk`) and one constraint file
-(`pnr/gbl.sdc`). The clock is 3.0 ns (333 MHz). Every input has a maximum
-delay of 600 ps and a minimum of 30 ps, every output a maximum of 600 ps and a
-minimum of -20 ps, and the reset is timed like any other input once the flow
-has buffered it. The port delays count from a virtual clock that the router
-keeps aligned with the clock tree's arrival at the unit's registers, as a
-neighbouring unit on the same tree would see it.
-
-The flow times at the slow corner (WC) and repairs hold at both corners.
-Because the stock step inserts its hold buffers after the last repair of slew
-and load, `pnr/post_grt.tcl` repairs these again on the global routes before
-detailed routing. `pnr/corners.tcl` then reports setup and hold at WC and at
-the fast corner (BC) on the extracted wires, with the wiring opens and antenna
-faults. The router's own rule check gives the DRC count, and the flow's final
-report the pins over their slew or load limit. Each routed netlist is proved
-equivalent to its RTL in the checker's one-way mode, where every power-up
-state of the netlist must act as some power-up state of the RTL and registers
-need not pair one to one, with the RAM macros compared at their pins. Last,
-the small build's whole `gbl_top` is synthesized and its netlist runs `top
-small lookup_one_group` in the second simulator with the platform's cell
-models and `syn/asap7_macros_sim.v`, starting from unknown register values.
-The testbench checks there that every control output is known in each clock
-once a reset has been seen. `make pnr` runs outside CI, and
-`tools/pnr_table.py` writes the table below from its reports.
-
-Each unit is laid out alone. The large build is used where a unit fits, and
-so is the next-hop table, whose 64 RAM macros take a die of about 0.55 mm².
-The ECMP selector, the host table and the result merge use the small build's
-sizes. The next-hop and host table rows were laid out on this tree, after the
-RAM wrapper's group registers, and the other rows on an earlier tree; those
-units were not laid out again. The long-prefix
-unit, 79,126 cells whole, is laid out as its engine, its ternary table and its
-host table. A unit whose maintenance buses give it far more pins than cells
-gets a die as large as its pins need, so the dispatcher's 26,827 pins take a
-die of about 0.4 mm² for 3,300 µm² of cells.
-
-Units past 40,000 cells are laid out at reduced sizes. The group engine,
-55,952 cells at the large build's sizes, is laid out at the small build's,
-23,646 cells with 20 RAM macros. The trie walk and the route unit stay past
-40,000 cells even at the small build's sizes (50,986 cells with 100 RAM
-macros, and 204,822 cells), so they are laid out at the formal build's. There
-the walk has eight levels of stride 2 whose node banks, 8 to 32 rows each,
-are flops (29,640 cells), and the route unit has 39,853 cells and no RAM.
-These two layouts show how the units' pipelines, ports and control fare in
-layout, but not the logic depth of a stride-6 level or the walk's RAM macros.
-`make pnr-rows` with `PNR_UNITS` set lays out only the named units and
-rewrites only their rows below.
+`make pnr` takes unit tops through synthesis and the router under the stock
+OpenROAD-flow-scripts with the ASAP7 platform and its RAM macros, from one
+flow configuration (`pnr/config.mk`) and one constraint file (`pnr/gbl.sdc`),
+at 333 MHz. Units past 40,000 cells are laid out at reduced sizes: the group
+engine at the small build's, and the trie walk and the route unit at the
+formal build's. The synthesis and layout document (`doc/layout.rst`)
+describes the flow, the port delays and which tree each row was taken on.
+`tools/pnr_table.py` writes the table below from the reports.
 
 <!-- pnr results begin -->
 | unit | build | synthesized cells | setup WC ps | hold WC ps | setup BC ps | hold BC ps | router DRC | opens | antennas | slew / load limits | equivalence |
