@@ -135,6 +135,10 @@ def call(cmd, log, timeout=None, env=None):
 
 def build(bench, top, sources, build_name, out_dir, coverage, subset=None, cxx_opt=None):
     mdir = os.path.join(out_dir, f"{bench}_{build_name}")
+    # Paths from the tree, as the builds run there, so that the generated code
+    # of a mutant's copy names the same files and its unchanged objects come
+    # from the compiler cache
+    sources = [os.path.relpath(path, ROOT) for path in sources]
     cmd = [SIM, "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "-j", "4", "-O2", "--x-assign", "unique", "--x-initial", "unique",
            "-f", f"rtl/gbl_{build_name}.f", "-f", "rtl/gbl_chk.f",
