@@ -67,9 +67,6 @@ def prove_one(row, out_dir, proof_timeout):
     return row, "error", f"proof did not close: {last}"
 
 
-OPTIMIZED_BENCHES = {"node_alloc", "group_engine"}
-
-
 def run_one(row, out_dir, timeout):
     tree = os.path.join(out_dir, f"m{row['id']}")
     shutil.rmtree(tree, ignore_errors=True)
@@ -84,16 +81,19 @@ def run_one(row, out_dir, timeout):
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     open(path, "w").write("\n".join(lines))
 
-    # The build holds only the row's tests, so a top-level row compiles one or a few tests
     cmd = [sys.executable, os.path.join(REPO, "dv/run_tests.py"), "--root", tree,
-           "--out", os.path.join(tree, "sim"), "--jobs", "4", "--timeout", str(timeout),
-           "--subset"]
-    # A build at -O0 compiles in a third of the time, and most rows' runs are
-    # short. The allocator and group benches' killing runs take two minutes at
-    # -O0 and a tenth of that at -O1, so those benches keep the runner's level.
+           "--out", os.path.join(tree, "sim"), "--jobs", "4", "--timeout", str(timeout)]
+    # A unit bench is built as the test stage builds it, with coverage and at
+    # its own level, so that the compiler cache gives every object that the
+    # mutation leaves unchanged. A top-level row's build holds only its tests,
+    # at -O0, because a change to a class of the design changes the shared
+    # precompiled header, and then every object of a whole top-level build
+    # would be compiled again.
     benches = {test.split(":")[0] for test in row["test"].split(",")}
-    if not benches & OPTIMIZED_BENCHES:
-        cmd += ["--cxx-opt=-O0"]
+    if "top" in benches:
+        cmd += ["--subset", "--cxx-opt=-O0"]
+    else:
+        cmd += ["--coverage"]
     for test in row["test"].split(","):
         cmd += ["--only", test]
     # wait4 gives the CPU seconds of the build and runs, printed with the verdict
