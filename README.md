@@ -115,8 +115,9 @@ run their most-called commands and checks in server processes or as class
 methods, which are compiled once. A bench
 whose `tests.list` has a `cxxopt` line is compiled at that C++ optimization
 level. With `--subset` the runner builds a testbench with only the selected
-tests in it, which is how a mutant's build holds just the tests its table row
-names.
+tests in it, which is how a top-level mutant's build holds just the tests its
+table row names. A unit mutant's bench is built with the test stage's flags,
+so that the objects its change leaves alone come from the compiler cache.
 
 | target | what it does |
 | --- | --- |
@@ -536,7 +537,15 @@ describes the flow, the port delays and which tree each row was taken on.
   top-level testbenches' builds with coverage take about 15 CPU-minutes
   each, and the node allocator's bench runs about four times as long per
   test as before its zone checks and coverage (about 19 CPU-minutes for 36
-  tests); neither has been trimmed yet.
+  tests); neither has been trimmed yet. Profiles of top-level runs spend most
+  of their time evaluating the design a clock at a time, and the tests that
+  load routes spend most of their clocks on route adds through the command
+  port. Compiling the tests' sequences at -O0 saved 152 of 874 CPU-seconds of
+  the small top's build but made five of its runs take 1.6 to 1.9 times as
+  long, so the runner keeps -O1 for every generated file. A mutant row of
+  the trie walk built with the test stage's flags took 15 CPU-seconds, with
+  17 of its 19 objects from the compiler cache. No whole `.ci/run` has been
+  measured since these changes.
 - The allocator bench's `small random.1` run (`+BUSY=2`) draws its background
   lookup load from another random stream since the bench's helpers moved into
   a class, so it makes 1,857 allocations where it made 1,851. It passes.
