@@ -76,14 +76,16 @@ mutant-proofs:
 # Proofs of the formal build. A bmc task is bounded at the depth its .sby file
 # states; every other task listed holds without a depth limit, by k-induction
 # or, where the .sby file names abc pdr, by property-directed reachability.
-# The group unit's bounded bmc and scan tasks, the route commit task, which
-# takes longer than CI allows, and the cover tasks are run by hand. A task in
+# The group unit's bounded bmc and scan tasks, the route commit task and the
+# engine commit tasks, which take longer than CI allows, and the cover tasks
+# are run by hand. A task in
 # FORMAL_KNOWN fails as the README's known issues say and does not fail the
 # target, but one that passes there does.
 FORMAL_TASKS ?= gbl_lookup_order:pipe gbl_lookup_order:order gbl_admit_order:prove \
 	gbl_port_grant:prove gbl_port_grant:prove_early gbl_cmd_bound:prove gbl_long_prefix_bound:prove \
 	gbl_group_keep:keep gbl_group_keep:aging \
-	gbl_alloc_pool:node gbl_alloc_pool:result gbl_alloc_pool:node_reach gbl_alloc_pool:result_reach
+	gbl_alloc_pool:node gbl_alloc_pool:result gbl_alloc_pool:node_reach gbl_alloc_pool:result_reach \
+	gbl_walk_commit:prove
 FORMAL_KNOWN ?=
 
 formal:

@@ -1,7 +1,11 @@
 # A walk across one commit write returns the walk of the memory before it or
 # after it, on three copies of the trie walk of the formal build, each with a
 # result memory. Every RAM wrapper's read data is free (a cut point on each
-# gbl_sram_sp rdata_o) and tied between the copies by the harness.
+# gbl_sram_sp rdata_o) and tied between the copies by the harness. The
+# induction depth of 30 spans a lookup's whole flight, 25 clocks through the
+# walk and two more to its result word. The cover task reaches a lookup across
+# the commit that returns the after word, and one that returns the before
+# word, at step 29.
 [tasks]
 prove
 cover
