@@ -11,10 +11,13 @@ module gbl_route_engine_chk
     input logic                                 cpl_valid_o,
     input logic                                 cpl_ready_i,
     input gbl_eng_cpl_t                         cpl_o,
+    input logic           [DrainCountWidth-1:0] admit_count_i,
     input logic           [DrainCountWidth-1:0] retire_count_i,
     input logic                                 alloc_valid_o,
     input logic                                 alloc_ready_i,
     input gbl_alloc_req_t                       alloc_req_o,
+    input logic                                 alloc_done_i,
+    input gbl_alloc_rsp_t                       alloc_rsp_i,
     input logic                                 free_valid_o,
     input logic                                 free_ready_i,
     input gbl_free_t                            free_o,
@@ -226,6 +229,96 @@ module gbl_route_engine_chk
   a_whole_completes_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     update_cpl_valid && update_whole |-> update_second && !update_reserve_free);
+
+  // Builds and commits. A unit is fresh from its allocation until the next
+  // commit write. A table write that touches no fresh unit is a commit, and
+  // it comes only once every lookup admitted before the previous commit
+  // write has retired, so no lookup meets two. A node row counts as a build
+  // when either half is fresh, because the last leaf of an odd array is merged
+  // into a row whose other half has another owner.
+  typedef struct packed {
+    logic [PoolIdWidth-1:0]   pool;
+    logic [PoolAddrWidth-1:0] base;
+    logic [UnitsWidth-1:0]    unit_count;
+  } block_t;
+
+  gbl_alloc_req_t                       alloc_wait_q  [$];
+  block_t                               fresh_q       [$];
+  logic           [           Levels:0] table_write;
+  logic           [           Levels:0] table_fresh;
+  logic                                 commit_write;
+  logic                                 commit_live_q;
+  logic           [DrainCountWidth-1:0] commit_mark_q;
+
+  function automatic logic unit_fresh(input int unsigned pool, input int unsigned unit_idx);
+    logic hit;
+    hit = 1'b0;
+    foreach (fresh_q[idx]) begin
+      if (32'(fresh_q[idx].pool) == pool && unit_idx >= 32'(fresh_q[idx].base)
+          && unit_idx < 32'(fresh_q[idx].base) + 32'(fresh_q[idx].unit_count)) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  always_comb begin
+    for (int unsigned tbl = 0; tbl <= Levels; tbl++) begin
+      table_write[tbl] = mnt_req_o[tbl].valid && mnt_req_o[tbl].we && mnt_gnt_i[tbl];
+      if (tbl == 0) begin
+        table_fresh[tbl] = 1'b0;
+      end else if (tbl == Levels) begin
+        table_fresh[tbl] = unit_fresh(PoolResult, 32'(mnt_req_o[tbl].addr));
+      end else begin
+        table_fresh[tbl] = unit_fresh(tbl - 1, 2 * 32'(mnt_req_o[tbl].addr)) ||
+            unit_fresh(tbl - 1, 2 * 32'(mnt_req_o[tbl].addr) + 1);
+      end
+    end
+  end
+
+  assign commit_write = (table_write & ~table_fresh) != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_wait_q.delete();
+      fresh_q.delete();
+      commit_live_q <= 1'b0;
+      commit_mark_q <= '0;
+    end else begin
+      if (commit_write) begin
+        fresh_q.delete();
+        commit_live_q <= 1'b1;
+        commit_mark_q <= admit_count_i;
+      end else if (commit_live_q && gbl_mark_passed(retire_count_i, commit_mark_q)) begin
+        commit_live_q <= 1'b0;
+      end
+      if (free_valid_o && free_ready_i) begin
+        for (int idx = fresh_q.size() - 1; idx >= 0; idx--) begin
+          if (fresh_q[idx].pool == free_o.pool && fresh_q[idx].base == free_o.base) begin
+            fresh_q.delete(idx);
+          end
+        end
+      end
+      if (alloc_valid_o && alloc_ready_i) alloc_wait_q.push_back(alloc_req_o);
+      if (alloc_done_i && alloc_wait_q.size() != 0) begin
+        if (alloc_rsp_i.ok) begin
+          fresh_q.push_back('{pool: alloc_wait_q[0].pool, base: alloc_rsp_i.base,
+                            unit_count: alloc_wait_q[0].unit_count});
+        end
+        void'(alloc_wait_q.pop_front());
+      end
+    end
+  end
+
+  a_commit_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_write && commit_live_q |-> gbl_mark_passed(
+      retire_count_i, commit_mark_q
+  ));
+
+  a_alloc_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_done_i |-> alloc_wait_q.size() != 0 || (alloc_valid_o && alloc_ready_i));
 
   // Table requests and the lock around a read-modify-write
   for (genvar tbl = 0; tbl <= Levels; tbl++) begin : g_table
