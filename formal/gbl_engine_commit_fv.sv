@@ -20,7 +20,7 @@ module gbl_engine_commit_fv
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
 #(
-    parameter bit Reach = 1'b0
+    parameter int unsigned Reach = 0
 ) (
     input logic                         clk_i,
     input logic                         cmd_valid_i,
@@ -429,13 +429,15 @@ module gbl_engine_commit_fv
   // Reach
   // ---------------------------------------------------------------------------
 
-  // With Reach the first build and commit is asserted never to happen, so
-  // that a bounded engine finds the earliest step that reaches it
+  // Reach 1 asserts that no build is followed by a commit, and Reach 2 that
+  // no commit follows another, which is the first clock a_commit_drained
+  // checks. A bounded engine then finds the earliest step that reaches each.
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       c_build_commit : cover (commit_write && built_q);
       c_second_commit : cover (commit_write && mark_live_q && built_q);
-      if (Reach) a_reach_build_commit : assert (!(commit_write && built_q));
+      if (Reach == 1) a_reach_build_commit : assert (!(commit_write && built_q));
+      if (Reach == 2) a_reach_second_commit : assert (!(commit_write && mark_live_q));
     end
   end
 
