@@ -6,7 +6,7 @@ JOBS        ?= $(shell nproc)
 VERILATOR   ?= verilator
 SLANG       ?= slang
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top test-long measure alloc-replay coverage elab mutants mutant-proofs formal clean
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top test-long measure alloc-replay coverage elab mutants mutant-proofs formal formal-commit clean
 
 all: lint test elab
 
@@ -76,9 +76,8 @@ mutant-proofs:
 # Proofs of the formal build. A bmc task is bounded at the depth its .sby file
 # states; every other task listed holds without a depth limit, by k-induction
 # or, where the .sby file names abc pdr, by property-directed reachability.
-# The group unit's bounded bmc and scan tasks, the route commit task and the
-# engine commit tasks, which take longer than CI allows, and the cover tasks
-# are run by hand. A task in
+# The group unit's bounded bmc and scan tasks, the route commit task, the
+# engine commit reach tasks and the other cover tasks are run by hand. A task in
 # FORMAL_KNOWN fails as the README's known issues say and does not fail the
 # target, but one that passes there does.
 FORMAL_TASKS ?= gbl_lookup_order:pipe gbl_lookup_order:order gbl_admit_order:prove \
@@ -103,6 +102,12 @@ formal:
 	    echo "formal: $$proof $$mode failed, see build/formal/sby/$${proof}_$$mode.log"; status=1; \
 	  fi; \
 	done; exit $$status
+
+# The engine commit check takes about eight minutes, too long for CI
+FORMAL_COMMIT_TASKS ?= gbl_engine_commit:bmc gbl_walk_commit:cover
+
+formal-commit:
+	$(MAKE) formal FORMAL_TASKS="$(FORMAL_COMMIT_TASKS)" FORMAL_KNOWN=
 
 clean:
 	rm -rf build
