@@ -21,30 +21,6 @@ Every ``.sby`` file reads the formal build's file list, ``rtl/gbl_formal.f``, an
 copies ``rtl/`` whole, so a module added to the build reaches every proof
 without an edit of the proofs.
 
-The route commit check (``formal/gbl_route_commit_fv.sv``) runs the route engine
-with the trie walk's node banks and their port arbiters as built, and a result
-memory read two clocks after the walk as the merge reads it. It keeps the route
-set of one watched key and asserts that a lookup of that key returns, with no
-parity trap, the longest match of the route set after one of the commands
-between the last one done when it started and the last one accepted when it
-left. The engine's state makes each bounded step costly. With the real
-allocator, even one add on a fixed key took 20 s and more for each step past
-35, and over a minute past 45, far from the depth of about 150 that a delete, a
-modify or an add over an existing route needs (a setup add, then the command,
-its commit and the lookups in flight across it). So the harness can put a model
-allocator in place of ``gbl_node_alloc``, one that hands out any block that is
-neither in use nor draining, which is the rule ``gbl_alloc_pool`` checks, and the
-add task checks one case: one add of any length and forwarding index on a fixed
-key's path into empty tables, with up to four lookups of the key at any clocks,
-to depth 66. Its cover task (11 minutes) reaches the add done at step 33, and
-at step 55 a lookup that started before the add was done and returns the new
-route. The add task has not run to its depth. On this shared machine it checked
-every step up to 55 without a failure in 29 minutes, a step then took four
-minutes, and we stopped it, so it is not a pass and property 1 of the
-requirements is not proved. In simulation the checker ``gbl_route_commit_chk``
-makes the same check on every lookup of every top-level test, against a model
-of all trie routes, with the real allocator.
-
 The long-prefix bound check (``formal/gbl_long_prefix_bound_fv.sv``) runs the
 long-prefix engine alone. Every word its tables return is a free input, so the
 proof holds for any contents, and each grant comes within the wait that the
@@ -118,6 +94,26 @@ states give with no grant wait (13 minutes, run by hand).
      - a drained block is handed out again within the depth (expected to fail, and does)
      - bounded, depth 40
      - 35 s, 34 s and 20 s, 20 s at depth 32
+   * - ``gbl_walk_commit`` prove
+     - a walk across one commit write returns the walk of the tables before or after it; each bank is asked at a fixed clock after the key and the lookup owns its port
+     - k-induction, depth 30
+     - 61 s, 94 s
+   * - ``gbl_walk_commit`` cover (``make formal-commit``)
+     - a lookup that entered before the commit returns the after word, and one returns the before word (both reached at step 29)
+     - cover, depth 32
+     - 75 s, 47 s
+   * - ``gbl_engine_commit`` bmc (``make formal-commit``)
+     - the first command's builds go to fresh blocks, whole rows at a time, ahead of its commit; commits a drain apart (never reached, see below)
+     - bounded, depth 30
+     - 467 s, 469 s
+   * - ``gbl_engine_commit`` reach (by hand)
+     - a build followed by a commit (expected to fail, and does, at step 27)
+     - bounded, depth 30
+     - 362 s, 191 s
+   * - ``gbl_engine_commit`` reach_second (by hand)
+     - a commit followed by another (not reached within the depth)
+     - bounded, depth 30
+     - 728 s, 543 s
    * - ``gbl_route_commit`` add (by hand)
      - a lookup in flight across an add's commit returns the old or the new longest match
      - bounded, depth 66
@@ -145,3 +141,156 @@ result (step 48), a share wait of 95 clocks, a next-hop write's completion,
 a host table way's word returning for the tracked raw read (step 7, run with
 the new harness) and a moved bucket. The cover task of the early choice, ``gbl_port_grant``
 cover_early, has not been run.
+
+The commit tasks were run on this tree with the commands that ``make formal``
+uses, on the shared machine at a load average of 7 to 11. The walk prove task
+was run alone by ``make formal FORMAL_TASKS=gbl_walk_commit:prove``. Its base
+case and induction run as two solver processes, so its CPU time exceeds its
+wall time, and it adds about a minute and a half of CPU time to ``make
+formal``. The engine bmc task ran beside an earlier run of the walk prove
+task, and the cover, reach and reach_second tasks ran pinned to two cores
+beside a simulator build. The
+reach task ends as an error rather than a failure, because the witness tool
+stops with a Python assertion while it converts the trace, so its failing
+step is read from the engine's log and the model's assertion list
+(``model/design_aiger.ywa``).
+
+Lookups across a commit
+-----------------------
+
+The requirements' commit property says that a lookup in flight across a
+commit returns the old or the new longest match, never a shorter one. No
+harness runs the route unit whole. We split the property into a proof on the
+trie walk, a bounded check on the route engine and an argument that joins
+them, all on the formal build.
+
+The walk commit proof (``formal/gbl_walk_commit_fv.sv``, task prove) runs
+three copies of the trie walk with their node banks' port arbiters and RAM
+wrappers as built, each with a result memory that is read two clocks after the
+walk, as the merge reads it. All three copies take the same lookups in the
+same clocks, and a lookup may start in any clock. The before and after copies
+carry no maintenance traffic. The live copy takes any maintenance traffic on
+every table, and its first write of a chosen row of a chosen table is the
+commit. The table, the row and the clock are free, so the commit may be a
+root entry, a node row of any level or an in-place rewrite of a result word.
+Every RAM wrapper's read data is a free input, and the harness ties the words
+that the copies read in the same clock as follows:
+
+* a row that the before copy reads gives the live copy the same word, except
+  the commit row once the commit has been written
+* a row that the after copy reads gives the live copy the same word once the
+  commit has been written
+* the before and after copies read the same word from every row except the
+  commit row, and every word they read has good parity
+* for a leaf only the half that is read is tied, because the other half may
+  belong to another owner, such as an allocator record
+* every other row is free in every clock, which stands for any write, before
+  or after the commit, to a block that no walk of the tables before the commit
+  reads
+
+Under these assumptions k-induction at depth 30 proves three things. Every
+lookup's walk result and result entry equal the before copy's or the after
+copy's (``a_old_or_new``). Each node bank is asked for a lookup exactly
+3 × level − 1 clocks after the walk takes the key, the root table in that
+clock. The lookup owns the port in that clock. The depth spans a lookup's
+whole flight, 25 clocks of walk and two more to its result word. The cover
+task reaches, at step 29, a lookup that entered before the commit and returns
+the after word, and one that returns the before word although the commit was
+written before it left. In a copy of the RTL whose level checks a leaf's
+parity over the whole row, the prove task fails ``a_old_or_new`` at step 29.
+
+The engine commit check (``formal/gbl_engine_commit_fv.sv``) runs the route
+engine with each table's port arbiter and RAM wrapper as built and with a
+model allocator, which hands out any block that is neither in use nor waiting
+for its drain mark (the rule that ``gbl_alloc_pool`` checks). Every wrapper's
+read data is free, so the engine walks and copies any table contents. Lookups
+take any table's port in any clock, lookups are admitted and retired in any
+clock, and route adds, deletes, modifies and prunes of any VRF, key, length
+and forwarding index arrive in any clock. A unit is fresh from the
+allocator's answer until the next commit. An engine write of a node row whose
+two halves are fresh, or of a fresh result word, is a build, and any other
+engine write is a commit. Three assertions are checked:
+
+* ``a_half``: no node row is written with one half fresh and the other not
+* ``a_build_first``: no build shares a commit's clock
+* ``a_commit_drained``: a commit comes only once every lookup admitted before
+  the previous commit has retired
+
+The bmc task holds to depth 30. Its reach task asserts that no build is ever
+followed by a commit and fails first at step 27, the earliest clock at which
+a command that builds can commit. The reach_second task asserts that no
+commit ever follows another, and it passes to depth 30. So the depth holds the
+first command's builds and its commit, with any table contents, but no second
+commit, and ``a_commit_drained`` is never put to the test by the bmc task.
+Each step past 25 costs about twice the one before (the solver had spent
+193 s by the end of step 28 and 449 s by the end of step 29), so a deeper run
+is out of reach. In simulation
+``a_commit_drained`` of ``gbl_route_engine_chk`` makes the same check on every
+engine write, with the real allocator. There a node row counts as a build
+when either half is fresh, because the real allocator's odd blocks end in the
+low half of a row whose other half has another owner. In a copy of the RTL
+whose route update commits without waiting for the previous commit's mark,
+``a_commit_drained`` fails in 24 of the 43 runs of the route engine bench.
+
+We join the parts as follows. A lookup reads its table words between its
+admission and its retirement. That follows from the pipeline's fixed clocks
+(the walk takes the key one clock after acceptance, and ``gbl_lookup_order``
+pipe proves the FIFO write 46 clocks after it), though no harness checks it
+against the counts. If each commit waits for
+the previous commit's drain mark, a lookup meets at most one commit, and
+every other engine write in its flight goes to a unit handed out since the
+last commit. The allocator hands out only blocks that are neither in use nor
+in limbo. If the blocks in use are exactly those that a walk of the current
+tables can reach, the tables just before and just after that commit meet the
+walk proof's assumptions, and the lookup returns the walk of one of them.
+That walk returns the longest match of the route set before or after the
+command if the engine builds the tables correctly.
+
+The parts stand as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - status
+     - part
+   * - proved, unbounded
+     - a walk across one commit write returns the walk of the tables before
+       or after it, for a commit at any table and row, with lookups started in
+       any clock (``gbl_walk_commit`` prove)
+   * - bounded, depth 30
+     - the first command after reset writes its builds to fresh blocks only,
+       whole rows at a time, ahead of its commit (``gbl_engine_commit`` bmc)
+   * - bounded, depth 40
+     - the allocator never hands out a block in use, on one pool at a time
+       (``gbl_alloc_pool``)
+   * - not proved
+     - that commits come a drain apart, and so every case with a second
+       commit: a command after the first, and the second commit of a leaf
+       reconversion (full nodes back to leaves) or of a delete's second pass.
+       The prune's reclaim, which runs after its commit's drain, is not
+       reached either
+   * - not proved
+     - that the blocks in use are exactly those a walk can reach (the
+       copy-on-write rule, with ``a_free_mark`` in simulation only), that the
+       allocator's own writes keep what a walk reads, and that the tables after
+       each command hold its route set
+   * - not proved
+     - inline prefix parts and their conversions to and from arrays, because
+       the formal build's leaf has no room for an inline entry
+
+So the commit property is not proved as the requirements state it. The array
+leaf conversions of the formal build are covered by the walk proof as single
+commit writes. The engine check covers them only where their builds and commit
+fit in the first 30 clocks, which was not checked for any of them, and the
+reconversion back to leaves needs a second commit, which it does not reach. In
+simulation ``a_old_or_new`` of ``gbl_route_commit_chk`` checks the whole
+property on every lookup of every top-level test, against a model of all trie
+routes and with the real allocator, and ``a_commit_drained`` checks the drain
+rule in every run that holds the route engine.
+
+The earlier route commit harness (``formal/gbl_route_commit_fv.sv``) runs the
+engine, the walk and a route-set model of one watched key together. Its add
+task sends one add into empty tables and is bounded at depth 66. It did not
+finish: it checked every step up to 55 in 29 minutes, a step then took four
+minutes and it was stopped, so it is not a pass.

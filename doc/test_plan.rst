@@ -500,13 +500,23 @@ in use                                   depth 40, with the reach tasks that sho
                                          the depth holds a reuse;
                                          gbl_node_alloc_reuse_chk
                                          a_alloc_not_reachable
-a lookup across a commit sees the old    not proved: ``gbl_route_commit`` add on
-or the new longest match                 the route engine with a model allocator
-                                         and the trie walk, one add into empty
-                                         tables on a fixed key, bounded at depth
-                                         66, run by hand and not yet finished;
+a lookup across a commit sees the old    in part: ``gbl_walk_commit`` prove on
+or the new longest match                 three trie walks with free table words,
+                                         unbounded (a walk across one commit
+                                         write returns the walk before or after
+                                         it); ``gbl_engine_commit`` bmc on the
+                                         route engine with a model allocator,
+                                         depth 30, ``make formal-commit`` (the
+                                         first command's builds go to fresh
+                                         blocks ahead of its commit; no second
+                                         commit is reached, so the drain rule
+                                         is checked in simulation only); the
+                                         join assumes what the formal proofs
+                                         document names;
                                          gbl_route_commit_chk a_old_or_new in
-                                         every top-level run
+                                         every top-level run and
+                                         gbl_route_engine_chk a_commit_drained
+                                         in every run with the route engine
 =======================================  ============================================
 
 Measurements

@@ -125,6 +125,7 @@ so that the objects its change leaves alone come from the compiler cache.
 | `make test` | unit and top-level tests, directed and random on fixed seeds, from a random initial state, with every bound checker, then the coverage check |
 | `make elab` | synthesis reads each shipped build whole and refuses latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs and bounded checks of the formal build (`formal/`) |
+| `make formal-commit` | the route engine's bounded commit check and the walk commit cover (outside CI) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` |
 | `make test-long` | the runs of `dv/top/long.list` and `dv/unit/*/long.list` (outside CI): top-level runs of a minute or more, the large-build runs of the dependent-route and aging-scan tests, the allocator's large-build runs and the formal-size runs of the unit benches |
 | `make measure` | long loads through the command port that measure memory per prefix, capacity and the update rate (outside CI) |
@@ -143,7 +144,8 @@ in `tools/`, whose README gives their versions and the step each one runs.
 16 buckets). Each property is also a concurrent assertion in a checker of
 `rtl/chk/`, so every simulation checks it too. The formal proofs document (`doc/formal.rst`) describes each
 harness, what it proves, to which depth, and its run time, and the known issues
-below list what is not proved.
+below list what is not proved. Of the commit property, only the trie walk's
+side is proved without a depth limit.
 
 ## Measured results
 
@@ -398,8 +400,10 @@ describes the flow, the port delays and which tree each row was taken on.
   that brings the table nearest to half control logic.
 - `make formal` proves three of the requirements' five properties without a
   depth limit, one of them only in part, and checks a fourth to a bounded
-  depth, all on the formal build (see the formal proofs document). The completion
-  bound is proved for the commands that the dispatcher executes itself, and
+  depth, all on the formal build (see the formal proofs document). Of the
+  fifth, the commit property, it proves the trie walk's side without a depth
+  limit, and `make formal-commit` checks the route engine's side to depth 30.
+  The completion bound is proved for the commands that the dispatcher executes itself, and
   for every long-prefix command (host and ternary routes) on the long-prefix
   engine alone, from its accept to its completion. The dispatcher's clocks
   around an engine command, its hand-off and the drain wait of the last
@@ -428,12 +432,19 @@ describes the flow, the port delays and which tree each row was taken on.
   without a depth limit: k-induction to depth 20 on the result pool ends
   undecided, its induction step starting from free lists that no run
   builds, and PDR on the result pool did not close in 25 minutes. The property that a lookup across a commit sees the old
-  or the new longest match has no proof, because no route add that creates
-  nodes completes in the formal build. In simulation it is checked by the
-  top-level scoreboard, which accepts for a key in flight across commits only
-  a state between the oldest and the newest command in flight. No concurrent
-  assertion states it, and the route engine's checker asserts only that no
-  walk is used after a row it read was rewritten.
+  or the new longest match is not proved whole. A walk across one commit
+  write returns the walk before or after it, without a depth limit. The
+  route engine's check reaches only the first command after reset in its 30
+  clocks and no second commit, so the rule that commits come a drain apart,
+  and with it a second command and a leaf reconversion's or a delete's second
+  commit, is checked in simulation only (`a_commit_drained`), and a prune's
+  reclaim is not reached.
+  The formal build has no inline prefix parts. What joins the parts is
+  assumed (see the formal proofs document). In simulation
+  `gbl_route_commit_chk` checks the whole property on every lookup of every
+  top-level test. The earlier route commit harness's add task, bounded at
+  depth 66 and run by hand, did not finish (stopped after step 55 at 29
+  minutes), so it is not a pass.
 - Verilator records no hit for a branch of the form `if (...) return ...;`,
   so seven such lines are left out of the coverage figures with that reason.
 - The trie walk and the route unit are laid out only at the formal build's
