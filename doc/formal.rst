@@ -101,11 +101,11 @@ states give with no grant wait (13 minutes, run by hand).
    * - ``gbl_walk_commit`` cover (``make formal-commit``)
      - a lookup that entered before the commit returns the after word, and one returns the before word (both reached at step 29)
      - cover, depth 32
-     - 75 s, 47 s
+     - 51 s, 52 s
    * - ``gbl_engine_commit`` bmc (``make formal-commit``)
      - the first command's builds go to fresh blocks, whole rows at a time, ahead of its commit; commits a drain apart (never reached, see below)
      - bounded, depth 30
-     - 467 s, 469 s
+     - 843 s, 812 s
    * - ``gbl_engine_commit`` reach (by hand)
      - a build followed by a commit (expected to fail, and does, at step 27)
      - bounded, depth 30
@@ -147,9 +147,10 @@ uses, on the shared machine at a load average of 7 to 11. The walk prove task
 was run alone by ``make formal FORMAL_TASKS=gbl_walk_commit:prove``. Its base
 case and induction run as two solver processes, so its CPU time exceeds its
 wall time, and it adds about a minute and a half of CPU time to ``make
-formal``. The engine bmc task ran beside an earlier run of the walk prove
-task, and the cover, reach and reach_second tasks ran pinned to two cores
-beside a simulator build. The
+formal``. The engine bmc and walk cover times are from one ``make
+formal-commit`` run, which took 15 minutes of wall time. An earlier run of
+the engine bmc task alone, at a lower load, took 467 s. The reach and
+reach_second tasks ran pinned to two cores beside a simulator build. The
 reach task ends as an error rather than a failure, because the witness tool
 stops with a Python assertion while it converts the trace, so its failing
 step is read from the engine's log and the model's assertion list
@@ -222,9 +223,9 @@ a command that builds can commit. The reach_second task asserts that no
 commit ever follows another, and it passes to depth 30. So the depth holds the
 first command's builds and its commit, with any table contents, but no second
 commit, and ``a_commit_drained`` is never put to the test by the bmc task.
-Each step past 25 costs about twice the one before (the solver had spent
-193 s by the end of step 28 and 449 s by the end of step 29), so a deeper run
-is out of reach. In simulation
+Each step past 25 costs about twice the one before (in the run of 467 s the
+solver had spent 193 s by the end of step 28 and 449 s by the end of step
+29), so a deeper run is out of reach. In simulation
 ``a_commit_drained`` of ``gbl_route_engine_chk`` makes the same check on every
 engine write, with the real allocator. There a node row counts as a build
 when either half is fresh, because the real allocator's odd blocks end in the
