@@ -135,7 +135,7 @@ later and run alone by ``make formal FORMAL_TASKS=gbl_long_prefix_bound:prove``,
 at a load average of about 26. The allocator tasks went to depth 40 when
 the pools began to pause after each block of their build, and were run again
 then. The bounded tasks ``gbl_group_keep`` bmc
-(depth 16) and scan (depth 20), ``gbl_route_commit`` add and every cover task
+(depth 16) and scan (depth 20), ``gbl_route_commit`` add and every cover task but the walk commit one
 stay in their ``.sby`` files and are run by hand. The cover tasks reach a tagged
 result (step 48), a share wait of 95 clocks, a next-hop write's completion,
 a host table way's word returning for the tracked raw read (step 7, run with

@@ -403,9 +403,9 @@ describes the flow, the port delays and which tree each row was taken on.
   depth, all on the formal build (see the formal proofs document). Of the
   fifth, the commit property, it proves the trie walk's side without a depth
   limit, and `make formal-commit` checks the route engine's side to depth 30.
-  The completion bound is proved for the commands that the dispatcher executes itself, and
-  for every long-prefix command (host and ternary routes) on the long-prefix
-  engine alone, from its accept to its completion. The dispatcher's clocks
+  The completion bound is proved for the commands that the dispatcher
+  executes itself, and for every long-prefix command (host and ternary
+  routes) on the long-prefix engine alone, from its accept to its completion. The dispatcher's clocks
   around an engine command, its hand-off and the drain wait of the last
   write, are not proved, so no long-prefix bound from the last command beat
   is proved. The ternary table's port serves no lookups, so by our reading
