@@ -189,11 +189,13 @@ that the copies read in the same clock as follows:
   or after the commit, to a block that no walk of the tables before the commit
   reads
 
-Under these assumptions k-induction at depth 30 proves three things. Every
+Under these assumptions k-induction at depth 30 proves the following. Every
 lookup's walk result and result entry equal the before copy's or the after
-copy's (``a_old_or_new``). Each node bank is asked for a lookup exactly
-3 × level − 1 clocks after the walk takes the key, the root table in that
-clock. The lookup owns the port in that clock. The depth spans a lookup's
+copy's (``a_old_or_new``). Each node bank is asked for a lookup only
+3 × level − 1 clocks after the walk takes a key, the root table in that
+clock (``a_ask_time``), and the lookup owns the port in that clock
+(``a_ask_port``). The walk result leaves exactly 25 clocks after the key
+(``a_walk_time``). The depth spans a lookup's
 whole flight, 25 clocks of walk and two more to its result word. The cover
 task reaches, at step 29, a lookup that entered before the commit and returns
 the after word, and one that returns the before word although the commit was
