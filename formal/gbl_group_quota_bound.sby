@@ -1,0 +1,24 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 40
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -f rtl/gbl_formal.f gbl_group_quota_bound_fv.sv --top gbl_group_quota_bound_fv
+prep -top gbl_group_quota_bound_fv
+flatten
+opt -full
+opt_dff -sat
+opt_clean
+
+[files]
+rtl ../rtl
+gbl_group_quota_bound_fv.sv
