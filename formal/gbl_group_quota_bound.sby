@@ -1,10 +1,13 @@
 [tasks]
 prove
+paused
 cover
 
 [options]
 prove: mode prove
 prove: depth 2
+paused: mode prove
+paused: depth 2
 cover: mode cover
 cover: depth 40
 
@@ -12,7 +15,9 @@ cover: depth 40
 smtbmc bitwuzla
 
 [script]
-read_slang -f rtl/gbl_formal.f gbl_group_quota_bound_fv.sv --top gbl_group_quota_bound_fv
+prove: read_slang -f rtl/gbl_formal.f gbl_group_quota_bound_fv.sv --top gbl_group_quota_bound_fv
+cover: read_slang -f rtl/gbl_formal.f gbl_group_quota_bound_fv.sv --top gbl_group_quota_bound_fv
+paused: read_slang -f rtl/gbl_formal.f gbl_group_quota_bound_fv.sv -G Paused=1 --top gbl_group_quota_bound_fv
 prep -top gbl_group_quota_bound_fv
 flatten
 opt -full

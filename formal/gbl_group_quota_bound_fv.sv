@@ -10,6 +10,10 @@
 // grant. We assert that the unit is done within the bound below of its start
 // for the member limit it was given. A job may start in any clock in which
 // the unit is idle.
+//
+// With Paused set the pause and drop are free, as for the scan's quota unit,
+// and we assert instead that the unit is quiet, with no request held, once
+// the pause has lasted NexthopWait + 1 clocks.
 module gbl_group_quota_bound_fv
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -19,7 +23,8 @@ module gbl_group_quota_bound_fv
     // Longest stay of a row in each pass, and of the last write
     parameter int unsigned ReadRow     = EarlyWait + NexthopWait + 7,
     parameter int unsigned WriteRow    = 3 * EarlyWait + NexthopWait + GroupSizeWidth + 12,
-    parameter int unsigned TailMax     = 3 * EarlyWait + 6
+    parameter int unsigned TailMax     = 3 * EarlyWait + 6,
+    parameter bit          Paused      = 1'b0
 ) (
     input logic                        clk_i,
     input logic                        rst_ni,
@@ -34,6 +39,8 @@ module gbl_group_quota_bound_fv
     input logic [  MemberIdxWidth-1:0] slot_i,
     input logic [                15:0] target_i,
     input logic [     WeightWidth-1:0] weight_i,
+    input logic                        pause_i,
+    input logic                        drop_i,
     input logic                        mem_gnt_i,
     input logic                        nh_gnt_i,
     input logic [    MntDataWidth-1:0] mem_rdata_i,
@@ -99,8 +106,8 @@ module gbl_group_quota_bound_fv
       .rst_ni        (rst_ni),
       .start_i       (start_i),
       .clear_i       (clear_i),
-      .pause_i       (1'b0),
-      .drop_i        (1'b0),
+      .pause_i       (Paused && pause_i),
+      .drop_i        (Paused && drop_i),
       .subst_i       (subst_i),
       .ports_i       (1'b1),
       .reset_counts_i(reset_counts_i),
@@ -203,8 +210,38 @@ module gbl_group_quota_bound_fv
   end
 
   always_comb begin
-    if (rst_ni && started_q && done) begin
+    if (rst_ni && started_q && done && !Paused) begin
       a_quota_bound : assert (32'(elapsed_q) <= bound);
+    end
+  end
+
+  // Clocks of an unbroken pause; no request is made while paused, so a held
+  // request was made before the pause and has waited since
+  logic [WaitWidth-1:0] paused_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      paused_q <= '0;
+    end else if (!pause_i) begin
+      paused_q <= '0;
+    end else if (paused_q != '1) begin
+      paused_q <= paused_q + 1'b1;
+    end
+  end
+
+  if (Paused) begin : g_paused
+    always_comb begin
+      if (rst_ni) begin
+        a_quiet : assert ((32'(paused_q) <= NexthopWait) || quiet);
+        h_mem_paused :
+        assert (!u_quota.u_fetch.mem_req_q.valid || (paused_q == '0) ||
+            (32'(mem_wait_q) + 1 >= 32'(paused_q)));
+        h_nh_paused :
+        assert (!u_quota.u_fetch.nh_req_q.valid || (paused_q == '0) ||
+            (32'(nh_wait_q) + 1 >= 32'(paused_q)));
+        h_mem_wait : assert (32'(mem_wait_q) <= EarlyWait - 1);
+        h_nh_wait : assert (32'(nh_wait_q) <= NexthopWait - 1);
+      end
     end
   end
 
@@ -312,7 +349,7 @@ module gbl_group_quota_bound_fv
   end
 
   always_comb begin
-    if (rst_ni) begin
+    if (rst_ni && !Paused) begin
       // Job
       h_state :
       assert (state inside {QuotaIdle, QuotaRead, QuotaWrite, QuotaLast, QuotaClear, QuotaFinish});
