@@ -11,6 +11,13 @@
 // each bucket of the group plus DrainMax clocks of its start. A pass may
 // start in any clock in which the unit is idle, so the proof also covers a
 // pass that follows an earlier one.
+//
+// With Mode 4 the unit runs aging visits instead, with the activity table's
+// words, the lookups' hits, the time and the scan's map inputs free as well,
+// and we assert that a visit is done within ScanBound clocks. A hit hides a
+// move or a mark from the port in its clock, which the lookup holds anyway,
+// so we let a hit come only in a clock without a grant on that level's
+// tables and count every clock in which a request is held towards its wait.
 module gbl_group_bound_fv
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -20,7 +27,9 @@ module gbl_group_bound_fv
     parameter int unsigned       EarlyWait = GrantWait + 1,
     // Longest stay of one bucket in the decision stage, and of the drain
     parameter int unsigned       PerBucket = 3 * GrantWait + 3 * EarlyWait + 10,
-    parameter int unsigned       DrainMax  = 2 * GrantWait + 3 * EarlyWait + 8
+    parameter int unsigned       DrainMax  = 2 * GrantWait + 3 * EarlyWait + 8,
+    // Two reads, two member lookups, a withdrawn move and its repair, two row writes
+    parameter int unsigned       ScanBound = 3 * GrantWait + 6 * EarlyWait + 30
 ) (
     input logic                                                 clk_i,
     input logic                                                 rst_ni,
@@ -35,11 +44,27 @@ module gbl_group_bound_fv
     input logic                        [  MemberIdxWidth-1:0] cmd_map_slot_i,
     input logic                                                 cmd_above_load_i,
     input logic                        [MemberLimitWidth-1:0] cmd_above_count_i,
+    input logic                                                 scan_map_level_i,
+    input logic                                                 scan_map_clear_i,
+    input logic                                                 scan_map_set_i,
+    input logic                        [  MemberIdxWidth-1:0] scan_map_slot_i,
+    input logic                                                 scan_above_load_i,
+    input logic                        [MemberLimitWidth-1:0] scan_above_count_i,
+    input logic                                                 map_copy_i,
+    input logic                                                 map_copy_level_i,
+    input logic                        [    ActTimeWidth-1:0] act_time_i,
+    input logic                        [    ActTimeWidth-1:0] idle_period_i,
+    input gbl_hit_t                                             ovl_hit_i,
+    input gbl_hit_t                                             und_hit_i,
     input logic                                                 bkt_gnt_i,
+    input logic                                                 act_gnt_i,
     input logic                                                 mem_gnt_i,
     input logic                        [    MntDataWidth-1:0] bkt_rdata_i,
+    input logic                        [    MntDataWidth-1:0] act_rdata_i,
     input logic                        [    MntDataWidth-1:0] mem_rdata_i
 );
+
+  localparam bit Scan = (Mode == 3'd4);
 
   localparam int unsigned CountWidth = 14;
   localparam int unsigned WaitWidth = 8;
@@ -95,29 +120,29 @@ module gbl_group_bound_fv
       .log2_size_i       (log2_size_i),
       .member_base_i     (member_base_i),
       .slot_i            (slot_i),
-      .act_time_i        ('0),
-      .idle_period_i     ('0),
-      .ovl_hit_i         ('0),
-      .und_hit_i         ('0),
+      .act_time_i        (act_time_i),
+      .idle_period_i     (idle_period_i),
+      .ovl_hit_i         (Scan ? ovl_hit_i : '0),
+      .und_hit_i         (Scan ? und_hit_i : '0),
       .cmd_map_clear_i   (cmd_map_clear_i),
       .cmd_map_set_i     (cmd_map_set_i),
       .cmd_map_slot_i    (cmd_map_slot_i),
       .cmd_above_load_i  (cmd_above_load_i),
       .cmd_above_count_i (cmd_above_count_i),
-      .scan_map_level_i  (1'b0),
-      .scan_map_clear_i  (1'b0),
-      .scan_map_set_i    (1'b0),
-      .scan_map_slot_i   ('0),
-      .scan_above_load_i (1'b0),
-      .scan_above_count_i('0),
-      .map_copy_i        (1'b0),
-      .map_copy_level_i  (1'b0),
+      .scan_map_level_i  (scan_map_level_i),
+      .scan_map_clear_i  (Scan && scan_map_clear_i),
+      .scan_map_set_i    (Scan && scan_map_set_i),
+      .scan_map_slot_i   (scan_map_slot_i),
+      .scan_above_load_i (Scan && scan_above_load_i),
+      .scan_above_count_i(scan_above_count_i),
+      .map_copy_i        (Scan && map_copy_i),
+      .map_copy_level_i  (map_copy_level_i),
       .above_any_o       (above_any),
       .bkt_req_o         (bkt_req),
       .bkt_gnt_i         (bkt_gnt_i),
       .bkt_rsp_i         (bkt_rsp),
       .act_req_o         (act_req),
-      .act_gnt_i         (1'b0),
+      .act_gnt_i         (Scan && act_gnt_i),
       .act_rsp_i         (act_rsp),
       .mem_req_o         (mem_req),
       .mem_gnt_i         (mem_gnt_i),
@@ -127,11 +152,13 @@ module gbl_group_bound_fv
   );
 
   logic unused_outputs;
-  assign unused_outputs = ^{above_any, act_req, perr};
+  assign unused_outputs = ^{above_any, perr};
 
   // Table ports: free words, two clocks after the grant
   logic bkt_c1_q;
   logic bkt_c2_q;
+  logic act_c1_q;
+  logic act_c2_q;
   logic mem_c1_q;
   logic mem_c2_q;
 
@@ -139,11 +166,15 @@ module gbl_group_bound_fv
     if (!rst_ni) begin
       bkt_c1_q <= 1'b0;
       bkt_c2_q <= 1'b0;
+      act_c1_q <= 1'b0;
+      act_c2_q <= 1'b0;
       mem_c1_q <= 1'b0;
       mem_c2_q <= 1'b0;
     end else begin
       bkt_c1_q <= bkt_gnt_i && bkt_req.valid && !bkt_req.we;
       bkt_c2_q <= bkt_c1_q;
+      act_c1_q <= Scan && act_gnt_i && act_req.valid && !act_req.we;
+      act_c2_q <= act_c1_q;
       mem_c1_q <= mem_gnt_i && mem_req.valid && !mem_req.we;
       mem_c2_q <= mem_c1_q;
     end
@@ -157,32 +188,44 @@ module gbl_group_bound_fv
     mem_rsp.rvalid = mem_c2_q;
     mem_rsp.rdata  = mem_rdata_i;
     act_rsp        = '0;
+    act_rsp.rvalid = act_c2_q;
+    act_rsp.rdata  = act_rdata_i;
   end
 
   // A grant only for a held request, and a held request waits less than its limit
   logic [WaitWidth-1:0] bkt_wait_q;
+  logic [WaitWidth-1:0] act_wait_q;
   logic [WaitWidth-1:0] mem_wait_q;
   logic                 bkt_waiting;
+  logic                 act_waiting;
   logic                 mem_waiting;
+  gbl_hit_t             level_hit;
 
-  assign bkt_waiting = bkt_req.valid && !bkt_gnt_i;
+  assign bkt_waiting = u_bucket.u_bucket_port.bkt_req_q.valid && !bkt_gnt_i;
+  assign act_waiting = u_bucket.u_activity_port.act_req_q.valid && !act_gnt_i;
   assign mem_waiting = mem_req.valid && !mem_gnt_i;
+  assign level_hit   = u_bucket.overlay_q ? ovl_hit_i : und_hit_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bkt_wait_q <= '0;
+      act_wait_q <= '0;
       mem_wait_q <= '0;
     end else begin
       bkt_wait_q <= bkt_waiting ? bkt_wait_q + 1'b1 : '0;
+      act_wait_q <= act_waiting ? act_wait_q + 1'b1 : '0;
       mem_wait_q <= mem_waiting ? mem_wait_q + 1'b1 : '0;
     end
   end
 
   always_comb begin
     assume (!bkt_gnt_i || bkt_req.valid);
+    assume (!act_gnt_i || act_req.valid);
     assume (!mem_gnt_i || mem_req.valid);
     assume (!bkt_waiting || (32'(bkt_wait_q) < GrantWait - 1));
+    assume (!act_waiting || (32'(act_wait_q) < GrantWait - 1));
     assume (!mem_waiting || (32'(mem_wait_q) < EarlyWait - 1));
+    assume (!level_hit.valid || (!bkt_gnt_i && !act_gnt_i));
   end
 
   // Clocks since the start, frozen at done
@@ -203,15 +246,23 @@ module gbl_group_bound_fv
 
   always_comb begin
     if (rst_ni && started_q && done) begin
-      a_pass_bound : assert (32'(elapsed_q) <= PerBucket * size + DrainMax);
+      if (Scan) begin
+        a_visit_bound : assert (32'(elapsed_q) <= ScanBound);
+      end else begin
+        a_pass_bound : assert (32'(elapsed_q) <= PerBucket * size + DrainMax);
+      end
     end
   end
 
-  // A pass that ends, and one of the largest size
+  // A pass that ends, one of the largest size, and a visit that moved its bucket
   always_comb begin
     if (rst_ni) begin
       c_pass_done : cover (started_q && done);
-      c_pass_large : cover (started_q && done && (size == 32'd16));
+      if (Scan) begin
+        c_visit_commit : cover (started_q && done && u_bucket.scan_moved_q);
+      end else begin
+        c_pass_large : cover (started_q && done && (size == 32'd16));
+      end
     end
   end
 
@@ -341,7 +392,7 @@ module gbl_group_bound_fv
   end
 
   always_comb begin
-    if (rst_ni) begin
+    if (rst_ni && !Scan) begin
       // Job
       h_state :
       assert (state inside {StateIdle, StateNext, StateCursor, StateBackup, StateDrain, StateDone});
@@ -401,6 +452,161 @@ module gbl_group_bound_fv
       h_lookup_flight :
       assert ((32'(mem_read) + 32'(mem_pipe[0]) + 32'(mem_pipe[1])) ==
           (((lookup != LookupIdle) && issued) ? 1 : 0));
+    end
+  end
+
+  // Induction helpers of an aging visit
+  //
+  // The visit reads its activity entry and its bucket, looks up the primary's
+  // row and the target's, writes the bucket and the activity mark, and after
+  // a move writes the two members' rows. A move withdrawn by a hit may leave a
+  // backup repair to write in its place. Its rest is built as the pass's is.
+  if (Scan) begin : g_scan
+    localparam logic [3:0] ScanRead = 4'd5;
+    localparam logic [3:0] ScanPrimary = 4'd6;
+    localparam logic [3:0] ScanTarget = 4'd7;
+    localparam logic [3:0] ScanWrite = 4'd8;
+    localparam logic [3:0] CommitOld = 4'd9;
+    localparam logic [3:0] CommitNew = 4'd10;
+    localparam int unsigned LookupStep = 2 * EarlyWait + 7;
+    localparam int unsigned WriteMax = 2 * GrantWait + 4;
+
+    logic        act_held;
+    logic        act_read;
+    logic        act_write;
+    logic [ 1:0] act_pipe;
+    logic        act_pend;
+    logic        act_back;
+    logic        bkt_back;
+    logic        bkt_move;
+    logic [31:0] act_free;
+    logic [31:0] act_read_at;
+    logic [31:0] bkt_read_at;
+    logic [31:0] read_at;
+    logic [31:0] bkt_write_rest;
+    logic [31:0] act_write_rest;
+    logic [31:0] write_rest;
+    logic [31:0] mem_chain;
+    logic [31:0] visit_rest;
+    gbl_bucket_t scan_old;
+
+    assign act_held  = u_bucket.u_activity_port.act_req_q.valid;
+    assign act_read  = act_held && !u_bucket.u_activity_port.act_req_q.we;
+    assign act_write = act_held && u_bucket.u_activity_port.act_req_q.we;
+    assign act_pipe  = u_bucket.u_activity_port.act_rd_pipe_q;
+    assign act_pend  = u_bucket.u_activity_port.act_wr_pend_q;
+    assign act_back  = u_bucket.u_activity_port.act_back_q;
+    assign bkt_back  = u_bucket.bkt_back_q;
+    assign bkt_move  = (bkt_pend && u_bucket.u_bucket_port.bkt_wr_move_q) ||
+        (bkt_write && u_bucket.u_bucket_port.bkt_move_q);
+    assign scan_old  = gbl_bucket_t'(u_bucket.scan_word_q[$bits(gbl_bucket_t)-1:0]);
+
+    always_comb begin
+      act_free = act_held ? GrantWait - 1 - 32'(act_wait_q) : 0;
+
+      // The two reads
+      if (act_back) act_read_at = 0;
+      else if (act_pipe[1]) act_read_at = 1;
+      else if (act_pipe[0]) act_read_at = 2;
+      else if (act_read) act_read_at = act_free + 3;
+      else act_read_at = act_free + GrantWait + 3;
+      if (bkt_back) bkt_read_at = 0;
+      else if (bkt_pipe[1]) bkt_read_at = 1;
+      else if (bkt_pipe[0]) bkt_read_at = 2;
+      else if (bkt_read) bkt_read_at = bkt_free + 3;
+      else bkt_read_at = bkt_free + GrantWait + 3;
+      read_at = (act_read_at > bkt_read_at) ? act_read_at : bkt_read_at;
+
+      // The bucket write, a repair after a withdrawn move, and the mark
+      bkt_write_rest = bkt_pend ? bkt_free + GrantWait + 1 : (bkt_write ? bkt_free + 1 : 0);
+      if (bkt_move) bkt_write_rest = bkt_write_rest + GrantWait + 2;
+      act_write_rest = act_pend ? act_free + GrantWait + 1 : (act_write ? act_free + 1 : 0);
+      write_rest = (bkt_write_rest > act_write_rest) ? bkt_write_rest : act_write_rest;
+
+      // Row writes still to come after the bucket's, and the last grant
+      mem_chain = mem_pend ? mem_free + EarlyWait + 1 : (mem_valid ? mem_free + 1 : 0);
+
+      visit_rest = 0;
+      case (state)
+        ScanRead: visit_rest = read_at + 1 + 2 * LookupStep + WriteMax + 2 * EarlyWait + 6;
+        ScanPrimary:
+        visit_rest = lookup_rest + 1 + LookupStep + WriteMax + 2 * EarlyWait + 6;
+        ScanTarget: visit_rest = lookup_rest + 1 + WriteMax + 2 * EarlyWait + 6;
+        ScanWrite: visit_rest = write_rest + 1 + mem_chain + 2 * EarlyWait + 5;
+        CommitOld: visit_rest = mem_chain + 2 * EarlyWait + 5;
+        CommitNew: visit_rest = mem_chain + EarlyWait + 3;
+        StateDrain: visit_rest = mem_chain + 1;
+        default: ;
+      endcase
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        h_state :
+        assert (state inside {StateIdle, StateDrain, StateDone, ScanRead, ScanPrimary, ScanTarget,
+            ScanWrite, CommitOld, CommitNew});
+        h_started : assert (started_q || (state == StateIdle));
+        h_mode : assert (!started_q || (u_bucket.mode_q == Mode));
+        h_size : assert (!started_q || (size == 32'd1));
+        h_elapsed : assert (!started_q || (state == StateIdle) || (elapsed_q != '0));
+        h_rest :
+        assert (!started_q || (state inside {StateIdle, StateDone}) ||
+            (32'(elapsed_q) + visit_rest <= ScanBound));
+
+        // Ports
+        h_bkt_wait : assert (32'(bkt_wait_q) <= GrantWait - 1);
+        h_act_wait : assert (32'(act_wait_q) <= GrantWait - 1);
+        h_mem_wait : assert (32'(mem_wait_q) <= EarlyWait - 1);
+        h_mem_wait_idle : assert (mem_valid || (mem_wait_q == '0));
+        h_bkt_pipe : assert (bkt_pipe == {bkt_c2_q, bkt_c1_q});
+        h_act_pipe : assert (act_pipe == {act_c2_q, act_c1_q});
+        h_stream : assert ((buffered == 0) && (flight == 0));
+        h_bkt_read_phase :
+        assert ((state == ScanRead) || (!bkt_read && (bkt_pipe == '0) &&
+            !u_bucket.scan_rd_want_q));
+        h_act_read_phase :
+        assert ((state == ScanRead) || (!act_read && (act_pipe == '0) &&
+            !u_bucket.u_activity_port.act_rd_want_q));
+        h_reads_one :
+        assert ((state != ScanRead) || (((32'(bkt_read) + 32'(bkt_pipe[0]) + 32'(bkt_pipe[1]) +
+            32'(u_bucket.scan_rd_want_q) + 32'(bkt_back)) == 1) &&
+            ((32'(act_read) + 32'(act_pipe[0]) + 32'(act_pipe[1]) +
+            32'(u_bucket.u_activity_port.act_rd_want_q) + 32'(act_back)) == 1)));
+        h_read_writes :
+        assert (!(state inside {StateIdle, ScanRead, ScanPrimary, ScanTarget}) ||
+            (!bkt_pend && !bkt_write && !act_pend && !act_write));
+        h_read_mem :
+        assert (!(state inside {StateIdle, ScanRead, ScanWrite, StateDone}) || (!mem_pend &&
+            !mem_valid && (mem_pipe == '0) && (lookup == LookupIdle)));
+        h_lookup_owner :
+        assert ((lookup == LookupIdle) || (state inside {ScanPrimary, ScanTarget}));
+        h_lookup_flight :
+        assert ((32'(mem_read) + 32'(mem_pipe[0]) + 32'(mem_pipe[1])) ==
+            (((lookup != LookupIdle) && issued) ? 1 : 0));
+        h_lookup_port :
+        assert (!(state inside {ScanPrimary, ScanTarget}) || (!mem_pend &&
+            !(mem_valid && u_bucket.u_member_port.mem_req_q.we)));
+        h_lookup_done :
+        assert (!((state inside {ScanPrimary, ScanTarget}) && (lookup == LookupIdle)) ||
+            u_bucket.u_member_port.lookup_busy_q);
+        h_primary :
+        assert ((state != ScanPrimary) || scan_old.primary.valid);
+        h_after_reads :
+        assert ((state inside {StateIdle, ScanRead}) || !started_q || (bkt_back && act_back));
+        h_commit_idle :
+        assert (!(state inside {CommitOld, CommitNew, StateDrain, StateDone}) ||
+            (!bkt_pend && !bkt_valid && !act_pend && !act_held));
+        h_mem_commit :
+        assert (!(state inside {CommitOld}) || (!mem_pend && !mem_valid));
+        h_mem_write : assert (!mem_valid || u_bucket.u_member_port.mem_req_q.we ||
+            (state inside {ScanPrimary, ScanTarget}));
+        h_move_flag : assert (!u_bucket.u_bucket_port.bkt_move_q || bkt_write);
+        h_idle :
+        assert ((state != StateIdle) || (!bkt_pend && !bkt_valid && (bkt_pipe == '0) &&
+            !act_pend && !act_held && (act_pipe == '0) && !mem_pend && !mem_valid &&
+            (mem_pipe == '0) && (lookup == LookupIdle) && !u_bucket.scan_rd_want_q &&
+            !u_bucket.u_activity_port.act_rd_want_q));
+      end
     end
   end
 
