@@ -1,8 +1,8 @@
 // Formal harness of gbl_group_bucket: a bucket pass ends in time
 //
-// One bucket pass in the mode Mode runs on a group of the formal build. The
-// words that the bucket and member tables return, the quota map's inputs and
-// the grants are free, so the proof holds for any table contents, parity
+// One bucket pass in the mode Mode runs on a group of the formal build, of
+// any size the unit can be given, legal or not. The words that the bucket
+// and member tables return, the quota map's inputs and the grants are free, so the proof holds for any table contents, parity
 // errors included, and for any below-quota map, which may even change during
 // the pass. A held request is granted within the waits that gbl_port_grant
 // proves: 48 clocks on the bucket table and 49 on the member table, whose
@@ -80,7 +80,7 @@ module gbl_group_bound_fv
     assume (rst_ni == !first_q);
   end
 
-  // Passes of a legal size, each started on an idle unit
+  // Passes of any size the unit can be given, each started on an idle unit
   logic started_q;
   logic done;
 
@@ -95,8 +95,6 @@ module gbl_group_bound_fv
   always_comb begin
     if (start_i) begin
       assume (u_bucket.state_q == 4'd0);
-      assume ((log2_size_i >= Log2SizeWidth'(GroupLog2Min)) &&
-          (log2_size_i <= Log2SizeWidth'(GroupLog2Max)));
     end
   end
 
@@ -398,7 +396,7 @@ module gbl_group_bound_fv
       assert (state inside {StateIdle, StateNext, StateCursor, StateBackup, StateDrain, StateDone});
       h_started : assert (started_q || (state == StateIdle));
       h_mode : assert (!started_q || (u_bucket.mode_q == Mode));
-      h_size : assert (!started_q || (size inside {32'd4, 32'd8, 32'd16}));
+      h_size : assert (!started_q || (size inside {32'd0, 32'd1, 32'd2, 32'd4, 32'd8, 32'd16}));
       h_decided : assert (decided <= size);
       h_elapsed : assert (!started_q || (state == StateIdle) || (elapsed_q != '0));
       h_rest :

@@ -8,8 +8,9 @@
 // on the member table, whose port is chosen a clock early, and 98 on
 // next-hop copy A through its share. A read returns two clocks after its
 // grant. We assert that the unit is done within the bound below of its start
-// for the member limit it was given. A job may start in any clock in which
-// the unit is idle.
+// for the member limit it was given, which may be any but zero. A job may
+// start in any clock in which the unit is idle. With a limit of zero the
+// first pass never ends, so no bound holds there.
 //
 // With Paused set the pause and drop are free, as for the scan's quota unit,
 // and we assert instead that the unit is quiet, with no request held, once
@@ -61,7 +62,7 @@ module gbl_group_quota_bound_fv
     assume (rst_ni == !first_q);
   end
 
-  // Jobs on an idle unit, for a member limit that a group entry can hold
+  // Jobs on an idle unit, for any member limit but zero
   logic started_q;
   logic clear_q;
   logic done;
@@ -79,9 +80,7 @@ module gbl_group_quota_bound_fv
   always_comb begin
     if (start_i) begin
       assume (u_quota.state_q == 3'd0);
-      assume ((member_limit_i != '0) && (32'(member_limit_i) <= MemberCount));
-      assume ((log2_size_i >= Log2SizeWidth'(GroupLog2Min)) &&
-          (log2_size_i <= Log2SizeWidth'(GroupLog2Max)));
+      assume (member_limit_i != '0);
     end
   end
 
@@ -356,7 +355,7 @@ module gbl_group_quota_bound_fv
       h_step : assert (step inside {StepTake, StepDivide, StepWrite});
       h_step_take : assert ((state == QuotaWrite) || (step == StepTake));
       h_started : assert (started_q || (state == QuotaIdle));
-      h_limit : assert (!started_q || ((limit != 0) && (limit <= MemberCount)));
+      h_limit : assert (!started_q || (limit != 0));
       h_clear : assert (!(state inside {QuotaRead, QuotaWrite, QuotaLast}) || !clear_q);
       h_clear_state : assert ((state != QuotaClear) || clear_q);
       h_clears : assert (clears_left <= limit);

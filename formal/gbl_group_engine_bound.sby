@@ -1,0 +1,22 @@
+[tasks]
+remove
+
+[options]
+remove: mode prove
+remove: depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv --top gbl_group_engine_bound_fv
+prep -top gbl_group_engine_bound_fv
+cutpoint w:u_engine.quota_mem_req w:u_engine.quota_nh_req w:u_engine.map_clear w:u_engine.map_set w:u_engine.map_slot w:u_engine.quota_quiet w:u_engine.quota_done w:u_engine.quota_parity w:u_engine.quota_slot_valid w:u_engine.quota_any_before w:u_engine.quota_any_after w:u_engine.quota_above_count w:u_engine.quota_perr w:u_engine.scan_mem_req w:u_engine.scan_nh_req w:u_engine.scan_map_clear w:u_engine.scan_map_set w:u_engine.scan_map_slot w:u_engine.scan_quota_quiet w:u_engine.scan_quota_done w:u_engine.scan_quota_parity w:u_engine.scan_slot_valid w:u_engine.scan_any_before w:u_engine.scan_any_after w:u_engine.scan_above_count w:u_engine.scan_quota_perr w:u_engine.above_any w:u_engine.bucket_bkt_req w:u_engine.bucket_act_req w:u_engine.bucket_mem_req w:u_engine.bucket_done w:u_engine.bucket_perr
+flatten
+opt -full
+opt_dff -sat
+opt_clean
+
+[files]
+rtl ../rtl
+gbl_group_engine_bound_fv.sv

@@ -1,0 +1,308 @@
+// Formal harness of gbl_group_engine: a member remove completes in time
+//
+// The engine runs with its sequencer, scan walk, aging timer and occupancy
+// record as built. Its two quota units and its bucket unit are cut out by the
+// script, so their outputs are free, and each is held only to what its own
+// proof shows: the command's quota unit is done within the bound that
+// gbl_group_quota_bound proves for the member limit it started with, the
+// scan's quota unit is quiet once paused for NexthopWait + 1 clocks, and the
+// bucket unit is done within the bound that gbl_group_bound proves for the
+// mode and size it started with. The group tables grant a held read within
+// 48 clocks and return its word two clocks after the grant, and every word is
+// free. A delete or swap's drain mark passes within DrainClocks of the
+// clock its completion was taken, as the lookup pipeline's result write
+// bounds every mark. The aging interval, the lookups' counts and hits and the
+// completion's ready are free.
+//
+// A command is presented only while no other command runs, and stays valid
+// until it is taken. We assert that a member remove offers its completion
+// within RemoveBound clocks of the first clock it was presented, for the size
+// 2^n and member limit m of its group, with any one aging step in the way.
+module gbl_group_engine_bound_fv
+  import gbl_pkg::*;
+  import gbl_cfg_pkg::*;
+#(
+    parameter int unsigned GrantWait   = 48,
+    parameter int unsigned EarlyWait   = GrantWait + 1,
+    parameter int unsigned NexthopWait = 98,
+    parameter int unsigned DrainClocks = 46,
+    // Unit bounds as their proofs state them
+    parameter int unsigned PerBucket   = 3 * GrantWait + 3 * EarlyWait + 10,
+    parameter int unsigned DrainMax    = 2 * GrantWait + 3 * EarlyWait + 8,
+    parameter int unsigned ScanBound   = 3 * GrantWait + 6 * EarlyWait + 30,
+    parameter int unsigned ReadRow     = EarlyWait + NexthopWait + 7,
+    parameter int unsigned WriteRow    = 3 * EarlyWait + NexthopWait + GroupSizeWidth + 12,
+    parameter int unsigned TailMax     = 3 * EarlyWait + 6,
+    parameter int unsigned YieldClocks = 256,
+    // Fixed part of the remove bound
+    parameter int unsigned RemoveFixed = 1400
+) (
+    input logic                                                  clk_i,
+    input logic                                                  rst_ni,
+    input logic                                                  cmd_valid_i,
+    input gbl_eng_cmd_t                                          cmd_i,
+    input logic                                                  cpl_ready_i,
+    input logic         [DrainCountWidth-1:0]                    admit_count_i,
+    input logic         [DrainCountWidth-1:0]                    retire_count_i,
+    input logic         [   ActTimeWidth-1:0]                    act_time_i,
+    input logic         [   ActTimeWidth-1:0]                    idle_period_i,
+    input logic         [               31:0]                    aging_interval_i,
+    input gbl_hit_t                                              ovl_hit_i,
+    input gbl_hit_t                                              und_hit_i,
+    input logic         [    GroupTables-1:0]                    mnt_gnt_i,
+    input logic         [    GroupTables-1:0][MntDataWidth-1:0] mnt_rdata_i,
+    input gbl_mnt_req_t [                1:0][     MntReqs-1:0] member_mnt_req_i
+);
+
+  localparam int unsigned CountWidth = 14;
+  localparam int unsigned WaitWidth = 8;
+  localparam logic [2:0] ModeScan = 3'd4;
+
+  // Start in reset, then stay out of it
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_ni == !first_q);
+  end
+
+  // Unit under proof
+  logic                                             cmd_ready;
+  logic                                             cpl_valid;
+  gbl_eng_cpl_t                                     cpl;
+  gbl_mnt_req_t [GroupTables-1:0]                   mnt_req;
+  gbl_mnt_rsp_t [GroupTables-1:0]                   mnt_rsp;
+  logic         [            1:0][MntReqs-1:0]      member_mnt_gnt;
+  gbl_mnt_rsp_t [            1:0][MntReqs-1:0]      member_mnt_rsp;
+  gbl_down_wr_t                                     down_wr;
+  gbl_perr_t                                        perr;
+  logic         [           31:0]                   unbalanced;
+
+  gbl_group_engine u_engine (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cmd_valid_i     (cmd_valid_i),
+      .cmd_ready_o     (cmd_ready),
+      .cmd_i           (cmd_i),
+      .cpl_valid_o     (cpl_valid),
+      .cpl_ready_i     (cpl_ready_i),
+      .cpl_o           (cpl),
+      .admit_count_i   (admit_count_i),
+      .retire_count_i  (retire_count_i),
+      .act_time_i      (act_time_i),
+      .idle_period_i   (idle_period_i),
+      .aging_interval_i(aging_interval_i),
+      .ovl_hit_i       (ovl_hit_i),
+      .und_hit_i       (und_hit_i),
+      .mnt_req_o       (mnt_req),
+      .mnt_gnt_i       (mnt_gnt_i),
+      .mnt_rsp_i       (mnt_rsp),
+      .member_mnt_req_i(member_mnt_req_i),
+      .member_mnt_gnt_o(member_mnt_gnt),
+      .member_mnt_rsp_o(member_mnt_rsp),
+      .down_wr_o       (down_wr),
+      .perr_o          (perr),
+      .unbalanced_o    (unbalanced)
+  );
+
+  logic unused_outputs;
+  assign unused_outputs = ^{cpl, member_mnt_gnt, member_mnt_rsp, down_wr, perr, unbalanced};
+
+  // Table ports: free words, two clocks after the grant
+  logic [GroupTables-1:0] read_c1_q;
+  logic [GroupTables-1:0] read_c2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_c1_q <= '0;
+      read_c2_q <= '0;
+    end else begin
+      for (int tbl = 0; tbl < GroupTables; tbl++) begin
+        read_c1_q[tbl] <= mnt_gnt_i[tbl] && mnt_req[tbl].valid && !mnt_req[tbl].we;
+      end
+      read_c2_q <= read_c1_q;
+    end
+  end
+
+  always_comb begin
+    for (int tbl = 0; tbl < GroupTables; tbl++) begin
+      mnt_rsp[tbl]        = '0;
+      mnt_rsp[tbl].rvalid = read_c2_q[tbl];
+      mnt_rsp[tbl].rdata  = mnt_rdata_i[tbl];
+    end
+  end
+
+  // The group table port: a grant only for the held request, within the wait
+  gbl_mnt_req_t         grp_req;
+  logic                 grp_gnt;
+  logic [WaitWidth-1:0] grp_wait_q;
+  logic                 grp_waiting;
+
+  assign grp_req     = u_engine.grp_req;
+  assign grp_gnt     = u_engine.grp_gnt;
+  assign grp_waiting = grp_req.valid && !grp_gnt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grp_wait_q <= '0;
+    end else begin
+      grp_wait_q <= grp_waiting ? grp_wait_q + 1'b1 : '0;
+    end
+  end
+
+  always_comb begin
+    for (int tbl = 0; tbl < GroupTables; tbl++) begin
+      assume (!mnt_gnt_i[tbl] || mnt_req[tbl].valid);
+    end
+    assume (!grp_waiting || (32'(grp_wait_q) < GrantWait - 1));
+  end
+
+  // Commands: presented while no other command runs, held until taken, and
+  // here member removes only
+  logic cmd_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_wait_q <= 1'b0;
+    end else begin
+      cmd_wait_q <= cmd_valid_i && !cmd_ready;
+    end
+  end
+
+  logic [4:0] state;
+  logic       step_scan;
+
+  assign state     = u_engine.u_control.state_q;
+  assign step_scan = u_engine.u_control.step_scan;
+
+  always_comb begin
+    if (cmd_wait_q) begin
+      assume (cmd_valid_i);
+    end
+    if (cmd_valid_i) begin
+      assume ((state == 5'd0) || step_scan);
+      assume (cmd_i.hdr.opcode == OpMemberRemove);
+    end
+  end
+
+  // Cut units, held to their proved bounds
+  logic                  bkt_busy_q;
+  logic [CountWidth-1:0] bkt_elapsed_q;
+  logic [          31:0] bkt_bound_q;
+  logic                  quota_busy_q;
+  logic [CountWidth-1:0] quota_elapsed_q;
+  logic [          31:0] quota_bound_q;
+  logic [WaitWidth-1:0]  scan_paused_q;
+  logic [CountWidth-1:0] free_age_q;
+  logic                  bucket_start;
+  logic                  quota_start;
+  logic [          31:0] bucket_bound_now;
+  logic [          31:0] quota_bound_now;
+
+  assign bucket_start = u_engine.bucket_start;
+  assign quota_start  = u_engine.quota_start;
+  assign bucket_bound_now = (u_engine.bucket_mode == ModeScan) ? ScanBound :
+      PerBucket * (32'(1) << u_engine.job_log2_size) + DrainMax;
+  assign quota_bound_now = u_engine.quota_clear ?
+      TailMax + (EarlyWait + 2) * 32'(u_engine.job_member_limit) :
+      (ReadRow + WriteRow) * 32'(u_engine.job_member_limit) + TailMax;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bkt_busy_q      <= 1'b0;
+      bkt_elapsed_q   <= '0;
+      bkt_bound_q     <= '0;
+      quota_busy_q    <= 1'b0;
+      quota_elapsed_q <= '0;
+      quota_bound_q   <= '0;
+    end else begin
+      if (bucket_start) begin
+        bkt_busy_q    <= 1'b1;
+        bkt_elapsed_q <= CountWidth'(1);
+        bkt_bound_q   <= bucket_bound_now;
+      end else if (u_engine.bucket_done) begin
+        bkt_busy_q <= 1'b0;
+      end else if (bkt_busy_q && (bkt_elapsed_q != '1)) begin
+        bkt_elapsed_q <= bkt_elapsed_q + 1'b1;
+      end
+      if (quota_start) begin
+        quota_busy_q    <= 1'b1;
+        quota_elapsed_q <= CountWidth'(1);
+        quota_bound_q   <= quota_bound_now;
+      end else if (u_engine.quota_done) begin
+        quota_busy_q <= 1'b0;
+      end else if (quota_busy_q && (quota_elapsed_q != '1)) begin
+        quota_elapsed_q <= quota_elapsed_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_paused_q <= '0;
+      free_age_q    <= '0;
+    end else begin
+      if (!u_engine.scan_quota_pause) begin
+        scan_paused_q <= '0;
+      end else if (scan_paused_q != '1) begin
+        scan_paused_q <= scan_paused_q + 1'b1;
+      end
+      if (!u_engine.u_control.free_pending_q) begin
+        free_age_q <= '0;
+      end else if (free_age_q != '1) begin
+        free_age_q <= free_age_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (bkt_busy_q && (32'(bkt_elapsed_q) >= bkt_bound_q)) begin
+      assume (u_engine.bucket_done);
+    end
+    if (quota_busy_q && (32'(quota_elapsed_q) >= quota_bound_q)) begin
+      assume (u_engine.quota_done);
+    end
+    if (32'(scan_paused_q) > NexthopWait) begin
+      assume (u_engine.scan_quota_quiet);
+    end
+    if (u_engine.u_control.free_pending_q && (32'(free_age_q) >= DrainClocks)) begin
+      assume (gbl_mark_passed(retire_count_i, u_engine.u_control.free_mark_q));
+    end
+  end
+
+  // Clocks from the first clock a command is presented to its completion
+  logic                  tracked_q;
+  logic [CountWidth-1:0] elapsed_q;
+  logic [          31:0] group_size;
+  logic [          31:0] member_limit;
+  logic [          31:0] remove_bound;
+
+  assign group_size   = 32'(1) << u_engine.u_control.entry_q.log2_size;
+  assign member_limit = 32'(u_engine.u_control.entry_q.member_limit);
+  assign remove_bound = RemoveFixed + PerBucket * group_size +
+      (ReadRow + WriteRow) * member_limit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracked_q <= 1'b0;
+      elapsed_q <= '0;
+    end else if (!tracked_q && cmd_valid_i) begin
+      tracked_q <= 1'b1;
+      elapsed_q <= CountWidth'(1);
+    end else if (tracked_q && cpl_valid) begin
+      tracked_q <= 1'b0;
+    end else if (tracked_q && (elapsed_q != '1)) begin
+      elapsed_q <= elapsed_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && tracked_q && cpl_valid) begin
+      a_remove_bound : assert (32'(elapsed_q) <= remove_bound);
+    end
+  end
+
+endmodule
