@@ -4,9 +4,10 @@
 // any size the unit can be given, legal or not. The words that the bucket
 // and member tables return, the quota map's inputs and the grants are free,
 // so the proof holds for any table contents, parity errors included, and for
-// any below-quota map, which may even change during the pass. A held request is granted within the waits that gbl_port_grant
-// proves: 48 clocks on the bucket table and 49 on the member table, whose
-// port is chosen a clock early. A read returns two clocks after its grant. We
+// any below-quota map, which may even change during the pass. A held request
+// is granted within the waits that gbl_port_grant proves: 48 clocks on the
+// bucket table and 49 on the member table, whose port is chosen a clock
+// early. A read returns two clocks after its grant. We
 // assert that the unit reports each pass done within PerBucket clocks for
 // each bucket of the group plus DrainMax clocks of its start. A pass may
 // start in any clock in which the unit is idle, so the proof also covers a
