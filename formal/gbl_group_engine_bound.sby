@@ -1,9 +1,13 @@
 [tasks]
 remove
+cover
 
 [options]
 remove: mode prove
 remove: depth 2
+cover: mode cover
+cover: depth 24
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla

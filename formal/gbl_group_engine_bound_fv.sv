@@ -33,9 +33,7 @@ module gbl_group_engine_bound_fv
     parameter int unsigned ReadRow     = EarlyWait + NexthopWait + 7,
     parameter int unsigned WriteRow    = 3 * EarlyWait + NexthopWait + GroupSizeWidth + 12,
     parameter int unsigned TailMax     = 3 * EarlyWait + 6,
-    parameter int unsigned YieldClocks = 256,
-    // Fixed part of the remove bound
-    parameter int unsigned RemoveFixed = 1400
+    parameter int unsigned YieldClocks = 256
 ) (
     input logic                                                  clk_i,
     input logic                                                  rst_ni,
@@ -204,8 +202,12 @@ module gbl_group_engine_bound_fv
 
   assign bucket_start = u_engine.bucket_start;
   assign quota_start  = u_engine.quota_start;
+  // The bucket unit keeps the size in GroupSizeWidth bits
+  logic [GroupSizeWidth-1:0] job_size;
+
+  assign job_size = GroupSizeWidth'(1) << u_engine.job_log2_size;
   assign bucket_bound_now = (u_engine.bucket_mode == ModeScan) ? ScanBound :
-      PerBucket * (32'(1) << u_engine.job_log2_size) + DrainMax;
+      PerBucket * 32'(job_size) + DrainMax;
   assign quota_bound_now = u_engine.quota_clear ?
       TailMax + (EarlyWait + 2) * 32'(u_engine.job_member_limit) :
       (ReadRow + WriteRow) * 32'(u_engine.job_member_limit) + TailMax;
@@ -258,7 +260,10 @@ module gbl_group_engine_bound_fv
     end
   end
 
+  // A unit reports done only in a job it has started, never in the start's clock
   always_comb begin
+    assume (!u_engine.bucket_done || bkt_busy_q);
+    assume (!u_engine.quota_done || quota_busy_q);
     if (bkt_busy_q && (32'(bkt_elapsed_q) >= bkt_bound_q)) begin
       assume (u_engine.bucket_done);
     end
@@ -273,6 +278,15 @@ module gbl_group_engine_bound_fv
     end
   end
 
+  // Longest aging step, from the clock that takes it: a visit, or a group
+  // read and one turn of an opening, which a command's wait cuts short
+  localparam int unsigned TurnMax = YieldClocks + NexthopWait + 3;
+  localparam int unsigned OpenMax = GrantWait + 3 + TurnMax;
+  localparam int unsigned StepFirst = 1 + ((ScanBound + 1 > OpenMax) ? ScanBound + 1 : OpenMax);
+  // From the accept to the completion, less the two units' own bounds
+  localparam int unsigned AcceptFixed = GrantWait + DrainClocks + 8;
+  localparam int unsigned RemoveFixed = StepFirst + AcceptFixed + DrainMax + TailMax;
+
   // Clocks from the first clock a command is presented to its completion
   logic                  tracked_q;
   logic [CountWidth-1:0] elapsed_q;
@@ -280,7 +294,10 @@ module gbl_group_engine_bound_fv
   logic [          31:0] member_limit;
   logic [          31:0] remove_bound;
 
-  assign group_size   = 32'(1) << u_engine.u_control.entry_q.log2_size;
+  logic [GroupSizeWidth-1:0] entry_size;
+
+  assign entry_size   = GroupSizeWidth'(1) << u_engine.u_control.entry_q.log2_size;
+  assign group_size   = 32'(entry_size);
   assign member_limit = 32'(u_engine.u_control.entry_q.member_limit);
   assign remove_bound = RemoveFixed + PerBucket * group_size +
       (ReadRow + WriteRow) * member_limit;
@@ -302,6 +319,172 @@ module gbl_group_engine_bound_fv
   always_comb begin
     if (rst_ni && tracked_q && cpl_valid) begin
       a_remove_bound : assert (32'(elapsed_q) <= remove_bound);
+    end
+  end
+
+  // A remove that completes with status ok, and one that waited for an aging visit
+  logic saw_visit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      saw_visit_q <= 1'b0;
+    end else if (!tracked_q) begin
+      saw_visit_q <= 1'b0;
+    end else if (state == 5'd16) begin
+      saw_visit_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      c_remove_ok : cover (tracked_q && cpl_valid && (cpl.status == StOk));
+      c_remove_visit : cover (tracked_q && cpl_valid && (cpl.status == StOk) && saw_visit_q);
+    end
+  end
+
+  // Induction helpers
+  //
+  // Rest is an upper bound on the clocks left until the tracked command's
+  // completion, taken from the state: an aging step that runs or is about to
+  // be taken, the group read's grant wait, each unit's bound less the clocks
+  // it has run, and the drain wait. It falls by at least one in every clock.
+  // Before the group entry is read, the two units' bounds are left out on
+  // both sides, because the group's size and member limit are not yet known.
+  localparam logic [4:0] CIdle = 5'd0;
+  localparam logic [4:0] CGroupRead = 5'd1;
+  localparam logic [4:0] CGroupWait = 5'd2;
+  localparam logic [4:0] CCheck = 5'd3;
+  localparam logic [4:0] CFreeWait = 5'd5;
+  localparam logic [4:0] CQuota = 5'd6;
+  localparam logic [4:0] CBucket = 5'd7;
+  localparam logic [4:0] CComplete = 5'd12;
+  localparam logic [4:0] SGroupRead = 5'd13;
+  localparam logic [4:0] SGroupWait = 5'd14;
+  localparam logic [4:0] SQuota = 5'd15;
+  localparam logic [4:0] SBucket = 5'd16;
+  localparam logic [4:0] SEnd = 5'd17;
+
+  logic [ 4:0] state_prev;
+  logic [ 1:0] grp_pipe;
+  logic [31:0] grp_free;
+  logic [31:0] back_at;
+  logic [31:0] quota_var;
+  logic [31:0] bucket_var;
+  logic [31:0] free_rest;
+  logic [31:0] yield_count;
+  logic        yield;
+  logic [31:0] turn_rest;
+  logic [31:0] step_rest;
+  logic        scan_first;
+  logic        known;
+  logic [31:0] rest;
+  logic [31:0] bound_now;
+  logic        command_state;
+
+  assign state_prev  = u_engine.u_control.state_prev_q;
+  assign grp_pipe    = u_engine.u_control.grp_rd_pipe_q;
+  assign yield_count = 32'(u_engine.u_control.u_tick.yield_count_q);
+  assign yield       = u_engine.u_control.u_tick.yield_q;
+  assign command_state = state inside {CGroupRead, CGroupWait, CCheck, CFreeWait, CQuota, CBucket,
+                                       CComplete};
+  assign scan_first  = u_engine.u_control.prefer_scan_q &&
+      (u_engine.u_control.level_ready != '0);
+  assign known       = state inside {CCheck, CFreeWait, CQuota, CBucket, CComplete};
+
+  always_comb begin
+    grp_free = grp_req.valid ? GrantWait - 1 - 32'(grp_wait_q) : 0;
+    // Group entry back
+    if (grp_pipe[1]) back_at = 0;
+    else if (grp_pipe[0]) back_at = 1;
+    else if (grp_req.valid) back_at = grp_free + 2;
+    else back_at = GrantWait + 2;
+
+    // The units: a start in this clock, or the bound less the clocks run
+    quota_var  = quota_start ? quota_bound_now : quota_bound_q - 32'(quota_elapsed_q);
+    bucket_var = bucket_start ? bucket_bound_now : bkt_bound_q - 32'(bkt_elapsed_q);
+    free_rest  = (!u_engine.u_control.free_pending_q || (32'(free_age_q) >= DrainClocks)) ? 0 :
+        DrainClocks - 32'(free_age_q);
+
+    // A turn of an opening ends once the command has waited for the yield and
+    // the paused quota unit is quiet
+    if (yield) turn_rest = ((32'(scan_paused_q) > NexthopWait) ? 0 :
+        NexthopWait + 1 - 32'(scan_paused_q)) + 1;
+    else turn_rest = YieldClocks - yield_count + NexthopWait + 3;
+
+    step_rest = 0;
+    case (state)
+      SGroupRead, SGroupWait: step_rest = back_at + 1 + TurnMax;
+      SQuota: step_rest = turn_rest;
+      SBucket: step_rest = bucket_var + 1;
+      SEnd: step_rest = 1;
+      default: ;
+    endcase
+
+    rest = 0;
+    case (state)
+      CIdle:
+      rest = (scan_first ? StepFirst : 0) + (u_engine.u_control.alive_q ? 0 : 1) + AcceptFixed;
+      SGroupRead, SGroupWait, SQuota, SBucket, SEnd: rest = step_rest + AcceptFixed;
+      CGroupRead, CGroupWait: rest = back_at + DrainClocks + 5;
+      CCheck:
+      rest = DrainClocks + 4 + ((ReadRow + WriteRow) * member_limit + TailMax) +
+          (PerBucket * group_size + DrainMax);
+      CQuota: rest = quota_var + DrainClocks + 3 + (PerBucket * group_size + DrainMax);
+      CFreeWait: rest = free_rest + 2 + (PerBucket * group_size + DrainMax);
+      CBucket: rest = bucket_var + 1;
+      default: ;
+    endcase
+    bound_now = known ? remove_bound : RemoveFixed - DrainMax - TailMax;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      h_rest : assert (!tracked_q || (32'(elapsed_q) + rest <= bound_now));
+      h_pending :
+      assert (!(state inside {CIdle, SGroupRead, SGroupWait, SQuota, SBucket, SEnd}) ||
+          (rest <= RemoveFixed - DrainMax - TailMax));
+      h_tracked :
+      assert (!command_state || ((state == CComplete) && (state_prev == CComplete)) || tracked_q);
+      h_tracked_done :
+      assert (!((state == CComplete) && (state_prev == CComplete)) || !tracked_q);
+      h_tracked_wait : assert (command_state || !tracked_q || cmd_valid_i);
+      h_untracked_state :
+      assert (command_state || (state inside {CIdle, SGroupRead, SGroupWait, SQuota, SBucket,
+          SEnd}));
+      h_remove : assert (!command_state || (u_engine.u_control.cmd_q.hdr.opcode == OpMemberRemove));
+      h_prefer : assert (!step_scan || !u_engine.u_control.prefer_scan_q);
+      h_alive : assert (u_engine.u_control.alive_q || (state == CIdle));
+
+      // Group entry read
+      h_grp_wait : assert (32'(grp_wait_q) <= GrantWait - 1);
+      h_grp_wait_idle : assert (grp_req.valid || (grp_wait_q == '0));
+      h_grp_read : assert (!grp_req.valid || (!grp_req.we && (state inside {CGroupRead,
+          SGroupRead})));
+      h_grp_pipe :
+      assert ((grp_pipe == '0) || ((state inside {CGroupWait, SGroupWait}) && !grp_req.valid &&
+          (grp_pipe != 2'b11)));
+      h_grp_waiting : assert (!(state inside {CGroupWait, SGroupWait}) || (grp_pipe != '0));
+      h_grp_level : assert (u_engine.grp_overlay == u_engine.u_control.job_overlay_q);
+
+      // Units
+      h_quota_busy :
+      assert (!quota_busy_q || ((state == CQuota) && (state_prev == CQuota) &&
+          (quota_bound_q == quota_bound_now) && (32'(quota_elapsed_q) <= quota_bound_q) &&
+          (quota_elapsed_q != '0)));
+      h_quota_run : assert (!((state == CQuota) && (state_prev == CQuota)) || quota_busy_q);
+      h_quota_enter : assert ((state != CQuota) || (state_prev inside {CQuota, CCheck}));
+      h_bucket_busy :
+      assert (!bkt_busy_q || ((state inside {CBucket, SBucket}) && (state_prev == state) &&
+          (bkt_bound_q == bucket_bound_now) && (32'(bkt_elapsed_q) <= bkt_bound_q) &&
+          (bkt_elapsed_q != '0)));
+      h_bucket_run :
+      assert (!((state inside {CBucket, SBucket}) && (state_prev == state)) || bkt_busy_q);
+      h_bucket_enter : assert ((state != CBucket) || (state_prev inside {CBucket, CFreeWait}));
+      h_visit_enter : assert ((state != SBucket) || (state_prev inside {SBucket, CIdle}));
+      h_free_age :
+      assert (!u_engine.u_control.free_pending_q || (32'(free_age_q) <= DrainClocks));
+      h_yield_count : assert (yield_count <= YieldClocks);
+      h_yield_state : assert (!yield || (state inside {SQuota, CIdle}));
     end
   end
 
