@@ -32,37 +32,37 @@ module gbl_group_bound_fv
     // Two reads, two member lookups, a withdrawn move and its repair, two row writes
     parameter int unsigned       ScanBound = 3 * GrantWait + 6 * EarlyWait + 30
 ) (
-    input logic                                                 clk_i,
-    input logic                                                 rst_ni,
-    input logic                                                 start_i,
-    input logic                                                 overlay_i,
-    input logic                        [  BucketPtrWidth-1:0] bucket_base_i,
-    input logic                        [   Log2SizeWidth-1:0] log2_size_i,
-    input logic                        [  BucketPtrWidth-1:0] member_base_i,
-    input logic                        [  MemberIdxWidth-1:0] slot_i,
-    input logic                                                 cmd_map_clear_i,
-    input logic                                                 cmd_map_set_i,
-    input logic                        [  MemberIdxWidth-1:0] cmd_map_slot_i,
-    input logic                                                 cmd_above_load_i,
-    input logic                        [MemberLimitWidth-1:0] cmd_above_count_i,
-    input logic                                                 scan_map_level_i,
-    input logic                                                 scan_map_clear_i,
-    input logic                                                 scan_map_set_i,
-    input logic                        [  MemberIdxWidth-1:0] scan_map_slot_i,
-    input logic                                                 scan_above_load_i,
-    input logic                        [MemberLimitWidth-1:0] scan_above_count_i,
-    input logic                                                 map_copy_i,
-    input logic                                                 map_copy_level_i,
-    input logic                        [    ActTimeWidth-1:0] act_time_i,
-    input logic                        [    ActTimeWidth-1:0] idle_period_i,
-    input gbl_hit_t                                             ovl_hit_i,
-    input gbl_hit_t                                             und_hit_i,
-    input logic                                                 bkt_gnt_i,
-    input logic                                                 act_gnt_i,
-    input logic                                                 mem_gnt_i,
-    input logic                        [    MntDataWidth-1:0] bkt_rdata_i,
-    input logic                        [    MntDataWidth-1:0] act_rdata_i,
-    input logic                        [    MntDataWidth-1:0] mem_rdata_i
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            start_i,
+    input logic                            overlay_i,
+    input logic     [  BucketPtrWidth-1:0] bucket_base_i,
+    input logic     [   Log2SizeWidth-1:0] log2_size_i,
+    input logic     [  BucketPtrWidth-1:0] member_base_i,
+    input logic     [  MemberIdxWidth-1:0] slot_i,
+    input logic                            cmd_map_clear_i,
+    input logic                            cmd_map_set_i,
+    input logic     [  MemberIdxWidth-1:0] cmd_map_slot_i,
+    input logic                            cmd_above_load_i,
+    input logic     [MemberLimitWidth-1:0] cmd_above_count_i,
+    input logic                            scan_map_level_i,
+    input logic                            scan_map_clear_i,
+    input logic                            scan_map_set_i,
+    input logic     [  MemberIdxWidth-1:0] scan_map_slot_i,
+    input logic                            scan_above_load_i,
+    input logic     [MemberLimitWidth-1:0] scan_above_count_i,
+    input logic                            map_copy_i,
+    input logic                            map_copy_level_i,
+    input logic     [    ActTimeWidth-1:0] act_time_i,
+    input logic     [    ActTimeWidth-1:0] idle_period_i,
+    input gbl_hit_t                        ovl_hit_i,
+    input gbl_hit_t                        und_hit_i,
+    input logic                            bkt_gnt_i,
+    input logic                            act_gnt_i,
+    input logic                            mem_gnt_i,
+    input logic     [    MntDataWidth-1:0] bkt_rdata_i,
+    input logic     [    MntDataWidth-1:0] act_rdata_i,
+    input logic     [    MntDataWidth-1:0] mem_rdata_i
 );
 
   localparam bit Scan = (Mode == 3'd4);
@@ -192,13 +192,13 @@ module gbl_group_bound_fv
   end
 
   // A grant only for a held request, and a held request waits less than its limit
-  logic [WaitWidth-1:0] bkt_wait_q;
-  logic [WaitWidth-1:0] act_wait_q;
-  logic [WaitWidth-1:0] mem_wait_q;
-  logic                 bkt_waiting;
-  logic                 act_waiting;
-  logic                 mem_waiting;
-  gbl_hit_t             level_hit;
+  logic     [WaitWidth-1:0] bkt_wait_q;
+  logic     [WaitWidth-1:0] act_wait_q;
+  logic     [WaitWidth-1:0] mem_wait_q;
+  logic                     bkt_waiting;
+  logic                     act_waiting;
+  logic                     mem_waiting;
+  gbl_hit_t                 level_hit;
 
   assign bkt_waiting = u_bucket.u_bucket_port.bkt_req_q.valid && !bkt_gnt_i;
   assign act_waiting = u_bucket.u_activity_port.act_req_q.valid && !act_gnt_i;
@@ -314,24 +314,24 @@ module gbl_group_bound_fv
   logic [31:0] rest;
   logic        lookup_due;
 
-  assign state     = u_bucket.state_q;
-  assign lookup    = u_bucket.u_member_port.lookup_q;
-  assign reads     = (Mode == 3'd2) || (Mode == 3'd3);
-  assign decided   = 32'(u_bucket.proc_offset_q);
-  assign buffered  = 32'(u_bucket.u_bucket_port.buf_count_q);
-  assign flight    = 32'(u_bucket.u_bucket_port.in_flight_q);
+  assign state = u_bucket.state_q;
+  assign lookup = u_bucket.u_member_port.lookup_q;
+  assign reads = (Mode == 3'd2) || (Mode == 3'd3);
+  assign decided = 32'(u_bucket.proc_offset_q);
+  assign buffered = 32'(u_bucket.u_bucket_port.buf_count_q);
+  assign flight = 32'(u_bucket.u_bucket_port.in_flight_q);
   assign read_next = 32'(u_bucket.u_bucket_port.rd_offset_q);
   assign bkt_valid = u_bucket.u_bucket_port.bkt_req_q.valid;
-  assign bkt_read  = bkt_valid && !u_bucket.u_bucket_port.bkt_req_q.we;
+  assign bkt_read = bkt_valid && !u_bucket.u_bucket_port.bkt_req_q.we;
   assign bkt_write = bkt_valid && u_bucket.u_bucket_port.bkt_req_q.we;
-  assign bkt_pipe  = u_bucket.u_bucket_port.bkt_rd_pipe_q;
-  assign bkt_pend  = u_bucket.u_bucket_port.bkt_wr_pend_q;
+  assign bkt_pipe = u_bucket.u_bucket_port.bkt_rd_pipe_q;
+  assign bkt_pend = u_bucket.u_bucket_port.bkt_wr_pend_q;
   assign mem_valid = u_bucket.u_member_port.mem_req_q.valid;
-  assign mem_read  = mem_valid && !u_bucket.u_member_port.mem_req_q.we;
-  assign mem_pipe  = u_bucket.u_member_port.mem_rd_pipe_q;
-  assign mem_pend  = u_bucket.u_member_port.mem_wr_pend_q;
-  assign issued    = u_bucket.u_member_port.lookup_issued_q;
-  assign dirty     = u_bucket.cur_valid_q && u_bucket.cur_dirty_q;
+  assign mem_read = mem_valid && !u_bucket.u_member_port.mem_req_q.we;
+  assign mem_pipe = u_bucket.u_member_port.mem_rd_pipe_q;
+  assign mem_pend = u_bucket.u_member_port.mem_wr_pend_q;
+  assign issued = u_bucket.u_member_port.lookup_issued_q;
+  assign dirty = u_bucket.cur_valid_q && u_bucket.cur_dirty_q;
 
   // The head bucket may still need a member lookup: for a primary while no
   // cursor member is held, or for a backup
@@ -375,7 +375,8 @@ module gbl_group_bound_fv
     case (state)
       StateNext: begin
         if (decided == size) rest = drain_rest + 1;
-        else rest = ready_at + (lookup_due ? LookupMax : 0) + PerBucket * (size - decided - 1) + DrainMax;
+        else
+          rest = ready_at + (lookup_due ? LookupMax : 0) + PerBucket * (size - decided - 1) + DrainMax;
       end
       StateCursor: begin
         rest = lookup_rest + 1 + PerBucket * (size - decided - 1) + DrainMax;
@@ -425,8 +426,7 @@ module gbl_group_bound_fv
       h_no_reads : assert (reads || ((flight == 0) && (buffered == 0)));
       h_head_held :
       assert (!(state inside {StateCursor, StateBackup}) || !reads || (buffered != 0));
-      h_quiet :
-      assert (!(state inside {StateCursor, StateBackup}) || (!bkt_pend && !mem_pend));
+      h_quiet : assert (!(state inside {StateCursor, StateBackup}) || (!bkt_pend && !mem_pend));
       h_idle_port :
       assert (!(state inside {StateIdle, StateDone}) || (!bkt_pend && !bkt_valid &&
           (flight == 0) && !mem_pend && !mem_valid && (mem_pipe == '0) &&
@@ -436,8 +436,7 @@ module gbl_group_bound_fv
       h_mem_wait : assert (32'(mem_wait_q) <= EarlyWait - 1);
       h_mem_wait_idle : assert (mem_valid || (mem_wait_q == '0));
       h_lookup_state : assert (lookup inside {LookupIdle, LookupRow, LookupAlt});
-      h_lookup_owner :
-      assert ((lookup == LookupIdle) || (state inside {StateCursor, StateBackup}));
+      h_lookup_owner : assert ((lookup == LookupIdle) || (state inside {StateCursor, StateBackup}));
       h_lookup_cursor :
       assert ((state != StateCursor) || (u_bucket.needs_primary && !u_bucket.cur_valid_q));
       h_lookup_backup :
@@ -470,35 +469,35 @@ module gbl_group_bound_fv
     localparam int unsigned LookupStep = 2 * EarlyWait + 7;
     localparam int unsigned WriteMax = 2 * GrantWait + 4;
 
-    logic        act_held;
-    logic        act_read;
-    logic        act_write;
-    logic [ 1:0] act_pipe;
-    logic        act_pend;
-    logic        act_back;
-    logic        bkt_back;
-    logic        bkt_move;
-    logic [31:0] act_free;
-    logic [31:0] act_read_at;
-    logic [31:0] bkt_read_at;
-    logic [31:0] read_at;
-    logic [31:0] bkt_write_rest;
-    logic [31:0] act_write_rest;
-    logic [31:0] write_rest;
-    logic [31:0] mem_chain;
-    logic [31:0] visit_rest;
-    gbl_bucket_t scan_old;
+    logic               act_held;
+    logic               act_read;
+    logic               act_write;
+    logic        [ 1:0] act_pipe;
+    logic               act_pend;
+    logic               act_back;
+    logic               bkt_back;
+    logic               bkt_move;
+    logic        [31:0] act_free;
+    logic        [31:0] act_read_at;
+    logic        [31:0] bkt_read_at;
+    logic        [31:0] read_at;
+    logic        [31:0] bkt_write_rest;
+    logic        [31:0] act_write_rest;
+    logic        [31:0] write_rest;
+    logic        [31:0] mem_chain;
+    logic        [31:0] visit_rest;
+    gbl_bucket_t        scan_old;
 
-    assign act_held  = u_bucket.u_activity_port.act_req_q.valid;
-    assign act_read  = act_held && !u_bucket.u_activity_port.act_req_q.we;
+    assign act_held = u_bucket.u_activity_port.act_req_q.valid;
+    assign act_read = act_held && !u_bucket.u_activity_port.act_req_q.we;
     assign act_write = act_held && u_bucket.u_activity_port.act_req_q.we;
-    assign act_pipe  = u_bucket.u_activity_port.act_rd_pipe_q;
-    assign act_pend  = u_bucket.u_activity_port.act_wr_pend_q;
-    assign act_back  = u_bucket.u_activity_port.act_back_q;
-    assign bkt_back  = u_bucket.bkt_back_q;
+    assign act_pipe = u_bucket.u_activity_port.act_rd_pipe_q;
+    assign act_pend = u_bucket.u_activity_port.act_wr_pend_q;
+    assign act_back = u_bucket.u_activity_port.act_back_q;
+    assign bkt_back = u_bucket.bkt_back_q;
     assign bkt_move  = (bkt_pend && u_bucket.u_bucket_port.bkt_wr_move_q) ||
         (bkt_write && u_bucket.u_bucket_port.bkt_move_q);
-    assign scan_old  = gbl_bucket_t'(u_bucket.scan_word_q[$bits(gbl_bucket_t)-1:0]);
+    assign scan_old = gbl_bucket_t'(u_bucket.scan_word_q[$bits(gbl_bucket_t)-1:0]);
 
     always_comb begin
       act_free = act_held ? GrantWait - 1 - 32'(act_wait_q) : 0;
@@ -528,8 +527,7 @@ module gbl_group_bound_fv
       visit_rest = 0;
       case (state)
         ScanRead: visit_rest = read_at + 1 + 2 * LookupStep + WriteMax + 2 * EarlyWait + 6;
-        ScanPrimary:
-        visit_rest = lookup_rest + 1 + LookupStep + WriteMax + 2 * EarlyWait + 6;
+        ScanPrimary: visit_rest = lookup_rest + 1 + LookupStep + WriteMax + 2 * EarlyWait + 6;
         ScanTarget: visit_rest = lookup_rest + 1 + WriteMax + 2 * EarlyWait + 6;
         ScanWrite: visit_rest = write_rest + 1 + mem_chain + 2 * EarlyWait + 5;
         CommitOld: visit_rest = mem_chain + 2 * EarlyWait + 5;
@@ -561,8 +559,7 @@ module gbl_group_bound_fv
         h_act_pipe : assert (act_pipe == {act_c2_q, act_c1_q});
         h_stream : assert ((buffered == 0) && (flight == 0));
         h_bkt_read_phase :
-        assert ((state == ScanRead) || (!bkt_read && (bkt_pipe == '0) &&
-            !u_bucket.scan_rd_want_q));
+        assert ((state == ScanRead) || (!bkt_read && (bkt_pipe == '0) && !u_bucket.scan_rd_want_q));
         h_act_read_phase :
         assert ((state == ScanRead) || (!act_read && (act_pipe == '0) &&
             !u_bucket.u_activity_port.act_rd_want_q));
@@ -588,16 +585,15 @@ module gbl_group_bound_fv
         h_lookup_done :
         assert (!((state inside {ScanPrimary, ScanTarget}) && (lookup == LookupIdle)) ||
             u_bucket.u_member_port.lookup_busy_q);
-        h_primary :
-        assert ((state != ScanPrimary) || scan_old.primary.valid);
+        h_primary : assert ((state != ScanPrimary) || scan_old.primary.valid);
         h_after_reads :
         assert ((state inside {StateIdle, ScanRead}) || !started_q || (bkt_back && act_back));
         h_commit_idle :
         assert (!(state inside {CommitOld, CommitNew, StateDrain, StateDone}) ||
             (!bkt_pend && !bkt_valid && !act_pend && !act_held));
-        h_mem_commit :
-        assert (!(state inside {CommitOld}) || (!mem_pend && !mem_valid));
-        h_mem_write : assert (!mem_valid || u_bucket.u_member_port.mem_req_q.we ||
+        h_mem_commit : assert (!(state inside {CommitOld}) || (!mem_pend && !mem_valid));
+        h_mem_write :
+        assert (!mem_valid || u_bucket.u_member_port.mem_req_q.we ||
             (state inside {ScanPrimary, ScanTarget}));
         h_move_flag : assert (!u_bucket.u_bucket_port.bkt_move_q || bkt_write);
         h_idle :

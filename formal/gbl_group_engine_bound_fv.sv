@@ -25,7 +25,7 @@ module gbl_group_engine_bound_fv
     parameter int unsigned GrantWait   = 48,
     parameter int unsigned EarlyWait   = GrantWait + 1,
     parameter int unsigned NexthopWait = 98,
-    parameter int unsigned DrainClocks = 46,
+    parameter int unsigned DrainClocks = ClkFifoWrite + 1,
     // Unit bounds as their proofs state them
     parameter int unsigned PerBucket   = 3 * GrantWait + 3 * EarlyWait + 10,
     parameter int unsigned DrainMax    = 2 * GrantWait + 3 * EarlyWait + 8,
@@ -35,19 +35,19 @@ module gbl_group_engine_bound_fv
     parameter int unsigned TailMax     = 3 * EarlyWait + 6,
     parameter int unsigned YieldClocks = 256
 ) (
-    input logic                                                  clk_i,
-    input logic                                                  rst_ni,
-    input logic                                                  cmd_valid_i,
-    input gbl_eng_cmd_t                                          cmd_i,
-    input logic                                                  cpl_ready_i,
-    input logic         [DrainCountWidth-1:0]                    admit_count_i,
-    input logic         [DrainCountWidth-1:0]                    retire_count_i,
-    input logic         [   ActTimeWidth-1:0]                    act_time_i,
-    input logic         [   ActTimeWidth-1:0]                    idle_period_i,
-    input logic         [               31:0]                    aging_interval_i,
-    input gbl_hit_t                                              ovl_hit_i,
-    input gbl_hit_t                                              und_hit_i,
-    input logic         [    GroupTables-1:0]                    mnt_gnt_i,
+    input logic                                                 clk_i,
+    input logic                                                 rst_ni,
+    input logic                                                 cmd_valid_i,
+    input gbl_eng_cmd_t                                         cmd_i,
+    input logic                                                 cpl_ready_i,
+    input logic         [DrainCountWidth-1:0]                   admit_count_i,
+    input logic         [DrainCountWidth-1:0]                   retire_count_i,
+    input logic         [   ActTimeWidth-1:0]                   act_time_i,
+    input logic         [   ActTimeWidth-1:0]                   idle_period_i,
+    input logic         [               31:0]                   aging_interval_i,
+    input gbl_hit_t                                             ovl_hit_i,
+    input gbl_hit_t                                             und_hit_i,
+    input logic         [    GroupTables-1:0]                   mnt_gnt_i,
     input logic         [    GroupTables-1:0][MntDataWidth-1:0] mnt_rdata_i,
     input gbl_mnt_req_t [                1:0][     MntReqs-1:0] member_mnt_req_i
 );
@@ -68,16 +68,16 @@ module gbl_group_engine_bound_fv
   end
 
   // Unit under proof
-  logic                                             cmd_ready;
-  logic                                             cpl_valid;
-  gbl_eng_cpl_t                                     cpl;
-  gbl_mnt_req_t [GroupTables-1:0]                   mnt_req;
-  gbl_mnt_rsp_t [GroupTables-1:0]                   mnt_rsp;
-  logic         [            1:0][MntReqs-1:0]      member_mnt_gnt;
-  gbl_mnt_rsp_t [            1:0][MntReqs-1:0]      member_mnt_rsp;
-  gbl_down_wr_t                                     down_wr;
-  gbl_perr_t                                        perr;
-  logic         [           31:0]                   unbalanced;
+  logic                                        cmd_ready;
+  logic                                        cpl_valid;
+  gbl_eng_cpl_t                                cpl;
+  gbl_mnt_req_t [GroupTables-1:0]              mnt_req;
+  gbl_mnt_rsp_t [GroupTables-1:0]              mnt_rsp;
+  logic         [            1:0][MntReqs-1:0] member_mnt_gnt;
+  gbl_mnt_rsp_t [            1:0][MntReqs-1:0] member_mnt_rsp;
+  gbl_down_wr_t                                down_wr;
+  gbl_perr_t                                   perr;
+  logic         [           31:0]              unbalanced;
 
   gbl_group_engine u_engine (
       .clk_i           (clk_i),
@@ -134,10 +134,10 @@ module gbl_group_engine_bound_fv
   end
 
   // The group table port: a grant only for the held request, within the wait
-  gbl_mnt_req_t         grp_req;
-  logic                 grp_gnt;
-  logic [WaitWidth-1:0] grp_wait_q;
-  logic                 grp_waiting;
+  gbl_mnt_req_t                 grp_req;
+  logic                         grp_gnt;
+  logic         [WaitWidth-1:0] grp_wait_q;
+  logic                         grp_waiting;
 
   assign grp_req     = u_engine.grp_req;
   assign grp_gnt     = u_engine.grp_gnt;
@@ -193,7 +193,7 @@ module gbl_group_engine_bound_fv
   logic                  quota_busy_q;
   logic [CountWidth-1:0] quota_elapsed_q;
   logic [          31:0] quota_bound_q;
-  logic [WaitWidth-1:0]  scan_paused_q;
+  logic [ WaitWidth-1:0] scan_paused_q;
   logic [CountWidth-1:0] free_age_q;
   logic                  bucket_start;
   logic                  quota_start;
@@ -288,19 +288,18 @@ module gbl_group_engine_bound_fv
   localparam int unsigned RemoveFixed = StepFirst + AcceptFixed + DrainMax + TailMax;
 
   // Clocks from the first clock a command is presented to its completion
-  logic                  tracked_q;
-  logic [CountWidth-1:0] elapsed_q;
-  logic [          31:0] group_size;
-  logic [          31:0] member_limit;
-  logic [          31:0] remove_bound;
+  logic                      tracked_q;
+  logic [    CountWidth-1:0] elapsed_q;
+  logic [              31:0] group_size;
+  logic [              31:0] member_limit;
+  logic [              31:0] remove_bound;
 
   logic [GroupSizeWidth-1:0] entry_size;
 
   assign entry_size   = GroupSizeWidth'(1) << u_engine.u_control.entry_q.log2_size;
   assign group_size   = 32'(entry_size);
   assign member_limit = 32'(u_engine.u_control.entry_q.member_limit);
-  assign remove_bound = RemoveFixed + PerBucket * group_size +
-      (ReadRow + WriteRow) * member_limit;
+  assign remove_bound = RemoveFixed + PerBucket * group_size + (ReadRow + WriteRow) * member_limit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -381,15 +380,14 @@ module gbl_group_engine_bound_fv
   logic [31:0] bound_now;
   logic        command_state;
 
-  assign state_prev  = u_engine.u_control.state_prev_q;
-  assign grp_pipe    = u_engine.u_control.grp_rd_pipe_q;
+  assign state_prev = u_engine.u_control.state_prev_q;
+  assign grp_pipe = u_engine.u_control.grp_rd_pipe_q;
   assign yield_count = 32'(u_engine.u_control.u_tick.yield_count_q);
-  assign yield       = u_engine.u_control.u_tick.yield_q;
+  assign yield = u_engine.u_control.u_tick.yield_q;
   assign command_state = state inside {CGroupRead, CGroupWait, CCheck, CFreeWait, CQuota, CBucket,
                                        CComplete};
-  assign scan_first  = u_engine.u_control.prefer_scan_q &&
-      (u_engine.u_control.level_ready != '0);
-  assign known       = state inside {CCheck, CFreeWait, CQuota, CBucket, CComplete};
+  assign scan_first = u_engine.u_control.prefer_scan_q && (u_engine.u_control.level_ready != '0);
+  assign known = state inside {CCheck, CFreeWait, CQuota, CBucket, CComplete};
 
   always_comb begin
     grp_free = grp_req.valid ? GrantWait - 1 - 32'(grp_wait_q) : 0;
@@ -400,14 +398,15 @@ module gbl_group_engine_bound_fv
     else back_at = GrantWait + 2;
 
     // The units: a start in this clock, or the bound less the clocks run
-    quota_var  = quota_start ? quota_bound_now : quota_bound_q - 32'(quota_elapsed_q);
+    quota_var = quota_start ? quota_bound_now : quota_bound_q - 32'(quota_elapsed_q);
     bucket_var = bucket_start ? bucket_bound_now : bkt_bound_q - 32'(bkt_elapsed_q);
     free_rest  = (!u_engine.u_control.free_pending_q || (32'(free_age_q) >= DrainClocks)) ? 0 :
         DrainClocks - 32'(free_age_q);
 
     // A turn of an opening ends once the command has waited for the yield and
     // the paused quota unit is quiet
-    if (yield) turn_rest = ((32'(scan_paused_q) > NexthopWait) ? 0 :
+    if (yield)
+      turn_rest = ((32'(scan_paused_q) > NexthopWait) ? 0 :
         NexthopWait + 1 - 32'(scan_paused_q)) + 1;
     else turn_rest = YieldClocks - yield_count + NexthopWait + 3;
 
@@ -445,8 +444,7 @@ module gbl_group_engine_bound_fv
           (rest <= RemoveFixed - DrainMax - TailMax));
       h_tracked :
       assert (!command_state || ((state == CComplete) && (state_prev == CComplete)) || tracked_q);
-      h_tracked_done :
-      assert (!((state == CComplete) && (state_prev == CComplete)) || !tracked_q);
+      h_tracked_done : assert (!((state == CComplete) && (state_prev == CComplete)) || !tracked_q);
       h_tracked_wait : assert (command_state || !tracked_q || cmd_valid_i);
       h_untracked_state :
       assert (command_state || (state inside {CIdle, SGroupRead, SGroupWait, SQuota, SBucket,
@@ -458,8 +456,8 @@ module gbl_group_engine_bound_fv
       // Group entry read
       h_grp_wait : assert (32'(grp_wait_q) <= GrantWait - 1);
       h_grp_wait_idle : assert (grp_req.valid || (grp_wait_q == '0));
-      h_grp_read : assert (!grp_req.valid || (!grp_req.we && (state inside {CGroupRead,
-          SGroupRead})));
+      h_grp_read :
+      assert (!grp_req.valid || (!grp_req.we && (state inside {CGroupRead, SGroupRead})));
       h_grp_pipe :
       assert ((grp_pipe == '0) || ((state inside {CGroupWait, SGroupWait}) && !grp_req.valid &&
           (grp_pipe != 2'b11)));
@@ -481,8 +479,7 @@ module gbl_group_engine_bound_fv
       assert (!((state inside {CBucket, SBucket}) && (state_prev == state)) || bkt_busy_q);
       h_bucket_enter : assert ((state != CBucket) || (state_prev inside {CBucket, CFreeWait}));
       h_visit_enter : assert ((state != SBucket) || (state_prev inside {SBucket, CIdle}));
-      h_free_age :
-      assert (!u_engine.u_control.free_pending_q || (32'(free_age_q) <= DrainClocks));
+      h_free_age : assert (!u_engine.u_control.free_pending_q || (32'(free_age_q) <= DrainClocks));
       h_yield_count : assert (yield_count <= YieldClocks);
       h_yield_state : assert (!yield || (state inside {SQuota, CIdle}));
     end

@@ -373,8 +373,7 @@ module gbl_group_quota_bound_fv
       assert ((32'(mem_read) + 32'(mem_pipe_q[0]) + 32'(mem_pipe_q[1])) == 32'(read_out));
       h_read_row : assert (!(read_out && row_valid));
       h_nh_pipe : assert (nh_pipe_q == nh_out);
-      h_nh_flight :
-      assert ((32'(nh_valid) + 32'(nh_out[0]) + 32'(nh_out[1])) == 32'(item_wait));
+      h_nh_flight : assert ((32'(nh_valid) + 32'(nh_out[0]) + 32'(nh_out[1])) == 32'(item_wait));
       h_item : assert (!(item_valid && item_wait));
       h_nh_write : assert (!nh_valid || !u_quota.u_fetch.nh_req_q.we);
       h_items :
@@ -394,7 +393,8 @@ module gbl_group_quota_bound_fv
       h_step_pend : assert ((step == StepTake) || !wr_pend);
       h_divide : assert ((step != StepDivide) || (steps_left <= GroupSizeWidth));
       h_held : assert ((state inside {QuotaWrite, QuotaLast}) || !held_valid);
-      h_read_pass : assert ((state != QuotaRead) || (!wr_pend && !held_valid &&
+      h_read_pass :
+      assert ((state != QuotaRead) || (!wr_pend && !held_valid &&
           !(mem_valid && u_quota.u_fetch.mem_req_q.we)));
     end
   end
