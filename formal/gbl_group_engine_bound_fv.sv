@@ -1,4 +1,4 @@
-// Formal harness of gbl_group_engine: a member remove completes in time
+// Formal harness of gbl_group_engine: a member command completes in time
 //
 // The engine runs with its sequencer, scan walk, aging timer and occupancy
 // record as built. Its two quota units and its bucket unit are cut out by the
@@ -15,25 +15,29 @@
 // completion's ready are free.
 //
 // A command is presented only while no other command runs, and stays valid
-// until it is taken. We assert that a member remove offers its completion
-// within RemoveBound clocks of the first clock it was presented, for the size
-// 2^n and member limit m of its group, with any one aging step in the way.
+// until it is taken. Every command is a member remove, add or weight change,
+// as Opcode sets. We assert that it offers its completion within
+// remove_bound clocks of the first clock it was presented, for the size 2^n
+// and member limit m of its group, with any one aging step in the way. The
+// three commands take the same path and the same bound.
 module gbl_group_engine_bound_fv
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
 #(
-    parameter int unsigned GrantWait   = 48,
-    parameter int unsigned EarlyWait   = GrantWait + 1,
-    parameter int unsigned NexthopWait = 98,
-    parameter int unsigned DrainClocks = ClkFifoWrite + 1,
+    parameter int unsigned       GrantWait   = 48,
+    parameter int unsigned       EarlyWait   = GrantWait + 1,
+    parameter int unsigned       NexthopWait = 98,
+    parameter int unsigned       DrainClocks = ClkFifoWrite + 1,
     // Unit bounds as their proofs state them
-    parameter int unsigned PerBucket   = 3 * GrantWait + 3 * EarlyWait + 10,
-    parameter int unsigned DrainMax    = 2 * GrantWait + 3 * EarlyWait + 8,
-    parameter int unsigned ScanBound   = 3 * GrantWait + 6 * EarlyWait + 30,
-    parameter int unsigned ReadRow     = EarlyWait + NexthopWait + 7,
-    parameter int unsigned WriteRow    = 3 * EarlyWait + NexthopWait + GroupSizeWidth + 12,
-    parameter int unsigned TailMax     = 3 * EarlyWait + 6,
-    parameter int unsigned YieldClocks = 256
+    parameter int unsigned       PerBucket   = 3 * GrantWait + 3 * EarlyWait + 10,
+    parameter int unsigned       DrainMax    = 2 * GrantWait + 3 * EarlyWait + 8,
+    parameter int unsigned       ScanBound   = 3 * GrantWait + 6 * EarlyWait + 30,
+    parameter int unsigned       ReadRow     = EarlyWait + NexthopWait + 7,
+    parameter int unsigned       WriteRow    = 3 * EarlyWait + NexthopWait + GroupSizeWidth + 12,
+    parameter int unsigned       TailMax     = 3 * EarlyWait + 6,
+    parameter int unsigned       YieldClocks = 256,
+    // Member remove, add or weight change
+    parameter logic        [7:0] Opcode      = OpMemberRemove
 ) (
     input logic                                                 clk_i,
     input logic                                                 rst_ni,
@@ -182,7 +186,7 @@ module gbl_group_engine_bound_fv
     end
     if (cmd_valid_i) begin
       assume ((state == 5'd0) || step_scan);
-      assume (cmd_i.hdr.opcode == OpMemberRemove);
+      assume (cmd_i.hdr.opcode == Opcode);
     end
   end
 
@@ -193,6 +197,7 @@ module gbl_group_engine_bound_fv
   logic                  quota_busy_q;
   logic [CountWidth-1:0] quota_elapsed_q;
   logic [          31:0] quota_bound_q;
+  logic                  quota_bounded_q;
   logic [ WaitWidth-1:0] scan_paused_q;
   logic [CountWidth-1:0] free_age_q;
   logic                  bucket_start;
@@ -220,6 +225,7 @@ module gbl_group_engine_bound_fv
       quota_busy_q    <= 1'b0;
       quota_elapsed_q <= '0;
       quota_bound_q   <= '0;
+      quota_bounded_q <= 1'b0;
     end else begin
       if (bucket_start) begin
         bkt_busy_q    <= 1'b1;
@@ -234,6 +240,8 @@ module gbl_group_engine_bound_fv
         quota_busy_q    <= 1'b1;
         quota_elapsed_q <= CountWidth'(1);
         quota_bound_q   <= quota_bound_now;
+        // A member pass with a member limit of zero never ends
+        quota_bounded_q <= u_engine.quota_clear || (u_engine.job_member_limit != '0);
       end else if (u_engine.quota_done) begin
         quota_busy_q <= 1'b0;
       end else if (quota_busy_q && (quota_elapsed_q != '1)) begin
@@ -267,7 +275,7 @@ module gbl_group_engine_bound_fv
     if (bkt_busy_q && (32'(bkt_elapsed_q) >= bkt_bound_q)) begin
       assume (u_engine.bucket_done);
     end
-    if (quota_busy_q && (32'(quota_elapsed_q) >= quota_bound_q)) begin
+    if (quota_busy_q && quota_bounded_q && (32'(quota_elapsed_q) >= quota_bound_q)) begin
       assume (u_engine.quota_done);
     end
     if (32'(scan_paused_q) > NexthopWait) begin
@@ -449,7 +457,7 @@ module gbl_group_engine_bound_fv
       h_untracked_state :
       assert (command_state || (state inside {CIdle, SGroupRead, SGroupWait, SQuota, SBucket,
           SEnd}));
-      h_remove : assert (!command_state || (u_engine.u_control.cmd_q.hdr.opcode == OpMemberRemove));
+      h_opcode : assert (!command_state || (u_engine.u_control.cmd_q.hdr.opcode == Opcode));
       h_prefer : assert (!step_scan || !u_engine.u_control.prefer_scan_q);
       h_alive : assert (u_engine.u_control.alive_q || (state == CIdle));
 
@@ -469,6 +477,10 @@ module gbl_group_engine_bound_fv
       assert (!quota_busy_q || ((state == CQuota) && (state_prev == CQuota) &&
           (quota_bound_q == quota_bound_now) && (32'(quota_elapsed_q) <= quota_bound_q) &&
           (quota_elapsed_q != '0)));
+      h_quota_bounded : assert (!quota_busy_q || quota_bounded_q);
+      h_member_limit :
+      assert (!(state inside {CQuota, CFreeWait, CBucket}) ||
+          (u_engine.u_control.entry_q.member_limit != '0));
       h_quota_run : assert (!((state == CQuota) && (state_prev == CQuota)) || quota_busy_q);
       h_quota_enter : assert ((state != CQuota) || (state_prev inside {CQuota, CCheck}));
       h_bucket_busy :

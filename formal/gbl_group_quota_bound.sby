@@ -1,6 +1,7 @@
 [tasks]
 prove
 paused
+zero
 cover
 
 [options]
@@ -8,6 +9,8 @@ prove: mode prove
 prove: depth 2
 paused: mode prove
 paused: depth 2
+zero: mode prove
+zero: depth 2
 cover: mode cover
 cover: depth 40
 
@@ -16,6 +19,7 @@ smtbmc bitwuzla
 
 [script]
 prove: read_slang -f rtl/gbl_formal.f gbl_group_quota_bound_fv.sv --top gbl_group_quota_bound_fv
+zero: read_slang -f rtl/gbl_formal.f gbl_group_quota_bound_fv.sv -G ZeroLimit=1 --top gbl_group_quota_bound_fv
 cover: read_slang -f rtl/gbl_formal.f gbl_group_quota_bound_fv.sv --top gbl_group_quota_bound_fv
 paused: read_slang -f rtl/gbl_formal.f gbl_group_quota_bound_fv.sv -G Paused=1 --top gbl_group_quota_bound_fv
 prep -top gbl_group_quota_bound_fv

@@ -12,7 +12,9 @@
 // start in any clock in which the unit is idle. With a limit of zero the
 // first pass never ends, so no bound holds there.
 //
-// With Paused set the pause and drop are free, as for the scan's quota unit,
+// With ZeroLimit set one job starts with a member limit of zero, and we assert
+// that the unit is never done: the first pass makes no read, so it never
+// ends. With Paused set the pause and drop are free, as for the scan's quota unit,
 // and we assert instead that the unit is quiet, with no request held, once
 // the pause has lasted NexthopWait + 1 clocks.
 module gbl_group_quota_bound_fv
@@ -25,7 +27,8 @@ module gbl_group_quota_bound_fv
     parameter int unsigned ReadRow     = EarlyWait + NexthopWait + 7,
     parameter int unsigned WriteRow    = 3 * EarlyWait + NexthopWait + GroupSizeWidth + 12,
     parameter int unsigned TailMax     = 3 * EarlyWait + 6,
-    parameter bit          Paused      = 1'b0
+    parameter bit          Paused      = 1'b0,
+    parameter bit          ZeroLimit   = 1'b0
 ) (
     input logic                        clk_i,
     input logic                        rst_ni,
@@ -80,7 +83,11 @@ module gbl_group_quota_bound_fv
   always_comb begin
     if (start_i) begin
       assume (u_quota.state_q == 3'd0);
-      assume (member_limit_i != '0);
+      if (ZeroLimit) begin
+        assume (!started_q && (member_limit_i == '0) && !clear_i);
+      end else begin
+        assume (member_limit_i != '0);
+      end
     end
   end
 
@@ -209,7 +216,7 @@ module gbl_group_quota_bound_fv
   end
 
   always_comb begin
-    if (rst_ni && started_q && done && !Paused) begin
+    if (rst_ni && started_q && done && !Paused && !ZeroLimit) begin
       a_quota_bound : assert (32'(elapsed_q) <= bound);
     end
   end
@@ -225,6 +232,24 @@ module gbl_group_quota_bound_fv
       paused_q <= '0;
     end else if (paused_q != '1) begin
       paused_q <= paused_q + 1'b1;
+    end
+  end
+
+  if (ZeroLimit) begin : g_zero
+    always_comb begin
+      if (rst_ni && !started_q) begin
+        h_zero_before :
+        assert ((u_quota.state_q == 3'd0) && !u_quota.u_fetch.rd_out_q &&
+            !u_quota.u_fetch.row_valid_q && !u_quota.u_fetch.item_valid_q &&
+            !u_quota.u_fetch.item_wait_q);
+      end
+      if (rst_ni && started_q) begin
+        a_zero_never_done : assert (!done);
+        h_zero_walk :
+        assert ((u_quota.state_q == 3'd1) && (u_quota.u_fetch.rd_left_q == '0) &&
+            !u_quota.u_fetch.rd_out_q && !u_quota.u_fetch.row_valid_q &&
+            !u_quota.u_fetch.item_valid_q && !u_quota.u_fetch.item_wait_q);
+      end
     end
   end
 
@@ -348,7 +373,7 @@ module gbl_group_quota_bound_fv
   end
 
   always_comb begin
-    if (rst_ni && !Paused) begin
+    if (rst_ni && !Paused && !ZeroLimit) begin
       // Job
       h_state :
       assert (state inside {QuotaIdle, QuotaRead, QuotaWrite, QuotaLast, QuotaClear, QuotaFinish});
