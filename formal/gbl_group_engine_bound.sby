@@ -2,6 +2,9 @@
 remove
 add
 weight
+create
+delete
+swap
 cover
 
 [options]
@@ -11,6 +14,12 @@ add: mode prove
 add: depth 2
 weight: mode prove
 weight: depth 2
+create: mode prove
+create: depth 2
+delete: mode prove
+delete: depth 2
+swap: mode prove
+swap: depth 2
 cover: mode cover
 cover: depth 24
 cover: vcd off
@@ -20,6 +29,9 @@ smtbmc bitwuzla
 
 [script]
 remove: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv --top gbl_group_engine_bound_fv
+create: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=32 --top gbl_group_engine_bound_fv
+delete: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=33 --top gbl_group_engine_bound_fv
+swap: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=38 --top gbl_group_engine_bound_fv
 cover: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv --top gbl_group_engine_bound_fv
 add: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=35 --top gbl_group_engine_bound_fv
 weight: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=37 --top gbl_group_engine_bound_fv

@@ -1,4 +1,4 @@
-// Formal harness of gbl_group_engine: a member command completes in time
+// Formal harness of gbl_group_engine: every group command completes in time
 //
 // The engine runs with its sequencer, scan walk, aging timer and occupancy
 // record as built. Its two quota units and its bucket unit are cut out by the
@@ -7,19 +7,20 @@
 // gbl_group_quota_bound proves for the member limit it started with, the
 // scan's quota unit is quiet once paused for NexthopWait + 1 clocks, and the
 // bucket unit is done within the bound that gbl_group_bound proves for the
-// mode and size it started with. The group tables grant a held read within
-// 48 clocks and return its word two clocks after the grant, and every word is
-// free. A delete or swap's drain mark passes within DrainClocks of the
+// mode and size it started with. A unit reports done only in a job it has
+// started, as its state machine does. The group tables grant a held request
+// within 48 clocks and return a read's word two clocks after the grant, and
+// every word is free. A delete or swap's drain mark passes within DrainClocks of the
 // clock its completion was taken, as the lookup pipeline's result write
 // bounds every mark. The aging interval, the lookups' counts and hits and the
 // completion's ready are free.
 //
 // A command is presented only while no other command runs, and stays valid
-// until it is taken. Every command is a member remove, add or weight change,
-// as Opcode sets. We assert that it offers its completion within
-// remove_bound clocks of the first clock it was presented, for the size 2^n
-// and member limit m of its group, with any one aging step in the way. The
-// three commands take the same path and the same bound.
+// until it is taken. Every command is of the one kind that Opcode sets. We
+// assert that it offers its completion within command_bound clocks of the
+// first clock it was presented, for the size and member limit of its group,
+// or for the new region's of a create and the new size of a swap, with any
+// one aging step in the way. A swap's group must have a nonzero member limit.
 module gbl_group_engine_bound_fv
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -190,6 +191,14 @@ module gbl_group_engine_bound_fv
     end
   end
 
+  // A swap's group has a nonzero member limit: with a limit of zero the
+  // member pass never ends, which gbl_group_quota_bound zero proves
+  always_comb begin
+    if ((Opcode == OpGroupSwap) && (state == 5'd2) && u_engine.u_control.grp_back) begin
+      assume (u_engine.u_control.rsp_entry.member_limit != '0);
+    end
+  end
+
   // Cut units, held to their proved bounds
   logic                  bkt_busy_q;
   logic [CountWidth-1:0] bkt_elapsed_q;
@@ -291,23 +300,48 @@ module gbl_group_engine_bound_fv
   localparam int unsigned TurnMax = YieldClocks + NexthopWait + 3;
   localparam int unsigned OpenMax = GrantWait + 3 + TurnMax;
   localparam int unsigned StepFirst = 1 + ((ScanBound + 1 > OpenMax) ? ScanBound + 1 : OpenMax);
-  // From the accept to the completion, less the two units' own bounds
-  localparam int unsigned AcceptFixed = GrantWait + DrainClocks + 8;
-  localparam int unsigned RemoveFixed = StepFirst + AcceptFixed + DrainMax + TailMax;
+  // One operation of the occupancy record, from the clock that asks for it
+  localparam int unsigned RegionMax = 13;
+  // Fixed clocks from the group check to the completion, by command
+  localparam bit IsMember = (Opcode == OpMemberRemove) || (Opcode == OpMemberAdd) ||
+      (Opcode == OpMemberWeight);
+  localparam int unsigned CheckFixed = IsMember ? DrainClocks + 4 :
+      (Opcode == OpGroupCreate) ? 2 * RegionMax + DrainClocks + GrantWait + 7 :
+      (Opcode == OpGroupDelete) ? RegionMax + DrainClocks + GrantWait + 4 :
+      3 * RegionMax + DrainClocks + GrantWait + 8;
+  // Fixed clocks from the first presentation to the group check
+  localparam int unsigned PreBound = StepFirst + GrantWait + 4 + CheckFixed;
+  localparam int unsigned AcceptFixed = GrantWait + 4 + CheckFixed;
 
   // Clocks from the first clock a command is presented to its completion
   logic                      tracked_q;
   logic [    CountWidth-1:0] elapsed_q;
   logic [              31:0] group_size;
   logic [              31:0] member_limit;
-  logic [              31:0] remove_bound;
-
+  logic [              31:0] new_size;
+  logic [              31:0] new_limit;
+  logic [              31:0] quota_full;
+  logic [              31:0] bucket_full;
+  logic [              31:0] command_bound;
   logic [GroupSizeWidth-1:0] entry_size;
+  logic [GroupSizeWidth-1:0] pay_size;
 
-  assign entry_size   = GroupSizeWidth'(1) << u_engine.u_control.entry_q.log2_size;
-  assign group_size   = 32'(entry_size);
+  // Sizes as the bucket unit keeps them, in GroupSizeWidth bits
+  assign entry_size = GroupSizeWidth'(1) << u_engine.u_control.entry_q.log2_size;
+  assign pay_size = GroupSizeWidth'(1) << u_engine.u_control.pay_log2_size;
+  assign group_size = 32'(entry_size);
   assign member_limit = 32'(u_engine.u_control.entry_q.member_limit);
-  assign remove_bound = RemoveFixed + PerBucket * group_size + (ReadRow + WriteRow) * member_limit;
+  assign new_size = 32'(pay_size);
+  assign new_limit = 32'(u_engine.u_control.pay_member_limit);
+
+  // The units' bounds for this command: the member pass over the group's
+  // rows, or a clear of the new region's rows, and the bucket pass over the
+  // group's buckets, or over the new region's
+  assign quota_full = (Opcode == OpGroupCreate) ? TailMax + (EarlyWait + 2) * new_limit :
+      (Opcode == OpGroupDelete) ? 0 : (ReadRow + WriteRow) * member_limit + TailMax;
+  assign bucket_full = (Opcode == OpGroupDelete) ? 0 :
+      PerBucket * (IsMember ? group_size : new_size) + DrainMax;
+  assign command_bound = PreBound + quota_full + bucket_full;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -325,7 +359,7 @@ module gbl_group_engine_bound_fv
 
   always_comb begin
     if (rst_ni && tracked_q && cpl_valid) begin
-      a_remove_bound : assert (32'(elapsed_q) <= remove_bound);
+      a_bound : assert (32'(elapsed_q) <= command_bound);
     end
   end
 
@@ -361,20 +395,33 @@ module gbl_group_engine_bound_fv
   localparam logic [4:0] CGroupRead = 5'd1;
   localparam logic [4:0] CGroupWait = 5'd2;
   localparam logic [4:0] CCheck = 5'd3;
+  localparam logic [4:0] CRegionCheck = 5'd4;
   localparam logic [4:0] CFreeWait = 5'd5;
   localparam logic [4:0] CQuota = 5'd6;
   localparam logic [4:0] CBucket = 5'd7;
+  localparam logic [4:0] CMembers = 5'd8;
+  localparam logic [4:0] CGroupWrite = 5'd9;
+  localparam logic [4:0] CRegionClear = 5'd10;
+  localparam logic [4:0] CRegionSet = 5'd11;
   localparam logic [4:0] CComplete = 5'd12;
   localparam logic [4:0] SGroupRead = 5'd13;
   localparam logic [4:0] SGroupWait = 5'd14;
   localparam logic [4:0] SQuota = 5'd15;
   localparam logic [4:0] SBucket = 5'd16;
   localparam logic [4:0] SEnd = 5'd17;
+  localparam logic [2:0] RegionInit = 3'd0;
+  localparam logic [2:0] RegionIdle = 3'd1;
+  localparam logic [2:0] RegionBucket = 3'd2;
+  localparam logic [2:0] RegionMember = 3'd3;
+  localparam logic [2:0] RegionDrain = 3'd4;
+  localparam logic [2:0] RegionDone = 3'd5;
+  localparam int unsigned RecordWords = 4;
 
   logic [ 4:0] state_prev;
   logic [ 1:0] grp_pipe;
   logic [31:0] grp_free;
   logic [31:0] back_at;
+  logic [31:0] write_at;
   logic [31:0] quota_var;
   logic [31:0] bucket_var;
   logic [31:0] free_rest;
@@ -387,15 +434,38 @@ module gbl_group_engine_bound_fv
   logic [31:0] rest;
   logic [31:0] bound_now;
   logic        command_state;
+  logic        region_state;
+  logic [ 2:0] rgn;
+  logic [ 1:0] rgn_pipe;
+  logic        rgn_merge;
+  logic        rgn_check;
+  logic [31:0] rgn_word;
+  logic [31:0] rgn_member;
+  logic [31:0] rgn_rest;
+  // Each phase's longest stay from its first clock, with every later phase
+  logic [31:0] after_set;
+  logic [31:0] after_clear;
+  logic [31:0] after_write;
+  logic [31:0] after_members;
+  logic [31:0] after_bucket;
+  logic [31:0] after_free;
+  logic [31:0] after_quota;
+  logic [31:0] after_check_region;
 
   assign state_prev = u_engine.u_control.state_prev_q;
   assign grp_pipe = u_engine.u_control.grp_rd_pipe_q;
   assign yield_count = 32'(u_engine.u_control.u_tick.yield_count_q);
   assign yield = u_engine.u_control.u_tick.yield_q;
-  assign command_state = state inside {CGroupRead, CGroupWait, CCheck, CFreeWait, CQuota, CBucket,
-                                       CComplete};
+  assign command_state = state inside {CGroupRead, CGroupWait, CCheck, CRegionCheck, CFreeWait,
+                                       CQuota, CBucket, CMembers, CGroupWrite, CRegionClear,
+                                       CRegionSet, CComplete};
+  assign region_state = state inside {CRegionCheck, CRegionClear, CRegionSet};
   assign scan_first = u_engine.u_control.prefer_scan_q && (u_engine.u_control.level_ready != '0);
-  assign known = state inside {CCheck, CFreeWait, CQuota, CBucket, CComplete};
+  assign known = command_state && !(state inside {CGroupRead, CGroupWait});
+  assign rgn = u_engine.u_region.state_q;
+  assign rgn_pipe = u_engine.u_region.rd_pipe_q;
+  assign rgn_merge = u_engine.u_region.merge_q;
+  assign rgn_check = u_engine.u_region.is_check;
 
   always_comb begin
     grp_free = grp_req.valid ? GrantWait - 1 - 32'(grp_wait_q) : 0;
@@ -404,18 +474,37 @@ module gbl_group_engine_bound_fv
     else if (grp_pipe[0]) back_at = 1;
     else if (grp_req.valid) back_at = grp_free + 2;
     else back_at = GrantWait + 2;
+    // Group entry written
+    write_at = grp_req.valid ? grp_free : GrantWait;
 
     // The units: a start in this clock, or the bound less the clocks run
     quota_var = quota_start ? quota_bound_now : quota_bound_q - 32'(quota_elapsed_q);
     bucket_var = bucket_start ? bucket_bound_now : bkt_bound_q - 32'(bkt_elapsed_q);
-    free_rest  = (!u_engine.u_control.free_pending_q || (32'(free_age_q) >= DrainClocks)) ? 0 :
+    free_rest = (!u_engine.u_control.free_pending_q || (32'(free_age_q) >= DrainClocks)) ? 0 :
         DrainClocks - 32'(free_age_q);
+
+    // Occupancy record: clocks until done. A word's step, then the member
+    // region's word, then the drain of the reads.
+    if (rgn_check) rgn_word = 0;
+    else if (rgn_merge) rgn_word = rgn_pipe[1] ? 0 : 1;
+    else rgn_word = u_engine.u_region.mask_full ? 0 : 2;
+    rgn_member = rgn_word + 1 + (rgn_check ? 3 : 1);
+    case (rgn)
+      RegionDone: rgn_rest = 0;
+      RegionDrain: rgn_rest = (rgn_pipe[0] ? 2 : (rgn_pipe[1] ? 1 : 0)) + 1;
+      RegionMember: rgn_rest = rgn_member;
+      RegionBucket: rgn_rest = rgn_word + 1 + (u_engine.u_region.member_use_q ? 4 : 3);
+      RegionIdle: rgn_rest = 8;
+      default: rgn_rest = RecordWords - 32'(u_engine.u_region.init_word_q) + 8;
+    endcase
+    if (u_engine.region_valid) begin
+      rgn_rest = RegionMax - 1;
+    end
 
     // A turn of an opening ends once the command has waited for the yield and
     // the paused quota unit is quiet
     if (yield)
-      turn_rest = ((32'(scan_paused_q) > NexthopWait) ? 0 :
-        NexthopWait + 1 - 32'(scan_paused_q)) + 1;
+      turn_rest = ((32'(scan_paused_q) > NexthopWait) ? 0 : NexthopWait + 1 - 32'(scan_paused_q)) + 1;
     else turn_rest = YieldClocks - yield_count + NexthopWait + 3;
 
     step_rest = 0;
@@ -427,21 +516,41 @@ module gbl_group_engine_bound_fv
       default: ;
     endcase
 
+    // Later phases of this command
+    after_set = 0;
+    after_clear = (Opcode == OpGroupSwap) ? RegionMax + 1 : 0;
+    after_write = (Opcode == OpGroupCreate) ? RegionMax + 1 : RegionMax + 1 + after_clear;
+    after_members = GrantWait + 1 + after_write;
+    after_bucket = (Opcode == OpGroupCreate) ? quota_full + 1 + after_members :
+        (Opcode == OpGroupSwap) ? GrantWait + 1 + after_write : 0;
+    after_free = (Opcode == OpGroupDelete) ? GrantWait + 1 + after_write :
+        bucket_full + 1 + after_bucket;
+    after_quota = DrainClocks + 1 + after_free;
+    after_check_region = (Opcode == OpGroupSwap) ? quota_full + 1 + after_quota :
+        DrainClocks + 1 + after_free;
+
     rest = 0;
     case (state)
       CIdle:
       rest = (scan_first ? StepFirst : 0) + (u_engine.u_control.alive_q ? 0 : 1) + AcceptFixed;
       SGroupRead, SGroupWait, SQuota, SBucket, SEnd: rest = step_rest + AcceptFixed;
-      CGroupRead, CGroupWait: rest = back_at + DrainClocks + 5;
-      CCheck:
-      rest = DrainClocks + 4 + ((ReadRow + WriteRow) * member_limit + TailMax) +
-          (PerBucket * group_size + DrainMax);
-      CQuota: rest = quota_var + DrainClocks + 3 + (PerBucket * group_size + DrainMax);
-      CFreeWait: rest = free_rest + 2 + (PerBucket * group_size + DrainMax);
-      CBucket: rest = bucket_var + 1;
+      CGroupRead, CGroupWait: rest = back_at + 1 + CheckFixed;
+      CCheck: begin
+        if (IsMember) rest = 1 + quota_full + 1 + after_quota;
+        else if (Opcode == OpGroupDelete) rest = 1 + DrainClocks + 1 + after_free;
+        else rest = 1 + RegionMax + 1 + after_check_region;
+      end
+      CRegionCheck: rest = rgn_rest + 1 + after_check_region;
+      CQuota: rest = quota_var + 1 + after_quota;
+      CFreeWait: rest = free_rest + 1 + after_free;
+      CBucket: rest = bucket_var + 1 + after_bucket;
+      CMembers: rest = quota_var + 1 + after_members;
+      CGroupWrite: rest = write_at + 1 + after_write;
+      CRegionClear: rest = rgn_rest + 1 + after_clear;
+      CRegionSet: rest = rgn_rest + 1 + after_set;
       default: ;
     endcase
-    bound_now = known ? remove_bound : RemoveFixed - DrainMax - TailMax;
+    bound_now = known ? command_bound : PreBound;
   end
 
   always_comb begin
@@ -449,7 +558,7 @@ module gbl_group_engine_bound_fv
       h_rest : assert (!tracked_q || (32'(elapsed_q) + rest <= bound_now));
       h_pending :
       assert (!(state inside {CIdle, SGroupRead, SGroupWait, SQuota, SBucket, SEnd}) ||
-          (rest <= RemoveFixed - DrainMax - TailMax));
+          (rest <= PreBound));
       h_tracked :
       assert (!command_state || ((state == CComplete) && (state_prev == CComplete)) || tracked_q);
       h_tracked_done : assert (!((state == CComplete) && (state_prev == CComplete)) || !tracked_q);
@@ -465,7 +574,8 @@ module gbl_group_engine_bound_fv
       h_grp_wait : assert (32'(grp_wait_q) <= GrantWait - 1);
       h_grp_wait_idle : assert (grp_req.valid || (grp_wait_q == '0));
       h_grp_read :
-      assert (!grp_req.valid || (!grp_req.we && (state inside {CGroupRead, SGroupRead})));
+      assert (!grp_req.valid || (!grp_req.we && (state inside {CGroupRead, SGroupRead})) ||
+          (grp_req.we && (state == CGroupWrite)));
       h_grp_pipe :
       assert ((grp_pipe == '0) || ((state inside {CGroupWait, SGroupWait}) && !grp_req.valid &&
           (grp_pipe != 2'b11)));
@@ -474,15 +584,18 @@ module gbl_group_engine_bound_fv
 
       // Units
       h_quota_busy :
-      assert (!quota_busy_q || ((state == CQuota) && (state_prev == CQuota) &&
+      assert (!quota_busy_q || ((state inside {CQuota, CMembers}) && (state_prev == state) &&
           (quota_bound_q == quota_bound_now) && (32'(quota_elapsed_q) <= quota_bound_q) &&
           (quota_elapsed_q != '0)));
       h_quota_bounded : assert (!quota_busy_q || quota_bounded_q);
       h_member_limit :
-      assert (!(state inside {CQuota, CFreeWait, CBucket}) ||
-          (u_engine.u_control.entry_q.member_limit != '0));
-      h_quota_run : assert (!((state == CQuota) && (state_prev == CQuota)) || quota_busy_q);
-      h_quota_enter : assert ((state != CQuota) || (state_prev inside {CQuota, CCheck}));
+      assert (!(IsMember || (Opcode == OpGroupSwap)) || !(state inside {CRegionCheck, CQuota,
+          CFreeWait, CBucket}) || (u_engine.u_control.entry_q.member_limit != '0));
+      h_quota_run :
+      assert (!((state inside {CQuota, CMembers}) && (state_prev == state)) || quota_busy_q);
+      h_quota_enter :
+      assert ((state != CQuota) || (state_prev inside {CQuota, CCheck, CRegionCheck}));
+      h_members_enter : assert ((state != CMembers) || (state_prev inside {CMembers, CBucket}));
       h_bucket_busy :
       assert (!bkt_busy_q || ((state inside {CBucket, SBucket}) && (state_prev == state) &&
           (bkt_bound_q == bucket_bound_now) && (32'(bkt_elapsed_q) <= bkt_bound_q) &&
@@ -492,8 +605,36 @@ module gbl_group_engine_bound_fv
       h_bucket_enter : assert ((state != CBucket) || (state_prev inside {CBucket, CFreeWait}));
       h_visit_enter : assert ((state != SBucket) || (state_prev inside {SBucket, CIdle}));
       h_free_age : assert (!u_engine.u_control.free_pending_q || (32'(free_age_q) <= DrainClocks));
+      h_free_after :
+      assert (!(state inside {CBucket, CMembers, CGroupWrite, CRegionClear, CRegionSet}) ||
+          !u_engine.u_control.free_pending_q);
+      h_free_done :
+      assert (!((state == CComplete) && (u_engine.u_control.status_q == StOk) &&
+          (u_engine.u_control.is_delete || u_engine.u_control.is_swap)) ||
+          !u_engine.u_control.free_pending_q);
       h_yield_count : assert (yield_count <= YieldClocks);
       h_yield_state : assert (!yield || (state inside {SQuota, CIdle}));
+
+      // Occupancy record
+      h_region_state :
+      assert (rgn inside {RegionInit, RegionIdle, RegionBucket, RegionMember, RegionDrain,
+          RegionDone});
+      h_region_idle :
+      assert (region_state || ((rgn inside {RegionInit, RegionIdle}) &&
+          !u_engine.u_region.pending_q && !rgn_merge && (rgn_pipe == '0)));
+      h_region_first :
+      assert (!(region_state && (state_prev != state)) || ((rgn inside {RegionInit, RegionIdle}) &&
+          !u_engine.u_region.pending_q && !rgn_merge && (rgn_pipe == '0)));
+      h_region_busy :
+      assert (!(region_state && (state_prev == state)) || u_engine.u_region.pending_q ||
+          (rgn inside {RegionBucket, RegionMember, RegionDrain, RegionDone}));
+      h_region_pending :
+      assert (!u_engine.u_region.pending_q || (rgn inside {RegionInit, RegionIdle}));
+      h_region_merge :
+      assert (!rgn_merge || ((rgn inside {RegionBucket, RegionMember}) && !rgn_check &&
+          ((rgn_pipe == 2'b01) || (rgn_pipe == 2'b10))));
+      h_region_walk_pipe :
+      assert (!(rgn inside {RegionIdle, RegionInit, RegionDone}) || (rgn_pipe == '0));
     end
   end
 
