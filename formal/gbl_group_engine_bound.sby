@@ -6,6 +6,9 @@ create
 delete
 swap
 cover
+cover_create
+cover_delete
+cover_swap
 
 [options]
 remove: mode prove
@@ -23,15 +26,24 @@ swap: depth 2
 cover: mode cover
 cover: depth 24
 cover: vcd off
+cover_create: mode cover
+cover_create: depth 30
+cover_create: vcd off
+cover_delete: mode cover
+cover_delete: depth 30
+cover_delete: vcd off
+cover_swap: mode cover
+cover_swap: depth 30
+cover_swap: vcd off
 
 [engines]
 smtbmc bitwuzla
 
 [script]
 remove: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv --top gbl_group_engine_bound_fv
-create: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=32 --top gbl_group_engine_bound_fv
-delete: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=33 --top gbl_group_engine_bound_fv
-swap: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=38 --top gbl_group_engine_bound_fv
+create cover_create: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=32 --top gbl_group_engine_bound_fv
+delete cover_delete: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=33 --top gbl_group_engine_bound_fv
+swap cover_swap: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=38 --top gbl_group_engine_bound_fv
 cover: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv --top gbl_group_engine_bound_fv
 add: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=35 --top gbl_group_engine_bound_fv
 weight: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=37 --top gbl_group_engine_bound_fv

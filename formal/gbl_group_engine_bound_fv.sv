@@ -363,7 +363,7 @@ module gbl_group_engine_bound_fv
     end
   end
 
-  // A remove that completes with status ok, and one that waited for an aging visit
+  // A command that completes with status ok, and one that waited for an aging visit
   logic saw_visit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -378,8 +378,10 @@ module gbl_group_engine_bound_fv
 
   always_comb begin
     if (rst_ni) begin
-      c_remove_ok : cover (tracked_q && cpl_valid && (cpl.status == StOk));
-      c_remove_visit : cover (tracked_q && cpl_valid && (cpl.status == StOk) && saw_visit_q);
+      c_command_ok : cover (tracked_q && cpl_valid && (cpl.status == StOk));
+      if (Opcode == OpMemberRemove) begin
+        c_command_visit : cover (tracked_q && cpl_valid && (cpl.status == StOk) && saw_visit_q);
+      end
     end
   end
 
