@@ -661,6 +661,42 @@ within ``96 * 2^n + 64 * m + 1,024`` clocks of its last command beat, when no
 earlier command is pending, under
 full lookup load.
 
+We have also proved a bound for every group command on the group engine of the
+formal build, from the first clock the engine is offered the command while no
+other command runs, to the clock in which it offers the completion. The proof
+takes each grant wait that the port proofs give (48 clocks on the group, bucket
+and activity tables, 49 on the member tables and 98 on next-hop copy A) in
+place of the free cycles of full lookup load, any table contents, and a drain
+mark that passes ``L + 1`` clocks after it is set, with ``L`` as under
+Concurrent access. The bound includes one aging step that the command may wait
+for. ``n`` and ``m`` are the group's log2 size and member limit, ``n'`` and
+``m'`` the new log2 size and member limit of a create and the new log2 size of
+a swap. ``S`` is the width of a group size, ``GroupLog2Max + 1``.
+
+=====================  ====================================  ==========================  ==========================  =================
+Group command          Bound                                 large, small                formal                      formal, largest
+=====================  ====================================  ==========================  ==========================  =================
+member add, remove     301 * 2^n + (411 + S) m + L + 931     301 * 2^n + 424 m + 986     301 * 2^n + 416 m + 977     7,457
+and weight change
+group create           301 * 2^n' + 51 m' + L + 1,008        301 * 2^n' + 51 m' + 1,063  301 * 2^n' + 51 m' + 1,054  6,074
+group delete           L + 588                               643                         634                         634
+group swap             301 * 2^n' + (411 + S) m + L + 1,022  301 * 2^n' + 424 m + 1,077  301 * 2^n' + 416 m + 1,068  7,548
+=====================  ====================================  ==========================  ==========================  =================
+
+Only the formal column is proved, by ``make formal``. The large and small
+columns evaluate the same expressions, which hold there only if the unit
+proofs carry over to those sizes, and we have not run them there. Each bucket
+of a pass costs up to 301 clocks because the proof lets the bucket read and
+write and both member reads of a lookup each wait their full grant, one after
+another. Each member row costs up to ``411 + S`` clocks over the two member
+passes, for its two reads, two next-hop reads, its write and its division. The
+member tables serve no lookups, so their grants come within a few clocks in
+practice. The specification's remove bound above is not proved, and ``make
+test-long`` measures it (``top large group_remove_bound``). A swap of a group
+whose member limit is zero, which only a raw write of the group table can
+leave, never completes, so the swap bound holds for a nonzero member limit
+only.
+
 Completions
 -----------
 
