@@ -41,9 +41,12 @@ smtbmc bitwuzla
 
 [script]
 remove: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv --top gbl_group_engine_bound_fv
-create cover_create: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=32 --top gbl_group_engine_bound_fv
-delete cover_delete: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=33 --top gbl_group_engine_bound_fv
-swap cover_swap: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=38 --top gbl_group_engine_bound_fv
+create: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=32 --top gbl_group_engine_bound_fv
+cover_create: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=32 --top gbl_group_engine_bound_fv
+delete: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=33 --top gbl_group_engine_bound_fv
+cover_delete: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=33 --top gbl_group_engine_bound_fv
+swap: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=38 --top gbl_group_engine_bound_fv
+cover_swap: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=38 --top gbl_group_engine_bound_fv
 cover: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv --top gbl_group_engine_bound_fv
 add: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=35 --top gbl_group_engine_bound_fv
 weight: read_slang -f rtl/gbl_formal.f gbl_group_engine_bound_fv.sv -G Opcode=37 --top gbl_group_engine_bound_fv
