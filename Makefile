@@ -83,6 +83,11 @@ mutant-proofs:
 FORMAL_TASKS ?= gbl_lookup_order:pipe gbl_lookup_order:order gbl_admit_order:prove \
 	gbl_port_grant:prove gbl_port_grant:prove_early gbl_cmd_bound:prove gbl_long_prefix_bound:prove \
 	gbl_group_keep:keep gbl_group_keep:aging \
+	gbl_group_bound:remove gbl_group_bound:add gbl_group_bound:swap gbl_group_bound:fill \
+	gbl_group_bound:scan gbl_group_quota_bound:prove gbl_group_quota_bound:paused \
+	gbl_group_quota_bound:zero gbl_group_engine_bound:remove gbl_group_engine_bound:add \
+	gbl_group_engine_bound:weight gbl_group_engine_bound:create gbl_group_engine_bound:delete \
+	gbl_group_engine_bound:swap \
 	gbl_alloc_pool:node gbl_alloc_pool:result gbl_alloc_pool:node_reach gbl_alloc_pool:result_reach
 FORMAL_KNOWN ?=
 
