@@ -62,6 +62,39 @@ one-move search at step 32, after a walk of two moves at step 48, and that
 walk's completion with status ok at step 49, the steps that the engine's
 states give with no grant wait (13 minutes, run by hand).
 
+The group bound checks prove the completion bounds of every group command in
+three layers, each on the formal build with free table words and the grant
+waits of the grant proofs (48 clocks on the group, bucket and activity tables,
+49 on the member tables, 98 on next-hop copy A). ``gbl_group_bound`` runs the
+bucket unit alone and proves that a pass of each mode (fill, swap, add or
+weight, remove) ends within 301 clocks a bucket plus 251, and an aging visit
+within 468, for any size the unit is given and any below-quota map.
+``gbl_group_quota_bound`` runs the quota unit alone and proves that a command's
+member passes end within 416 clocks a member row plus 153, and a clear within
+51 a row plus 153, for any nonzero member limit. Its paused task proves the
+scan's unit quiet 99 clocks into a pause, and its zero task proves that with
+a member limit of zero the first pass never ends. ``gbl_group_engine_bound``
+runs the group engine with those three units cut out by the script and held
+only to what their proofs show, with the sequencer, scan walk, aging timer and
+occupancy record as built. It proves the bounds of the interface
+specification's group table, counted from the first clock a command is
+presented while no other command runs, with one aging step in the way. Each
+harness gives every state an upper bound on the clocks left, taken from the
+remaining grant waits, and asserts that this falls by at least one a clock,
+which makes each bound inductive at depth 2. With one clock less in the
+engine harness's fixed part, the remove task's induction fails. The unit
+bounds keep a few clocks of slack: the bucket remove task also proves with 300
+clocks a bucket, and the member passes with 261 for the second pass of a row.
+The cover tasks reach a completion with status ok for a remove (step 13), a
+remove that waited for an aging visit (step 22), a bucket pass of 16 buckets
+(step 27) and an aging visit that moved its bucket (step 19). The unit
+contracts rest on three points the harnesses take from the RTL without proof:
+a unit reports done only in a job it started, each unit is idle when the
+sequencer starts it, and a hit on a level comes only in a clock whose table
+port the lookup holds. The checker ``gbl_group_engine_bound_chk`` makes the same
+check in every simulation, adding every clock in which a request waits past
+its proved wait.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 50 14 14
@@ -106,6 +139,30 @@ states give with no grant wait (13 minutes, run by hand).
      - an aging visit moves only a bucket that was idle with no hit up to its write
      - k-induction
      - 3 s, 2 s
+   * - ``gbl_group_bound`` remove, add, swap, fill
+     - a bucket pass of each mode ends within 301 clocks a bucket plus 251 of its start
+     - k-induction
+     - 5 s, 5 s; 3 s, 3 s; 3 s, 2 s; 1 s, 1 s
+   * - ``gbl_group_bound`` scan
+     - an aging visit ends within 468 clocks of its start
+     - k-induction
+     - 1 s, 1 s
+   * - ``gbl_group_quota_bound`` prove
+     - a command's member passes end within 416 clocks a member row plus 153, a clear within 51 a row plus 153
+     - k-induction
+     - 4 s, 3 s
+   * - ``gbl_group_quota_bound`` paused
+     - the quota unit holds no request 99 clocks into a pause
+     - k-induction
+     - under 1 s
+   * - ``gbl_group_quota_bound`` zero
+     - with a member limit of zero the member pass never ends
+     - k-induction
+     - under 1 s
+   * - ``gbl_group_engine_bound`` remove, add, weight, create, delete, swap
+     - every group command offers its completion within the interface bound of its kind, with the three units held to their proved bounds
+     - k-induction
+     - 11 s, 12 s; 9 s, 10 s; 13 s, 14 s; 11 s, 11 s; 6 s, 6 s; 11 s, 12 s
    * - ``gbl_alloc_pool`` node
      - the level-1 node pool never hands out a block in use
      - bounded, depth 40
@@ -138,7 +195,9 @@ between 14 and 19). The task ``gbl_long_prefix_bound`` prove was added
 later and run alone by ``make formal FORMAL_TASKS=gbl_long_prefix_bound:prove``,
 at a load average of about 26. The allocator tasks went to depth 40 when
 the pools began to pause after each block of their build, and were run again
-then. The bounded tasks ``gbl_group_keep`` bmc
+then. The fourteen group bound tasks were added later and run by ``make formal
+FORMAL_TASKS=...`` with those tasks only, at a load average of about 14, in
+1.5 CPU-minutes together. The bounded tasks ``gbl_group_keep`` bmc
 (depth 16) and scan (depth 20), ``gbl_route_commit`` add and every cover task
 stay in their ``.sby`` files and are run by hand. The cover tasks reach a tagged
 result (step 48), a share wait of 95 clocks, a next-hop write's completion,

@@ -484,8 +484,21 @@ interface, from the engine's accept      words, unbounded, with the grant waits
                                          above and each table's read latency
                                          taken from the RTL (not proved);
                                          gbl_long_prefix_bound_chk a_cpl_bound
-route and group commands complete        not proved; member remove measured by
-within a bound                           top group_remove_bound
+route commands complete within a bound   not proved
+every group command completes within     ``gbl_group_engine_bound`` remove, add,
+the group bounds of the interface, from  weight, create, delete and swap on the
+the first clock the engine is offered    group engine with its units cut out,
+it                                       unbounded, each unit held to its own
+                                         proof: ``gbl_group_bound`` remove, add,
+                                         swap, fill and scan on the bucket unit
+                                         and ``gbl_group_quota_bound`` prove and
+                                         paused on the quota unit, unbounded;
+                                         gbl_group_engine_bound_chk
+                                         a_group_bound; the specification's
+                                         member remove bound measured by top
+                                         group_remove_bound
+a member pass with a member limit of     ``gbl_group_quota_bound`` zero,
+zero never ends (a known issue)          unbounded; no checker
 a member add, remove or weight pass      ``gbl_group_keep`` keep on the bucket unit,
 keeps every surviving owner              unbounded (bmc, depth 16, by hand);
                                          gbl_group_bucket_keep_chk a_owner_kept,

@@ -409,16 +409,23 @@ describes the flow, the port delays and which tree each row was taken on.
   proof takes the general 48-clock wait for each of the `T` reads of a
   command's scan. The long-prefix bounds are loose by up to about 45 clocks a
   ternary entry (1,440 clocks in the large and small builds) until a grant
-  proof of that port without lookups replaces the assumption. Route add, delete, modify and prune, and group create, delete,
-  member and swap commands have no proved bound: no harness of the route
-  unit with its allocator or of the group engine was written, so no depth was
-  reached. The member remove bound of the specification is measured in
-  simulation only (`top group_remove_bound`). The grant waits are
-  proved once initialization has finished, and each command bound holds for a
-  command that finds no earlier command pending. The group proofs cover one
-  member pass or one aging visit of the bucket unit after reset, with the
-  quota maps, member rows and table contents free, not the group engine's
-  control around it. The allocator property is checked on one pool at a time to depth
+  proof of that port without lookups replaces the assumption. Route add, delete, modify and prune have no proved bound: no harness of the
+  route unit with its allocator was written. The group commands' bounds are
+  proved on the group engine from the first clock the engine is offered the
+  command, not from its last command beat, so the dispatcher's clocks around
+  it are not covered. They take the member tables' general 49-clock grant wait
+  and add every wait one after another, so they are far looser than the
+  specification's member remove bound, which is still measured in simulation
+  only (`top group_remove_bound`), and they are proved on the formal build
+  only. The engine proof holds its quota and bucket units to their proved
+  bounds and takes from the RTL, without proof, that a unit reports done only
+  in a job it started and is idle when started, and that a hit on a level
+  comes only in a clock whose port the lookup holds. Each engine task presents
+  commands of one kind only, so a delete's or swap's drain wait is exercised
+  only before a later delete or swap. The grant waits are proved once
+  initialization has finished, and each command bound holds for a command
+  that finds no earlier command pending. The `gbl_group_keep` proofs cover
+  one member pass or one aging visit of the bucket unit after reset. The allocator property is checked on one pool at a time to depth
   32, on the formal build's level-1 node pool cut to 16 half rows (with
   records of two units) and on its result pool cut to 8 words. Its reach
   tasks show that this depth holds an allocation, its free, the free's drain
@@ -434,6 +441,15 @@ describes the flow, the port delays and which tree each row was taken on.
   a state between the oldest and the newest command in flight. No concurrent
   assertion states it, and the route engine's checker asserts only that no
   walk is used after a row it read was rewritten.
+- A group swap never completes when the group's entry holds a member limit of
+  zero, which a raw write of the group table can leave (create refuses a zero
+  limit, and member commands end with status range). The swap passes its
+  range check, its member pass reads no row and so never ends, and the group
+  engine takes no further command. `gbl_group_quota_bound` zero proves that
+  such a pass never ends. An aging scan that opens a resilient group with a
+  zero limit also never ends its opening, though it yields to commands. The
+  swap bound is proved for a nonzero member limit only. No test runs this
+  case.
 - Verilator records no hit for a branch of the form `if (...) return ...;`,
   so seven such lines are left out of the coverage figures with that reason.
 - The trie walk and the route unit are laid out only at the formal build's
