@@ -1505,6 +1505,22 @@ module tb_group_engine;
     check_all();
   endtask
 
+  // A swap of a group whose entry a raw write left with a member limit of zero
+  // must still complete, with any status, within its bound
+  task automatic test_swap_zero_limit();
+    gbl_group_t  entry;
+    logic [63:0] word;
+    do_create(Und, 2, 0, 0, 4, 4, 1'b0);
+    entry              = gbl_group_t'(peek(GrpUndGroup, 2)[$bits(gbl_group_t)-1:0]);
+    entry.member_limit = '0;
+    poke(GrpUndGroup, 2, word_t'({^entry, entry}));
+    word        = '0;
+    word[19:0]  = 20'd16;
+    word[23:20] = 4'd4;
+    send(OpGroupSwap, Und, 2, word);
+    $display("SWAP_ZERO_LIMIT status %s after %0d clocks", last_status.name(), last_cycles);
+  endtask
+
   // Last member removed: down bit and ownerless buckets; an add takes them at once
   task automatic test_last_member();
     set_nexthop(3, 1);
@@ -2528,6 +2544,7 @@ module tb_group_engine;
   `GBL_TB_TEST(weight)
   `GBL_TB_TEST(quota)
   `GBL_TB_TEST(swap)
+  `GBL_TB_TEST(swap_zero_limit)
   `GBL_TB_TEST(last_member)
   `GBL_TB_TEST(scan_idle)
   `GBL_TB_TEST(scan_unbalanced)
@@ -2604,6 +2621,8 @@ module tb_group_engine;
       "scan_member_stream": return 63_000;
       "scan_entry_stream": return 64_000;
       "scan_swap_end": return 24_000;
+      // Never completes today, so its limit is the plain swap test's length
+      "swap_zero_limit": return 19_000;
       default: return 784_000;
     endcase
   endfunction
