@@ -448,8 +448,9 @@ describes the flow, the port delays and which tree each row was taken on.
   engine takes no further command. `gbl_group_quota_bound` zero proves that
   such a pass never ends. An aging scan that opens a resilient group with a
   zero limit also never ends its opening, though it yields to commands. The
-  swap bound is proved for a nonzero member limit only. No test runs this
-  case.
+  swap bound is proved for a nonzero member limit only. The test
+  `group_engine small swap_zero_limit` runs this case and fails on its
+  watchdog, as `dv/known_failures.txt` lists.
 - Verilator records no hit for a branch of the form `if (...) return ...;`,
   so seven such lines are left out of the coverage figures with that reason.
 - The trie walk and the route unit are laid out only at the formal build's
