@@ -85,7 +85,8 @@ which makes each bound inductive at depth 2. With one clock less in the
 engine harness's fixed part, the remove task's induction fails. The unit
 bounds keep a few clocks of slack: the bucket remove task also proves with 300
 clocks a bucket, and the member passes with 261 for the second pass of a row.
-The cover tasks reach a completion with status ok for a remove (step 13), a
+The cover tasks, run by hand, reach a completion with status ok for a remove
+(step 13), a delete (step 21), a create (step 33) and a swap (step 36), a
 remove that waited for an aging visit (step 22), a bucket pass of 16 buckets
 (step 27) and an aging visit that moved its bucket (step 19). The unit
 contracts rest on three points the harnesses take from the RTL without proof:

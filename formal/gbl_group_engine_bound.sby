@@ -27,13 +27,13 @@ cover: mode cover
 cover: depth 24
 cover: vcd off
 cover_create: mode cover
-cover_create: depth 30
+cover_create: depth 45
 cover_create: vcd off
 cover_delete: mode cover
 cover_delete: depth 30
 cover_delete: vcd off
 cover_swap: mode cover
-cover_swap: depth 30
+cover_swap: depth 45
 cover_swap: vcd off
 
 [engines]
