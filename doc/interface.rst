@@ -531,9 +531,10 @@ weight      Not found if the group or the slot is not valid. Writes the
             weight and sets every quota. A bucket that has an owner
             keeps it, and each bucket without an owner gets a primary
             by rule A and a backup by rule B.
-swap        Not found if the group is not valid. Range if the new region
-            or size is out of range or overlaps a valid group of the
-            level, the swapped group's own old region included. Fills
+swap        Not found if the group is not valid. Range if the group's
+            member limit is zero, or if the new region or size is out of
+            range or overlaps a valid group of the level, the swapped
+            group's own old region included. Fills
             the new region as if every bucket had no owner and every count
             were zero, then writes the group entry's base and size in one
             write. The old region is free once the swap completes.
@@ -546,6 +547,16 @@ fields, then the member slot's existence. A bucket without an owner holds the
 empty word (all zero). A member row holds valid, target, weight, quota and
 count as the model keeps them, and its backup choice field, which software
 should not rely on.
+
+A group entry whose member limit is zero can only be left by a raw write of
+the group table, because create refuses that limit. Such a group has no
+members. A member command or a swap of it completes with status range and
+changes nothing, the aging scan passes over it as over a plain group, and a
+delete frees its bucket region. The occupancy record of the regions is not
+changed by raw writes, so the member rows that the group held before the raw
+write stay in use for create until reset. For example, software that
+finds a zero limit in a group it created deletes the group and creates it
+again with new member rows.
 
 A member remove reads every bucket of the group, in ascending order. A member
 add or weight change reads the buckets in ascending order only while a valid
@@ -692,10 +703,7 @@ another. Each member row costs up to ``411 + S`` clocks over the two member
 passes, for its two reads, two next-hop reads, its write and its division. The
 member tables serve no lookups, so their grants come within a few clocks in
 practice. The specification's remove bound above is not proved, and ``make
-test-long`` measures it (``top large group_remove_bound``). A swap of a group
-whose member limit is zero, which only a raw write of the group table can
-leave, never completes, so the swap bound holds for a nonzero member limit
-only.
+test-long`` measures it (``top large group_remove_bound``).
 
 Completions
 -----------

@@ -435,6 +435,11 @@ down bit before the first bucket write   group_engine down_first
 a removal while the scan holds a         top group_remove_during_scan
 candidate of the same group
 a remove while the scan opens a group    group_engine remove_open
+a group left by a raw write with a       group_engine swap_zero_limit (swap and add
+member limit of zero                     refused with status range, delete frees
+                                         the buckets), scan_zero_limit (the scan
+                                         passes over it and balances the groups
+                                         after it on both levels)
 raw access bound during a scan           top group_raw_progress
 member remove bound, 4,096 buckets       top group_remove_bound; group_engine
                                          remove_bound
@@ -497,8 +502,12 @@ it                                       unbounded, each unit held to its own
                                          a_group_bound; the specification's
                                          member remove bound measured by top
                                          group_remove_bound
-a member pass with a member limit of     ``gbl_group_quota_bound`` zero,
-zero never ends (a known issue)          unbounded; no checker
+a member pass of the quota unit with a   ``gbl_group_quota_bound`` zero,
+member limit of zero never ends, so the  unbounded; a command's pass never starts
+engine never starts one                  with a limit of zero in every
+                                         ``gbl_group_engine_bound`` task
+                                         (h_quota_bounded); the scan's only in
+                                         simulation, group_engine scan_zero_limit
 a member add, remove or weight pass      ``gbl_group_keep`` keep on the bucket unit,
 keeps every surviving owner              unbounded (bmc, depth 16, by hand);
                                          gbl_group_bucket_keep_chk a_owner_kept,

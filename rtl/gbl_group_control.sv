@@ -462,7 +462,8 @@ module gbl_group_control
         SGroupWait: begin
           if (grp_back) begin
             entry_q <= rsp_entry;
-            state_q <= (!entry_bad && rsp_entry.valid && rsp_entry.resilient) ? SQuota : CIdle;
+            state_q <= (!entry_bad && rsp_entry.valid && rsp_entry.resilient &&
+                        (rsp_entry.member_limit != '0)) ? SQuota : CIdle;
           end
         end
         SQuota: begin
@@ -549,7 +550,8 @@ module gbl_group_control
   always_comb begin
     region_op_o            = RegionCheck;
     region_bucket_use_o    = 1'b1;
-    region_member_use_o    = is_create || is_delete;
+    // A zero member limit covers no row, and a length of zero has no last row
+    region_member_use_o    = (is_create || is_delete) && (job_member_limit_o != '0);
     region_bucket_base_o   = job_bucket_base_o;
     region_bucket_length_o = (BucketPtrWidth + 1)'(1) << job_log2_size_o;
     if (state_q == CRegionSet) region_op_o = RegionSet;

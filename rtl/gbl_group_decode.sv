@@ -94,7 +94,10 @@ module gbl_group_decode
   assign member_span = 32'(member_base) + 32'(member_limit);
   assign create_in_range_o = size_in_range && (bucket_span <= level_buckets) &&
       (member_limit != '0) && (32'(member_limit) <= MemberCount) && (member_span <= level_buckets);
-  assign swap_in_range_o = size_in_range && (bucket_span <= level_buckets);
+  // A member limit of zero, which only a raw write leaves, is refused here
+  // because the member passes of the swap would have no row to end on
+  assign swap_in_range_o = size_in_range && (bucket_span <= level_buckets) &&
+      (entry_i.member_limit != '0);
   assign member_in_range_o = (32'(slot) < 32'(entry_i.member_limit)) &&
       !(is_add && (32'(target_o) >= target_limit));
 

@@ -72,8 +72,10 @@ module gbl_group_scan_walk
       ((offset_q[level_i] + 1'b1) == (GroupSizeWidth'(1) << entry_q[level_i].log2_size));
   assign pass_end = last_visit || end_i;
   assign opening_end_o = opening_i && (done_q || quota_done_i) && quota_quiet_i;
-  assign close = (entry_back_i && (entry_bad_i || !entry_i.valid || !entry_i.resilient)) ||
-      (opening_end_o && quota_parity_i) || pass_end;
+  // A group with a member limit of zero has no members to balance, so the
+  // scan passes over it as over a plain group rather than open it
+  assign close = (entry_back_i && (entry_bad_i || !entry_i.valid || !entry_i.resilient ||
+      (entry_i.member_limit == '0))) || (opening_end_o && quota_parity_i) || pass_end;
 
   // Command events on the scan's group
   logic cmd_touches;

@@ -534,6 +534,7 @@ package gbl_ref_group_pkg;
       if (!is_valid(level, index)) return grp_only(StNotFound);
       allowed = '0;
       size = longint'(1) << log2_size;
+      if (get(level, index).member_limit == 0) allowed |= grp_only(StRange);
       if (log2_size < GroupLog2Min || log2_size > GroupLog2Max) allowed |= grp_only(StRange);
       else if (longint'(bucket_base) + size > grp_buckets(level)) allowed |= grp_only(StRange);
       // The swapped group's own old region counts too

@@ -1505,20 +1505,32 @@ module tb_group_engine;
     check_all();
   endtask
 
-  // A swap of a group whose entry a raw write left with a member limit of zero
-  // must still complete, with any status, within its bound
-  task automatic test_swap_zero_limit();
-    gbl_group_t  entry;
-    logic [63:0] word;
-    do_create(Und, 2, 0, 0, 4, 4, 1'b0);
-    entry              = gbl_group_t'(peek(GrpUndGroup, 2)[$bits(gbl_group_t)-1:0]);
+  // Raw write of a group entry with a member limit of zero, in the model too
+  task automatic zero_member_limit(int unsigned level, int unsigned g);
+    gbl_group_t entry;
+    entry              = mg(level, g);
     entry.member_limit = '0;
-    poke(GrpUndGroup, 2, word_t'({^entry, entry}));
-    word        = '0;
-    word[19:0]  = 20'd16;
-    word[23:20] = 4'd4;
-    send(OpGroupSwap, Und, 2, word);
-    $display("SWAP_ZERO_LIMIT status %s after %0d clocks", last_status.name(), last_cycles);
+    poke(grp_tbl(level), g, word_t'({^entry, entry}));
+    m_group[level][g] = entry;
+  endtask
+
+  // A group left with a member limit of zero has no members: a swap or an add
+  // is refused with status range and changes nothing, and a delete frees its
+  // bucket region
+  task automatic test_swap_zero_limit();
+    for (int n = 0; n < 8; n++) set_nexthop(n, n % 3);
+    do_create(Und, 2, 0, 0, 4, 4, 1'b0);
+    do_add(Und, 2, 0, 1, 1);
+    do_add(Und, 2, 1, 2, 3);
+    zero_member_limit(Und, 2);
+    do_swap(Und, 2, 16, 4, StRange);
+    check_all();
+    do_add(Und, 2, 0, 1, 1, StRange);
+    check_all();
+    do_delete(Und, 2);
+    do_create(Und, 2, 0, 8, 4, 4, 1'b0);
+    do_add(Und, 2, 0, 1, 1);
+    check_all();
   endtask
 
   // Last member removed: down bit and ownerless buckets; an add takes them at once
@@ -1588,6 +1600,67 @@ module tb_group_engine;
       fail($sformatf(
            "AGING_UNBALANCED %0d after balancing, expected %0d", unbalanced, model_unbalanced()));
     end
+  endtask
+
+  // Scan accesses to the rows of a group that it must pass over
+  localparam int unsigned ZeroTables[2] = '{GrpUndBucket, GrpUndActivity};
+
+  bit          zero_watch = 1'b0;
+  int unsigned zero_touches;
+
+  always @(posedge clk) begin
+    if (zero_watch && rst_n) begin
+      foreach (ZeroTables[i]) begin
+        if (eng_req[ZeroTables[i]].valid && eng_gnt[ZeroTables[i]] &&
+            (eng_req[ZeroTables[i]].addr < MntAddrWidth'(16))) begin
+          zero_touches++;
+        end
+      end
+    end
+  end
+
+  // An aging scan passes over a resilient group left with a member limit of
+  // zero, and keeps balancing the groups after it on both levels
+  task automatic test_scan_zero_limit();
+    for (int n = 0; n < 8; n++) set_nexthop(n, n);
+    do_create(Und, 1, 0, 0, 4, 4, 1'b1);
+    do_add(Und, 1, 0, 0, 1);
+    do_add(Und, 1, 1, 1, 1);
+    do_create(Und, 3, 64, 16, 4, 5, 1'b1);
+    do_add(Und, 3, 0, 2, 1);
+    do_add(Und, 3, 1, 3, 1);
+    do_create(Ovl, 0, 0, 0, 4, 5, 1'b1);
+    do_add(Ovl, 0, 0, 1, 1);
+    do_add(Ovl, 0, 1, 2, 1);
+    for (int b = 0; b < 16; b++) set_activity(Und, b, 1'b1);
+    for (int b = 64; b < 96; b++) set_activity(Und, b, 1'b1);
+    for (int b = 0; b < 32; b++) set_activity(Ovl, b, 1'b1);
+    zero_member_limit(Und, 1);
+    if (!model_above(Und, 3) || !model_above(Ovl, 0)) fail("groups should start unbalanced");
+
+    zero_touches   = 0;
+    zero_watch     = 1'b1;
+    aging_interval = 1;
+    waiting_for    = "three aging passes over groups 0.3 and 1.0";
+    while (pass_count(Und, 3) < 3 || pass_count(Ovl, 0) < 3) @(posedge clk);
+    waiting_for    = "";
+    aging_interval = 0;
+    repeat (200) @(posedge clk);
+    zero_watch = 1'b0;
+
+    if (zero_touches != 0) begin
+      fail($sformatf("scan reached group 0.1's buckets %0d times", zero_touches));
+    end
+    if (pass_count(Und, 1) != 0) fail("scan ended a pass over group 0.1");
+    model_scan_pass(Und, 3);
+    model_scan_pass(Und, 3);
+    model_scan_pass(Ovl, 0);
+    model_scan_pass(Ovl, 0);
+    check_all();
+    check_marks(Und, 3);
+    check_marks(Ovl, 0);
+    if (m_unbal[Und][3] || m_unbal[Ovl][0]) fail("scenario should balance both groups");
+    check_unbalanced("after the scan");
   endtask
 
   // A hit between the scan's activity read and its write cancels the step
@@ -2545,6 +2618,7 @@ module tb_group_engine;
   `GBL_TB_TEST(quota)
   `GBL_TB_TEST(swap)
   `GBL_TB_TEST(swap_zero_limit)
+  `GBL_TB_TEST(scan_zero_limit)
   `GBL_TB_TEST(last_member)
   `GBL_TB_TEST(scan_idle)
   `GBL_TB_TEST(scan_unbalanced)
@@ -2621,8 +2695,8 @@ module tb_group_engine;
       "scan_member_stream": return 63_000;
       "scan_entry_stream": return 64_000;
       "scan_swap_end": return 24_000;
-      // Never completes today, so its limit is the plain swap test's length
-      "swap_zero_limit": return 19_000;
+      "swap_zero_limit": return 18_000;
+      "scan_zero_limit": return 36_000;
       default: return 784_000;
     endcase
   endfunction

@@ -441,16 +441,6 @@ describes the flow, the port delays and which tree each row was taken on.
   a state between the oldest and the newest command in flight. No concurrent
   assertion states it, and the route engine's checker asserts only that no
   walk is used after a row it read was rewritten.
-- A group swap never completes when the group's entry holds a member limit of
-  zero, which a raw write of the group table can leave (create refuses a zero
-  limit, and member commands end with status range). The swap passes its
-  range check, its member pass reads no row and so never ends, and the group
-  engine takes no further command. `gbl_group_quota_bound` zero proves that
-  such a pass never ends. An aging scan that opens a resilient group with a
-  zero limit also never ends its opening, though it yields to commands. The
-  swap bound is proved for a nonzero member limit only. The test
-  `group_engine small swap_zero_limit` runs this case and fails on its
-  watchdog, as `dv/known_failures.txt` lists.
 - Verilator records no hit for a branch of the form `if (...) return ...;`,
   so seven such lines are left out of the coverage figures with that reason.
 - The trie walk and the route unit are laid out only at the formal build's
