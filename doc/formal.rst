@@ -73,28 +73,47 @@ within 468, for any size the unit is given and any below-quota map.
 member passes end within 416 clocks a member row plus 153, and a clear within
 51 a row plus 153, for any nonzero member limit. Its paused task proves the
 scan's unit quiet 99 clocks into a pause, and its zero task proves that with
-a member limit of zero the first pass never ends. ``gbl_group_engine_bound``
+a member limit of zero the first pass never ends. The engine therefore never
+starts a pass with that limit. A swap of such a group is refused at its checks
+and the scan passes over it. ``gbl_group_engine_bound``
 runs the group engine with those three units cut out by the script and held
 only to what their proofs show, with the sequencer, scan walk, aging timer and
 occupancy record as built. It proves the bounds of the interface
 specification's group table, counted from the first clock a command is
-presented while no other command runs, with one aging step in the way. Each
+presented while no other command runs, with one aging step in the way, for
+any group entry, a member limit of zero included. Every task also asserts
+that the command's quota unit is never started with a member limit of zero
+(``h_quota_bounded``). The scan's quota unit is held only to its pause, so
+that it never starts with a zero limit is seen in simulation only
+(``group_engine scan_zero_limit``). Each
 harness gives every state an upper bound on the clocks left, taken from the
 remaining grant waits, and asserts that this falls by at least one a clock,
 which makes each bound inductive at depth 2. With one clock less in the
 engine harness's fixed part, the remove task's induction fails. The unit
 bounds keep a few clocks of slack: the bucket remove task also proves with 300
 clocks a bucket, and the member passes with 261 for the second pass of a row.
-The cover tasks, run by hand, reach a completion with status ok for a remove
-(step 13), a delete (step 21), a create (step 33) and a swap (step 36), a
-remove that waited for an aging visit (step 22), a bucket pass of 16 buckets
-(step 27) and an aging visit that moved its bucket (step 19). The unit
+The cover tasks, run by hand on the tree before the zero member limit was
+refused, reach a completion with status ok for a remove (step 13), a delete
+(step 21), a create (step 33) and a swap (step 36), a remove that waited for
+an aging visit (step 22), a bucket pass of 16 buckets (step 27) and an aging
+visit that moved its bucket (step 19). The unit
 contracts rest on three points the harnesses take from the RTL without proof:
 a unit reports done only in a job it started, each unit is idle when the
 sequencer starts it, and a hit on a level comes only in a clock whose table
 port the lookup holds. The checker ``gbl_group_engine_bound_chk`` makes the same
 check in every simulation, adding every clock in which a request waits past
 its proved wait.
+
+The group bounds leave a few things out. They are counted from the first
+clock the engine is offered a command, not from its last command beat, so the
+dispatcher's clocks around it are not covered. They take the member tables'
+general 49-clock grant wait and add every wait one after another, so they are
+far looser than the specification's member remove bound, which is still
+measured in simulation only (``top group_remove_bound``), and they hold on the
+formal build only. Each engine task presents commands of one kind only, so a
+delete's or swap's drain wait is exercised only before a later delete or swap.
+The ``gbl_group_keep`` proofs cover one member pass or one aging visit of the
+bucket unit after reset.
 
 .. list-table::
    :header-rows: 1
@@ -143,7 +162,7 @@ its proved wait.
    * - ``gbl_group_bound`` remove, add, swap, fill
      - a bucket pass of each mode ends within 301 clocks a bucket plus 251 of its start
      - k-induction
-     - 5 s, 5 s; 3 s, 3 s; 3 s, 2 s; 1 s, 1 s
+     - 3 s, 4 s; 3 s, 3 s; 2 s, 2 s; 1 s, 1 s
    * - ``gbl_group_bound`` scan
      - an aging visit ends within 468 clocks of its start
      - k-induction
@@ -151,7 +170,7 @@ its proved wait.
    * - ``gbl_group_quota_bound`` prove
      - a command's member passes end within 416 clocks a member row plus 153, a clear within 51 a row plus 153
      - k-induction
-     - 4 s, 3 s
+     - 2 s, 3 s
    * - ``gbl_group_quota_bound`` paused
      - the quota unit holds no request 99 clocks into a pause
      - k-induction
@@ -163,7 +182,7 @@ its proved wait.
    * - ``gbl_group_engine_bound`` remove, add, weight, create, delete, swap
      - every group command offers its completion within the interface bound of its kind, with the three units held to their proved bounds
      - k-induction
-     - 11 s, 12 s; 9 s, 10 s; 13 s, 14 s; 11 s, 11 s; 6 s, 6 s; 11 s, 12 s
+     - 10 s, 10 s; 11 s, 11 s; 9 s, 9 s; 10 s, 11 s; 5 s, 5 s; 8 s, 8 s
    * - ``gbl_alloc_pool`` node
      - the level-1 node pool never hands out a block in use
      - bounded, depth 40
@@ -196,9 +215,11 @@ between 14 and 19). The task ``gbl_long_prefix_bound`` prove was added
 later and run alone by ``make formal FORMAL_TASKS=gbl_long_prefix_bound:prove``,
 at a load average of about 26. The allocator tasks went to depth 40 when
 the pools began to pause after each block of their build, and were run again
-then. The fourteen group bound tasks were added later and run by ``make formal
-FORMAL_TASKS=...`` with those tasks only, at a load average of about 14, in
-1.5 CPU-minutes together. The bounded tasks ``gbl_group_keep`` bmc
+then. The fourteen group bound tasks were added later. After the zero member
+limit was refused they were run again by ``make formal FORMAL_TASKS=...``
+with those tasks only, at a load average between 9 and 11, and all passed in
+74 s of wall time and 1.3 CPU-minutes together (their times are from that
+run). The bounded tasks ``gbl_group_keep`` bmc
 (depth 16) and scan (depth 20), ``gbl_route_commit`` add and every cover task
 stay in their ``.sby`` files and are run by hand. The cover tasks reach a tagged
 result (step 48), a share wait of 95 clocks, a next-hop write's completion,

@@ -20,7 +20,8 @@
 // assert that it offers its completion within command_bound clocks of the
 // first clock it was presented, for the size and member limit of its group,
 // or for the new region's of a create and the new size of a swap, with any
-// one aging step in the way. A swap's group must have a nonzero member limit.
+// one aging step in the way. The group entry may hold any member limit, zero
+// included.
 module gbl_group_engine_bound_fv
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -188,14 +189,6 @@ module gbl_group_engine_bound_fv
     if (cmd_valid_i) begin
       assume ((state == 5'd0) || step_scan);
       assume (cmd_i.hdr.opcode == Opcode);
-    end
-  end
-
-  // A swap's group has a nonzero member limit: with a limit of zero the
-  // member pass never ends, which gbl_group_quota_bound zero proves
-  always_comb begin
-    if ((Opcode == OpGroupSwap) && (state == 5'd2) && u_engine.u_control.grp_back) begin
-      assume (u_engine.u_control.rsp_entry.member_limit != '0);
     end
   end
 

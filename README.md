@@ -411,21 +411,11 @@ describes the flow, the port delays and which tree each row was taken on.
   ternary entry (1,440 clocks in the large and small builds) until a grant
   proof of that port without lookups replaces the assumption. Route add, delete, modify and prune have no proved bound: no harness of the
   route unit with its allocator was written. The group commands' bounds are
-  proved on the group engine from the first clock the engine is offered the
-  command, not from its last command beat, so the dispatcher's clocks around
-  it are not covered. They take the member tables' general 49-clock grant wait
-  and add every wait one after another, so they are far looser than the
-  specification's member remove bound, which is still measured in simulation
-  only (`top group_remove_bound`), and they are proved on the formal build
-  only. The engine proof holds its quota and bucket units to their proved
-  bounds and takes from the RTL, without proof, that a unit reports done only
-  in a job it started and is idle when started, and that a hit on a level
-  comes only in a clock whose port the lookup holds. Each engine task presents
-  commands of one kind only, so a delete's or swap's drain wait is exercised
-  only before a later delete or swap. The grant waits are proved once
+  proved on the group engine alone, with the limits that the formal proofs
+  document lists, and the specification's member remove bound is measured in
+  simulation only (`top group_remove_bound`). The grant waits are proved once
   initialization has finished, and each command bound holds for a command
-  that finds no earlier command pending. The `gbl_group_keep` proofs cover
-  one member pass or one aging visit of the bucket unit after reset. The allocator property is checked on one pool at a time to depth
+  that finds no earlier command pending. The allocator property is checked on one pool at a time to depth
   32, on the formal build's level-1 node pool cut to 16 half rows (with
   records of two units) and on its result pool cut to 8 words. Its reach
   tasks show that this depth holds an allocation, its free, the free's drain
