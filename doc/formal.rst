@@ -84,19 +84,21 @@ presented while no other command runs, with one aging step in the way, for
 any group entry, a member limit of zero included. Every task also asserts
 that the command's quota unit is never started with a member limit of zero
 (``h_quota_bounded``). The scan's quota unit is held only to its pause, so
-that it never starts with a zero limit is seen in simulation only
-(``group_engine scan_zero_limit``). Each
+for the scan this is seen in simulation only (``group_engine
+scan_zero_limit``). Each
 harness gives every state an upper bound on the clocks left, taken from the
 remaining grant waits, and asserts that this falls by at least one a clock,
 which makes each bound inductive at depth 2. With one clock less in the
 engine harness's fixed part, the remove task's induction fails. The unit
 bounds keep a few clocks of slack: the bucket remove task also proves with 300
 clocks a bucket, and the member passes with 261 for the second pass of a row.
-The cover tasks, run by hand on the tree before the zero member limit was
+The engine's cover tasks, run by hand after the zero member limit was
 refused, reach a completion with status ok for a remove (step 13), a delete
-(step 21), a create (step 33) and a swap (step 36), a remove that waited for
-an aging visit (step 22), a bucket pass of 16 buckets (step 27) and an aging
-visit that moved its bucket (step 19). The unit
+(step 18, where the tree before reached it at step 21), a create (step 33)
+and a swap (step 36), and a remove that waited for an aging visit (step 22),
+in 12 s to 40 s each. The bucket unit's cover task, last run before that
+change, reaches a bucket pass of 16 buckets (step 27) and an aging visit that
+moved its bucket (step 19). The unit
 contracts rest on three points the harnesses take from the RTL without proof:
 a unit reports done only in a job it started, each unit is idle when the
 sequencer starts it, and a hit on a level comes only in a clock whose table
