@@ -413,16 +413,13 @@ describes the flow, the port delays and which tree each row was taken on.
   proof takes the general 48-clock wait for each of the `T` reads of a
   command's scan. The long-prefix bounds are loose by up to about 45 clocks a
   ternary entry (1,440 clocks in the large and small builds) until a grant
-  proof of that port without lookups replaces the assumption. Route add, delete, modify and prune, and group create, delete,
-  member and swap commands have no proved bound: no harness of the route
-  unit with its allocator or of the group engine was written, so no depth was
-  reached. The member remove bound of the specification is measured in
-  simulation only (`top group_remove_bound`). The grant waits are
-  proved once initialization has finished, and each command bound holds for a
-  command that finds no earlier command pending. The group proofs cover one
-  member pass or one aging visit of the bucket unit after reset, with the
-  quota maps, member rows and table contents free, not the group engine's
-  control around it. The allocator property is checked on one pool at a time to depth
+  proof of that port without lookups replaces the assumption. Route add, delete, modify and prune have no proved bound: no harness of the
+  route unit with its allocator was written. The group commands' bounds are
+  proved on the group engine alone, with the limits that the formal proofs
+  document lists, and the specification's member remove bound is measured in
+  simulation only (`top group_remove_bound`). The grant waits are proved once
+  initialization has finished, and each command bound holds for a command
+  that finds no earlier command pending. The allocator property is checked on one pool at a time to depth
   32, on the formal build's level-1 node pool cut to 16 half rows (with
   records of two units) and on its result pool cut to 8 words. Its reach
   tasks show that this depth holds an allocation, its free, the free's drain
