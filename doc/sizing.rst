@@ -54,7 +54,7 @@ result  71,680   71,680   55,807      55,814      78 %   1.28
 ``top large measure_capacity`` placed all 344,064 routes, refused none, leaked
 no unit and found every route in 344,064 lookups checked against the model.
 Its load took 17,455,771 clocks, 50.7 clocks per route, and the run 57 minutes
-of wall time on a shared machine. The inline prefix parts cut the result
+of wall time on a loaded machine. The inline prefix parts cut the result
 memory's use from 248,076 words to 55,814, so it shrinks from 262,144 words
 to 71,680.
 
