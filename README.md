@@ -166,7 +166,7 @@ below list what is not proved.
 | route updates per second on the full small table under full lookup load | at least 500K | 4.46 M (74.7 clocks per update, 4,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile, measured on commit 9a9a26e and not repeated since | `make measure` (`top small measure_update_rate`) |
 | route updates per second at the top under full lookup load, small build | at least 500K | 2.13 M (156.1 clocks per update, 2,000 mixed updates over 5,150 prefixes), lookups at 312.2 M/s and 54 clocks meanwhile | `make test-long` (`top small route_update_rate`) |
 | route updates per second at the top under full lookup load, large build, 12,078 prefixes loaded | at least 500K | 2.31 M (144.2 clocks per update, 3,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile, measured before blocks took their exact size and not repeated since | `make test-long` (`top large route_update_rate`) |
-| route updates per second under full lookup load, large build, 32,768 prefixes loaded | at least 500K | 4.06 M (82.0 clocks per update, 4,000 mixed updates: 1,664 adds, 1,369 deletes, 967 modifies), lookups at 312.2 M/s meanwhile, every result old or new, on commit 0fbc687 | `make measure` (`top large measure_update_rate`) |
+| route updates per second under full lookup load, large build, 32,768 prefixes loaded | at least 500K | 4.00 M (83.3 clocks per update, 4,000 mixed updates: 1,664 adds, 1,369 deletes, 967 modifies), lookups at 312.2 M/s and 56 clocks meanwhile, all 346,153 results returned and each matching the old or the new state, on commit 5ace250 (4.06 M and 82.0 clocks on 0fbc687) | `make measure` (`top large measure_update_rate`) |
 | route churn at the small build's whole stated table, lookups at full rate | no add or delete refused, nothing leaked | 22,528 loaded, then ten rounds of 5,120 deletes and 5,120 adds with none refused, 9.1 M results checked with no mismatch, every pool's allocated units equal to the units reachable from the root rows, on commit e73284c | `make test-long` (`top small route_churn_full`) |
 
 ### Synthesis timing per unit
