@@ -21,7 +21,8 @@ build's ``group_weight_few_idle``, ``group_hit_cancel``, ``group_raw_progress``,
 ``group_remove_bound_load`` in both builds, the small build's
 ``group_hit_cancel_held``, ``route_update_rate`` and ``route_churn`` in both
 builds, the small build's ``route_churn_full``,
-``route_delete_reserve_sequence``, ``route_delete_full_reserve`` and
+``route_delete_reserve_sequence``, ``route_prune_reserve_sequence``,
+``route_delete_full_reserve`` and
 ``route_delete_reset_full``, and
 ``route_delete_full_memory`` in both builds. The long
 loads that measure memory per prefix, capacity and the update rate are in
@@ -307,6 +308,17 @@ whose level-3 node has bad parity:
 units the bad word names and reaches,
 every other block comes back, the bad
 word's row is logged
+two prunes over damaged words: in an     top route_prune_bad_words
+IPv4 /8 a level-4 full node and one
+leaf of a level-4 leaf array whose row
+holds a good leaf of the same array,
+then a level-7 full node under an IPv6
+/32;
+``ROUTE_LEAK`` rises by exactly the
+units under the damaged words, each
+pool allocates the reachable units and
+the leak, ``PERR_LOG`` names one of the
+damaged rows
 on a full result memory, a delete to a   top route_delete_reserve_sequence (small,
 small array, which takes the reserve     in ``dv/top/long.list``)
 block whole, an add, then a delete that
@@ -317,6 +329,10 @@ the memory is filled with 64-word
 arrays, and deletes in a 127-entry node
 split the last large free block until
 one 64-word block is left
+the same sequence with prunes of a /32   top route_prune_reserve_sequence (small,
+in place of the delete to a small array  in ``dv/top/long.list``)
+and of the delete that needs a 64-word
+block, both of which must complete ok
 a 33-leaf array in a block that held     top route_scrub_odd_leaf
 full nodes, then a scrub pass (checked
 by a control word reported twice): no

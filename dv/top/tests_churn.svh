@@ -690,6 +690,241 @@ task automatic body_route_prune_bad_word();
 endtask
 
 // ---------------------------------------------------------------------------
+// Prunes over several bad words, a leaf half among them
+// ---------------------------------------------------------------------------
+
+// Level of the node that holds prefixes of this length
+function automatic int unsigned ch_level_of(bit family, int unsigned len);
+  return (len + ref_pad(family)) / Stride;
+endfunction
+
+// A bad word's place, found through the trie before it is damaged
+task automatic ch_bad_word(input int unsigned vrf, input bit family, input bit [127:0] addr,
+                           input int unsigned level, input bit leaf, input string what,
+                           output rt_loc_t loc, output ch_word_t bad);
+  rt_find(vrf, family, addr, level, loc);
+  lk_check(loc.found && loc.leaf == leaf, $sformatf("%s: the %s is %s", what,
+                                                    leaf ? "leaf" : "full node",
+                                                    loc.found ? "of the other form" : "not found"));
+  bad.level = level;
+  bad.family = family;
+  bad.leaf = loc.leaf;
+  bad.row = loc.row;
+  bad.half = loc.half;
+endtask
+
+// The row as read with one word's parity inverted: a leaf's own half, or the
+// whole row of a full node. Only the parity bit changes, so every pointer
+// field stays intact and the leak count is exact.
+function automatic word_t ch_damaged(rt_loc_t loc);
+  word_t word;
+  word = loc.word;
+  if (loc.leaf) word[loc.half*HalfWidth+HalfWidth-1] = ~word[loc.half*HalfWidth+HalfWidth-1];
+  else word[RowWidth-1] = ~word[RowWidth-1];
+  return word;
+endfunction
+
+// Units under the start words, per pool; the walk runs before any damage
+task automatic ch_units_under(input ch_word_t start[$], input string what,
+                              output longint units[PoolCount], output longint total);
+  ch_reach_start = start;
+  ch_reach(what);
+  ch_reach_start.delete();
+  total = 0;
+  for (int p = 0; p < int'(PoolCount); p++) begin
+    units[p] = ch_reach_units[p];
+    total += units[p];
+    if (units[p] != 0)
+      tb_info($sformatf("%s: %0d units of pool %0d in %0d blocks", what, units[p], p,
+                        ch_reach_blocks[p]));
+  end
+  lk_check(ch_reach_overlap == 0 && ch_reach_bad == 0, $sformatf(
+           "%s: %0d overlapping blocks and %0d bad words before the damage", what,
+           ch_reach_overlap, ch_reach_bad));
+endtask
+
+// One prune over damaged words: ROUTE_LEAK rises by exactly the units under
+// them, every row is counted once in PERR_COUNT, and every other block of the
+// subtree comes back, so each pool allocates the reachable units and the leak
+task automatic ch_prune_damaged(input int unsigned vrf, input bit family, input int unsigned len,
+                                input bit [127:0] addr, input rt_loc_t damage[$],
+                                input longint leak_total, input string what);
+  logic [31:0] leak_before;
+  logic [31:0] leak_after;
+  logic [31:0] value;
+  bit          logged;
+  foreach (damage[i]) rt_raw_write(damage[i].table_id, damage[i].row, ch_damaged(damage[i]),
+                                   RawParityVerbatim, $sformatf("%s, damage", what));
+  rt_clear_log();
+  lk_reg_read(RtRegRouteLeak, leak_before);
+  void'(rt_op(OpRoutePrune, vrf, family, len, addr));
+  rt_run($sformatf("%s, prune", what));
+  // A route command behind the prune waits for its reclaim walk
+  void'(rt_op(OpRouteModify, vrf, FamilyV4, 16, 32'h0B01_0000, lk_fwd(FwdNexthop,
+                                                                      $urandom_range(64, 1))));
+  rt_run($sformatf("%s, command after the prune", what));
+  repeat (1000) @(posedge clk_i);
+  lk_reg_read(RtRegRouteLeak, leak_after);
+  $display("LEAK %s: ROUTE_LEAK %0d to %0d, %0d units under %0d bad words", what, leak_before,
+           leak_after, leak_total, damage.size());
+  lk_check(longint'(leak_after - leak_before) == leak_total, $sformatf(
+           "%s: ROUTE_LEAK rose by %0d, the blocks under the %0d bad words hold %0d units", what,
+           leak_after - leak_before, damage.size(), leak_total));
+  // Each bad word is logged; the allocator may read a freed row beside one
+  lk_reg_read(RegPerrCount, value);
+  tb_info($sformatf("%s: PERR_COUNT %0d", what, value));
+  lk_check(value >= damage.size(), $sformatf("%s: PERR_COUNT %0d after %0d bad words", what,
+                                             value, damage.size()));
+  lk_reg_read(RegPerrLog, value);
+  lk_check(value[31] && value[4:0] == 5'(damage[0].table_id), $sformatf(
+           "%s: PERR_LOG %08h, expected valid with table %0d", what, value, damage[0].table_id));
+  lk_reg_read(RegPerrAddr, value);
+  logged = 1'b0;
+  foreach (damage[i]) if (value == damage[i].row) logged = 1'b1;
+  lk_check(logged, $sformatf("%s: PERR_ADDR %0d is none of the bad rows", what, value));
+endtask
+
+// VRF 3 holds an IPv4 /8 and an IPv6 /32 with subtrees of several levels. In
+// the /8, a level-4 full node with a result array and level-5 children, and
+// one leaf of a level-4 leaf array whose row holds a second leaf of the same
+// array, get bad parity, and the /8 is pruned. Then a level-7 full node under
+// the IPv6 /32 gets bad parity and the /32 is pruned.
+task automatic body_route_prune_bad_words();
+  ms_route_t   beside   [$];
+  ms_route_t   routes   [$];
+  rt_loc_t     loc;
+  rt_loc_t     damage   [$];
+  ch_word_t    bad      [$];
+  ch_word_t    word;
+  longint      leak_units[PoolCount];
+  longint      leak_v4  [PoolCount];
+  longint      leak_total;
+  bit [127:0]  v6;
+  int unsigned vrf;
+  int unsigned v6_level;
+  vrf = 3;
+  rt_setup();
+
+  // Kept beside the pruned ranges, and routes in VRF 4 for the stream
+  beside.push_back(ch_route(vrf, FamilyV4, 0, 0, lk_fwd(FwdNexthop, 1)));
+  beside.push_back(ch_route(vrf, FamilyV4, 7, 32'h0A00_0000, lk_fwd(FwdNexthop, 2)));
+  beside.push_back(ch_route(vrf, FamilyV4, 8, 32'h0B00_0000, lk_fwd(FwdNexthop, 3)));
+  beside.push_back(ch_route(vrf, FamilyV4, 16, 32'h0B01_0000, lk_fwd(FwdNexthop, 4)));
+  beside.push_back(ch_route(vrf, FamilyV6, 31, 128'h2001_0DB8 << 96, lk_fwd(FwdNexthop, 5)));
+  beside.push_back(ch_route(vrf, FamilyV6, 48, 128'h2001_0DB9_0001 << 80, lk_fwd(FwdNexthop,
+                                                                                  6)));
+  for (int n = 0; n < 24; n++)
+    beside.push_back(ch_route(4, n % 2, n % 2 ? 48 : 24, lk_random_addr(n % 2), rt_random_fwd()));
+
+  // The /8's own node and the level-3 node of 10.4.0.0/14
+  routes.push_back(ch_route(vrf, FamilyV4, 8, 32'h0A00_0000, lk_fwd(FwdNexthop, 10)));
+  routes.push_back(ch_route(vrf, FamilyV4, 9, 32'h0A80_0000, lk_fwd(FwdNexthop, 11)));
+  routes.push_back(ch_route(vrf, FamilyV4, 16, 32'h0A04_0000, lk_fwd(FwdNexthop, 12)));
+  routes.push_back(ch_route(vrf, FamilyV4, 16, 32'h0A05_0000, lk_fwd(FwdNexthop, 13)));
+  routes.push_back(ch_route(vrf, FamilyV4, 17, 32'h0A06_0000, lk_fwd(FwdNexthop, 14)));
+  routes.push_back(ch_route(vrf, FamilyV4, 18, 32'h0A07_0000, lk_fwd(FwdNexthop, 15)));
+  // Damaged level-4 node 10.4.16.0/20: four prefixes, two /26 nodes below
+  routes.push_back(ch_route(vrf, FamilyV4, 20, 32'h0A04_1000, lk_fwd(FwdNexthop, 20)));
+  routes.push_back(ch_route(vrf, FamilyV4, 21, 32'h0A04_1800, lk_fwd(FwdNexthop, 21)));
+  routes.push_back(ch_route(vrf, FamilyV4, 22, 32'h0A04_1400, lk_fwd(FwdNexthop, 22)));
+  routes.push_back(ch_route(vrf, FamilyV4, 24, 32'h0A04_1300, lk_fwd(FwdNexthop, 23)));
+  for (int n = 0; n < 5; n++)
+    routes.push_back(ch_route(vrf, FamilyV4, 32, 32'h0A04_1041 + n, lk_fwd(FwdNexthop, 24 + n)));
+  routes.push_back(ch_route(vrf, FamilyV4, 27, 32'h0A04_1180, lk_fwd(FwdNexthop, 29)));
+  // A good level-4 node beside it, with a /26 node below
+  routes.push_back(ch_route(vrf, FamilyV4, 20, 32'h0A04_0000, lk_fwd(FwdNexthop, 30)));
+  routes.push_back(ch_route(vrf, FamilyV4, 28, 32'h0A04_0040, lk_fwd(FwdNexthop, 31)));
+  routes.push_back(ch_route(vrf, FamilyV4, 30, 32'h0A04_0044, lk_fwd(FwdNexthop, 32)));
+  // Level-3 node of 10.8.0.0/14 over five leaves of four prefixes each
+  for (int c = 0; c < 5; c++) begin
+    routes.push_back(ch_route(vrf, FamilyV4, 20, 32'h0A08_0000 + (c << 12), lk_fwd(FwdNexthop,
+                                                                                    40 + c)));
+    routes.push_back(ch_route(vrf, FamilyV4, 21, 32'h0A08_0800 + (c << 12), lk_fwd(FwdNexthop,
+                                                                                    45 + c)));
+    routes.push_back(ch_route(vrf, FamilyV4, 22, 32'h0A08_0400 + (c << 12), lk_fwd(FwdNexthop,
+                                                                                    50 + c)));
+    routes.push_back(ch_route(vrf, FamilyV4, 24, 32'h0A08_0200 + (c << 12), lk_fwd(FwdNexthop,
+                                                                                    55 + c)));
+  end
+  // The IPv6 /32: a chain down to /64, four prefixes around /44 and /56
+  v6 = 128'h2001_0DB8_0100_1000 << 64;
+  routes.push_back(ch_route(vrf, FamilyV6, 32, v6, lk_fwd(FwdNexthop, 60)));
+  routes.push_back(ch_route(vrf, FamilyV6, 40, v6, lk_fwd(FwdNexthop, 61)));
+  for (int n = 0; n < 4; n++) begin
+    routes.push_back(ch_route(vrf, FamilyV6, 42 + n, v6, lk_fwd(FwdNexthop, 62 + n)));
+    routes.push_back(ch_route(vrf, FamilyV6, 54 + n, v6, lk_fwd(FwdNexthop, 2 + n)));
+  end
+  routes.push_back(ch_route(vrf, FamilyV6, 64, v6 | (128'h1 << 64), lk_fwd(FwdNexthop, 7)));
+  routes.push_back(ch_route(vrf, FamilyV6, 64, v6 | (128'h2 << 64), lk_fwd(FwdNexthop, 8)));
+  routes.push_back(ch_route(vrf, FamilyV6, 48, v6 ^ (128'h1 << 80), lk_fwd(FwdNexthop, 9)));
+
+  foreach (beside[i]) ch_op(OpRouteAdd, beside[i]);
+  foreach (routes[i]) ch_op(OpRouteAdd, routes[i]);
+  rt_run("prune bad words, routes");
+  lk_check(rt_status_count(StOk) == beside.size() + routes.size(), $sformatf(
+           "prune bad words: %0d of %0d adds completed ok", rt_status_count(StOk),
+           beside.size() + routes.size()));
+  ch_extra_clear();
+  ch_count("prune bad words, built");
+
+  // The IPv4 words and the units under them
+  ch_bad_word(vrf, FamilyV4, 32'h0A04_1000, 4, 1'b0, "prune bad words, IPv4 node", loc, word);
+  damage.push_back(loc);
+  bad.push_back(word);
+  ch_bad_word(vrf, FamilyV4, 32'h0A08_2000, 4, 1'b1, "prune bad words, IPv4 leaf", loc, word);
+  damage.push_back(loc);
+  bad.push_back(word);
+  tb_info($sformatf("prune bad words: node at level 4 row %0d, leaf at level 4 row %0d half %0d",
+                    damage[0].row, damage[1].row, damage[1].half));
+  lk_check(damage[1].row != damage[0].row, "prune bad words: the node and the leaf share a row");
+  ch_units_under(bad, "prune bad words, under the IPv4 words", leak_v4, leak_total);
+  lk_check(leak_v4[PoolResult] != 0 && leak_v4[4] != 0,
+           "prune bad words: the IPv4 words must name result arrays and a level-5 array");
+
+  // The other leaf in the damaged leaf's row is a good one of the same array
+  ch_bad_word(vrf, FamilyV4, damage[1].half ? 32'h0A08_1000 : 32'h0A08_3000, 4, 1'b1,
+              "prune bad words, row mate", loc, word);
+  lk_check(loc.row == damage[1].row && loc.half != damage[1].half,
+           "prune bad words: the damaged leaf's row mate is not in its array");
+
+  // IPv4 prune with lookups in VRF 4
+  rt_pool.delete();
+  foreach (beside[i]) if (beside[i].vrf == 4) rt_pool.push_back(ch_prefix(beside[i]));
+  rt_stream_start();
+  ch_prune_damaged(vrf, FamilyV4, 8, 32'h0A00_0000, damage, leak_total, "prune bad words, IPv4");
+  rt_stream_stop();
+  for (int p = 0; p < int'(PoolCount); p++) ch_extra[p] = leak_v4[p];
+  ch_count("prune bad words, after the IPv4 prune");
+
+  // The IPv6 word, a full node with a result array and children
+  damage.delete();
+  bad.delete();
+  v6_level = ch_level_of(FamilyV6, 44);
+  ch_bad_word(vrf, FamilyV6, v6, v6_level, 1'b0, "prune bad words, IPv6 node", loc, word);
+  damage.push_back(loc);
+  bad.push_back(word);
+  ch_units_under(bad, "prune bad words, under the IPv6 word", leak_units, leak_total);
+  lk_check(leak_units[PoolResult] != 0 && leak_units[v6_level] != 0, $sformatf(
+           "prune bad words: the IPv6 word at level %0d must name a result array and children",
+           v6_level));
+  rt_stream_start();
+  ch_prune_damaged(vrf, FamilyV6, 32, v6, damage, leak_total, "prune bad words, IPv6");
+  rt_stream_stop();
+  for (int p = 0; p < int'(PoolCount); p++) ch_extra[p] = leak_v4[p] + leak_units[p];
+  ch_count("prune bad words, after the IPv6 prune");
+  ch_extra_clear();
+
+  // Lookups of the pruned ranges find the routes beside them
+  foreach (routes[i]) rt_pool.push_back(ch_prefix(routes[i]));
+  foreach (beside[i]) rt_pool.push_back(ch_prefix(beside[i]));
+  rt_stream_start();
+  repeat (3000) @(posedge clk_i);
+  rt_stream_stop();
+  vsb_report("prune bad words");
+  lk_require(RsnNone, 500, "prune bad words");
+endtask
+
+// ---------------------------------------------------------------------------
 // The reserve sequence on a full result memory
 // ---------------------------------------------------------------------------
 
@@ -885,6 +1120,126 @@ task automatic body_route_delete_reserve_sequence();
   ch_extra_clear();
   ch_count("reserve sequence, end");
   lk_require(RsnNone, 200, "reserve sequence");
+endtask
+
+// ---------------------------------------------------------------------------
+// The reserve sequence with prunes
+// ---------------------------------------------------------------------------
+
+// One prune run alone against the model; returns its status
+task automatic ch_prune_one(input ms_route_t route, input string what, output gbl_status_e status);
+  lk_cmd_statuses.delete();
+  void'(rt_op(OpRoutePrune, route.vrf, route.family, route.len, route.addr));
+  rt_run(what);
+  status = lk_cmd_statuses.size() == 0 ? gbl_status_e'(8'hFF) : lk_cmd_statuses[0];
+endtask
+
+// The memory is filled as for the delete sequence, and the two deletes become
+// prunes of a /32: one whose smaller array would split the last 64-word
+// block, so it takes that block whole, and then one that needs a whole
+// 64-word block. A prune may take the reserve as a delete does, so both must
+// complete ok.
+task automatic body_route_prune_reserve_sequence();
+  int          refused;
+  int          node;
+  int          probe;
+  int unsigned l_entries;
+  longint      free_words;
+  longint      base_words;
+  bit          settled;
+  gbl_status_e status;
+  rt_prefix_t  probes[$];
+  rt_setup();
+  lk_model.journal_on = 1'b0;
+
+  ch_grow(ChNodeS, 0, 4, "prune reserve sequence, node S", refused);
+  lk_check(refused < 0, "prune reserve sequence: node S refused");
+  ch_grow(ChNodeM, 0, 31, "prune reserve sequence, node M", refused);
+  lk_check(refused < 0, "prune reserve sequence: node M refused");
+  ch_grow(ChNodeL, 0, ChEntries - 1, "prune reserve sequence, node L", refused);
+  lk_check(refused < 0, "prune reserve sequence: node L refused");
+  l_entries = ChEntries;
+  for (int w = 0; w < int'(ChProbes); w++) begin
+    ch_grow(ChNodeProbe + w, 0, 63, "prune reserve sequence, probe node", refused);
+    lk_check(refused < 0, "prune reserve sequence: a probe node refused");
+  end
+  node = 0;
+  ch_fill(node, "prune reserve sequence, filling");
+
+  // Down to one free 64-word block, as in the delete sequence
+  settled = 1'b0;
+  probe = 0;
+  while (!settled && probe < int'(ChProbes)) begin
+    l_entries--;
+    ch_run_one(OpRouteDelete, ch_entry(ChNodeL, l_entries), "prune reserve sequence, L shrinks",
+               status);
+    lk_check(status == StOk, $sformatf("prune reserve sequence: delete in L completed with %02h",
+                                       status));
+    repeat (500) @(posedge clk_i);
+    ch_grow(ChNodeProbe + probe, 64, 64, "prune reserve sequence, probe", refused);
+    probe++;
+    if (refused >= 0) settled = 1'b1;
+    else ch_fill(node, "prune reserve sequence, filling after a delete in L");
+  end
+  ch_result_free(free_words);
+  lk_check(settled, $sformatf(
+           "prune reserve sequence: a 64-word add is still placed after %0d deletes in L, with %0d of %0d result words free",
+           probe, free_words, rt_pool_units[PoolResult]));
+
+  // Nothing of two words or more free beside the reserve block
+  node = ChNodeSmall;
+  refused = -1;
+  while (refused < 0 && node < int'(ChNodeSmall) + 512) begin
+    ch_grow(node, 0, 3, "prune reserve sequence, small arrays", refused);
+    if (refused >= 0 && refused != 3)
+      lk_fail($sformatf("prune reserve sequence: small node %0d refused entry %0d", node,
+                        refused));
+    node++;
+  end
+  lk_check(refused >= 0, "prune reserve sequence: small arrays never filled the pieces");
+  ch_result_free(free_words);
+  tb_info($sformatf("prune reserve sequence: %0d small arrays, %0d result words free", node - 1 -
+                    ChNodeSmall, free_words));
+
+  // The sequence, with lookups at full rate
+  lk_model.journal_on = 1'b1;
+  vsb_settle();
+  vsb_clear_counts();
+  rt_pool.delete();
+  for (int k = 1; k < int'(l_entries); k++) rt_pool.push_back(ch_prefix(ch_entry(ChNodeL, k)));
+  for (int k = 0; k < 33; k++) rt_pool.push_back(ch_prefix(ch_entry(ChNodeM, k)));
+  for (int k = 0; k < 5; k++) rt_pool.push_back(ch_prefix(ch_entry(ChNodeS, k)));
+  rt_stream_start();
+  ch_prune_one(ch_entry(ChNodeS, 4), "prune reserve sequence, prune in S", status);
+  ch_result_base(ChNodeS, base_words);
+  $display("SEQUENCE prune in S (three words to two, takes the reserve block whole): status %02h, array at word %0d",
+           status, base_words);
+  lk_check(status == StOk, $sformatf("prune reserve sequence: prune in S completed with %02h",
+                                     status));
+  repeat (500) @(posedge clk_i);
+  ch_run_one(OpRouteAdd, ch_entry(ChNodeM, 32), "prune reserve sequence, add in M", status);
+  ch_result_base(ChNodeM, base_words);
+  $display("SEQUENCE add in M (16 words to 17): status %02h, array at word %0d", status,
+           base_words);
+  lk_check(status inside {StOk, StNoSpace}, $sformatf(
+           "prune reserve sequence: add in M completed with %02h", status));
+  repeat (500) @(posedge clk_i);
+  ch_prune_one(ch_entry(ChNodeL, 0), "prune reserve sequence, prune in L", status);
+  ch_result_base(ChNodeL, base_words);
+  $display("SEQUENCE prune in L (%0d entries to %0d, a 64-word block): status %02h, array at word %0d",
+           l_entries, l_entries - 1, status, base_words);
+  lk_check(status == StOk, $sformatf(
+           "prune reserve sequence: the prune that needs a 64-word block completed with %02h, expected ok",
+           status));
+  repeat (500) @(posedge clk_i);
+
+  foreach (rt_pool[i]) probes.push_back(rt_pool[i]);
+  il_sweep(probes, "prune reserve sequence, after the sequence");
+  rt_stream_stop();
+  vsb_report("prune reserve sequence");
+  ch_extra_clear();
+  ch_count("prune reserve sequence, end");
+  lk_require(RsnNone, 200, "prune reserve sequence");
 endtask
 
 // ---------------------------------------------------------------------------
@@ -1261,6 +1616,8 @@ endtask
 `GBL_RT_TEST(route_churn_full)
 `GBL_RT_TEST(route_prune_bad_word)
 `GBL_RT_TEST(route_delete_reserve_sequence)
+`GBL_RT_TEST(route_prune_bad_words)
+`GBL_RT_TEST(route_prune_reserve_sequence)
 `GBL_RT_TEST(route_scrub_odd_leaf)
 `GBL_RT_TEST(route_delete_removes_nodes)
 `GBL_RT_TEST(route_reconvert_leaves)
