@@ -333,6 +333,15 @@ the same sequence with prunes of a /32   top route_prune_reserve_sequence (small
 in place of the delete to a small array  in ``dv/top/long.list``)
 and of the delete that needs a 64-word
 block, both of which must complete ok
+the IPv6 last-level node bank filled     top route_prune_emptied_node
+with leaf arrays until one-leaf arrays
+are refused too: a delete in a full
+array leaves its leaf linked and
+completes ok, a prune of that leaf's
+/58, which holds only the emptied node,
+must complete ok, and pool usage equals
+the reachable count when full and at
+the end
 a 33-leaf array in a block that held     top route_scrub_odd_leaf
 full nodes, then a scrub pass (checked
 by a control word reported twice): no

@@ -1243,6 +1243,112 @@ task automatic body_route_prune_reserve_sequence();
 endtask
 
 // ---------------------------------------------------------------------------
+// A prune over a node that a delete emptied in place
+// ---------------------------------------------------------------------------
+
+// Address in VRF 8 under one IPv6 node two levels above the last: group picks
+// that node's place, parent the node one level above the last, and child the
+// last-level node. Each route is the child's /(start + 2).
+function automatic bit [127:0] ch_deep_addr(bit [127:0] anchor, int unsigned group,
+                                            int unsigned parent, int unsigned child);
+  int unsigned start;
+  start = ref_last_level(FamilyV6) * Stride - ref_pad(FamilyV6);
+  return anchor ^ (128'(group) << (128 - start + 12)) | (128'(parent) << (128 - start + 6)) |
+      (128'(child) << (128 - start));
+endfunction
+
+// The last-level node bank is filled with leaf arrays of up to 64 leaves and
+// then with one-leaf arrays until those are refused too, so it has no block
+// left. A delete of a leaf in a full array then has no block for the copy and
+// empties the leaf in place, which the walk sees as a leaf still linked. A
+// prune of that leaf's range finds only the emptied node, and the interface
+// specification has it complete ok rather than not found.
+task automatic body_route_prune_emptied_node();
+  bit [127:0]  anchor;
+  bit [127:0]  addr;
+  int unsigned start;
+  int unsigned vrf;
+  int unsigned last;
+  int          refused;
+  int          streak;
+  int          group;
+  int          tries;
+  bit          emptied;
+  rt_loc_t     loc;
+  gbl_status_e status;
+  longint      allocated[PoolCount];
+  longint      free     [PoolCount];
+  longint      leaked   [PoolCount];
+  vrf = 8;
+  last = ref_last_level(FamilyV6);
+  start = last * Stride - ref_pad(FamilyV6);
+  rt_setup();
+  anchor = ref_prefix_mask(FamilyV6, start - 18, il_random_addr(FamilyV6));
+
+  // Arrays of 64 leaves under one node, one leaf at a time
+  for (int parent = 0; parent < 64; parent++) begin
+    for (int child = 0; child < 64; child++)
+      rt_add_or_full(vrf, FamilyV6, start + 2, ch_deep_addr(anchor, 0, parent, child),
+                     rt_random_fwd(), 16'(1 << StNoSpace));
+    rt_run("prune emptied node, large arrays");
+  end
+  refused = rt_status_count(StNoSpace);
+  tb_info($sformatf("prune emptied node: %0d of 4,096 leaves refused", refused));
+
+  // One-leaf arrays under fresh nodes until eight in a row are refused
+  streak = 0;
+  group = 1;
+  for (int n = 0; n < 2048 && streak < 8; n++) begin
+    if (n % 64 == 0 && n != 0) group++;
+    rt_add_or_full(vrf, FamilyV6, start + 2, ch_deep_addr(anchor, group, n % 64, 0),
+                   rt_random_fwd(), 16'(1 << StNoSpace));
+    rt_run("prune emptied node, one-leaf arrays");
+    if (rt_status_count(StNoSpace) > refused) streak++;
+    else streak = 0;
+    refused = rt_status_count(StNoSpace);
+  end
+  lk_check(streak >= 8, "prune emptied node: one-leaf arrays were never refused");
+  repeat (2000) @(posedge clk_i);
+  rt_pool_read(allocated, free, leaked);
+  tb_info($sformatf("prune emptied node: pool %0d allocated %0d free %0d of %0d", last - 1,
+                    allocated[last-1], free[last-1], rt_pool_units[last-1]));
+  ch_extra_clear();
+  ch_count("prune emptied node, full");
+
+  // Deletes in the full arrays until one leaves its leaf linked
+  rt_stream_start();
+  emptied = 1'b0;
+  for (tries = 0; tries < 16 && !emptied; tries++) begin
+    addr = ch_deep_addr(anchor, 0, tries, 7);
+    if (!lk_model.route_exists(VrfWidth'(vrf), FamilyV6, start + 2, addr)) continue;
+    lk_cmd_statuses.delete();
+    void'(rt_op(OpRouteDelete, vrf, FamilyV6, start + 2, addr));
+    rt_run("prune emptied node, delete");
+    rt_find(vrf, FamilyV6, addr, last, loc);
+    emptied = loc.found;
+  end
+  $display("EMPTIED prune emptied node: %s after %0d deletes",
+           emptied ? "a leaf emptied in place" : "no leaf emptied in place", tries);
+  lk_check(emptied, "prune emptied node: no delete on the full bank left its leaf linked");
+
+  // The prune of the emptied leaf's range must complete ok
+  if (emptied) begin
+    lk_cmd_statuses.delete();
+    void'(rt_op(OpRoutePrune, vrf, FamilyV6, start, addr));
+    rt_run("prune emptied node, prune");
+    status = lk_cmd_statuses.size() == 0 ? gbl_status_e'(8'hFF) : lk_cmd_statuses[0];
+    $display("PRUNE prune emptied node: status %02h", status);
+    lk_check(status == StOk, $sformatf(
+             "prune emptied node: a prune of a range holding only an emptied node completed with %02h, expected ok",
+             status));
+  end
+  rt_stream_stop();
+  repeat (1000) @(posedge clk_i);
+  ch_count("prune emptied node, end");
+  vsb_report("prune emptied node");
+endtask
+
+// ---------------------------------------------------------------------------
 // The scrubber over an odd leaf array in a block that held full nodes
 // ---------------------------------------------------------------------------
 
@@ -1618,6 +1724,7 @@ endtask
 `GBL_RT_TEST(route_delete_reserve_sequence)
 `GBL_RT_TEST(route_prune_bad_words)
 `GBL_RT_TEST(route_prune_reserve_sequence)
+`GBL_RT_TEST(route_prune_emptied_node)
 `GBL_RT_TEST(route_scrub_odd_leaf)
 `GBL_RT_TEST(route_delete_removes_nodes)
 `GBL_RT_TEST(route_reconvert_leaves)
