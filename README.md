@@ -350,8 +350,20 @@ describes the flow, the port delays and which tree each row was taken on.
   units reachable from the root rows with nothing leaked. The add's status is
   what the interface specification gives for a full bank, so the miss lies
   in the bank's depth or its fragmentation under this load, not in a wrong
-  status. The run is listed in
-  `dv/known_failures.txt`.
+  status. The same run with `+CH_ROUNDS=1` stops after the first round and
+  shows the same 437 refusals in about 2.2 million clocks. The run is listed
+  in `dv/known_failures.txt`.
+- A prune of a range that holds only a node which a delete emptied in place
+  completes with status no space instead of ok (`top small
+  route_prune_emptied_node`, seed 509, listed in `dv/known_failures.txt`).
+  The test fills the IPv6 last-level node bank (pool 9, 4,095 of 4,095
+  units), deletes a /60 in a 64-leaf array, which completes ok and leaves its
+  leaf linked as the fallback intends, and then prunes that leaf's /58. The
+  prune is the first mismatch, at clock 849,425, and it changes nothing
+  (pool usage still equals the reachable count). The interface specification
+  says such a prune completes ok, and the architecture's route engine
+  section says a prune that leaves its node empty on a full node bank is
+  written in place without a block. We have not looked into the RTL.
 - The whole top misses 3.0 ns at the slow corner by 119 ps by ideal-clock
   timing, while the layout estimate has it met with 21 ps to spare (`make
   synth` on f8c9d6c, and the same figures on cb36efc). The ten worst path groups all lie in the route unit's
