@@ -16,20 +16,41 @@ elab:
 	  tail -n 5 build/elab/$$build/lint.log; \
 	done
 
-# Top-level tests in the second simulator, with assertions, small build
-SIM2_TESTS ?= reg_reset cmd_framing lookup_random lookup_failover_full_fifo drain_nexthop
+# Top-level tests in Poppy with the checkers bound: every run of
+# dv/top/tests*.list in both builds, labelled as dv/run_tests.py labels them,
+# or only the runs named in SIM2_TESTS (a label, or build:label). Each build
+# is compiled by its first run and kept in the cache, and a run passes on exit
+# 0 with "TEST PASSED" in its log. A run past SIM2_TIMEOUT seconds fails.
+SIM2_DIR     = build/sim2
+SIM2_TESTS  ?=
+SIM2_TIMEOUT ?= 2400
+SIM2_SOURCES = -I . dv/top/gbl_ref_pkg.sv \
+               $(filter-out dv/top/gbl_ref_pkg.sv,$(sort $(wildcard dv/top/gbl_*_pkg.sv))) \
+               dv/top/tb_alloc_trace.sv dv/top/tb_top.sv
+
 test-sim2:
-	@mkdir -p build/sim2; passed=0; failed=0; \
-	for test in $(SIM2_TESTS); do \
-	  if $(POPPY) sim -f rtl/gbl_small.f -f rtl/gbl_chk.f -I . dv/top/gbl_ref_pkg.sv \
-	      $(filter-out dv/top/gbl_ref_pkg.sv,$(sort $(wildcard dv/top/gbl_*_pkg.sv))) \
-	      dv/top/tb_top.sv --top tb_top --seed 1 +TEST=$$test \
-	      > build/sim2/$$test.log 2>&1 && grep -q "TEST PASSED" build/sim2/$$test.log; then \
-	    passed=$$((passed + 1)); echo "PASS $$test"; \
-	  else \
-	    failed=$$((failed + 1)); echo "FAIL $$test (build/sim2/$$test.log)"; \
+	@mkdir -p $(SIM2_DIR)/logs; \
+	python3 -c 'import sys; sys.path.insert(0, "dv"); import run_tests; \
+	  [print(build, label, test, *args) for build, test, args, label \
+	   in run_tests.benches("tests*.list")["top"][2]]' > $(SIM2_DIR)/plan.txt || exit 1; \
+	wanted="$(strip $(SIM2_TESTS))"; passed=0; failed=0; failures=""; \
+	while read -r build label test args; do \
+	  if [ -n "$$wanted" ]; then \
+	    case " $$wanted " in *" $$label "*|*" $$build:$$label "*) ;; *) continue ;; esac; \
 	  fi; \
-	done; \
+	  log=$(SIM2_DIR)/logs/$${build}_$$label.log; started=$$(date +%s); \
+	  if timeout $(SIM2_TIMEOUT) $(POPPY) sim --threads 1 --build-threads 1 --cache $(SIM2_DIR)/cache \
+	      -f rtl/gbl_$$build.f -f rtl/gbl_chk.f $(SIM2_SOURCES) --top tb_top --seed 1 \
+	      +TEST=$$test +BUILD_DIR=$(SIM2_DIR) $$args < /dev/null > $$log 2>&1 \
+	      && grep -q "TEST PASSED" $$log; then \
+	    passed=$$((passed + 1)); echo "PASS $$build $$label ($$(( $$(date +%s) - started )) s)"; \
+	  else \
+	    failed=$$((failed + 1)); failures="$$failures $$build:$$label"; \
+	    echo "FAIL $$build $$label ($$(( $$(date +%s) - started )) s, $$log)"; \
+	  fi; \
+	done < $(SIM2_DIR)/plan.txt; \
+	for run in $$failures; do echo "failed: $$run"; done; \
+	if [ $$((passed + failed)) -eq 0 ]; then echo "no run matched SIM2_TESTS"; failed=1; fi; \
 	echo "$$passed passed, $$failed failed"; test $$failed -eq 0
 
 # Synthesis timing at the ASAP7 slow corner, one unit top at a time or the
