@@ -137,6 +137,7 @@ module gbl_route_engine
   gbl_route_path_t       [    PathTable-1:0]               path_table;
   logic                                                    reconvert_arm;
   logic                                                    reconvert_start;
+  gbl_route_path_t                                         reconvert_parent;
   logic                                                    reconvert_busy;
   gbl_mnt_req_t          [       Levels-1:0]               reconvert_mnt_req;
   logic                  [       Levels-1:0]               reconvert_mnt_gnt;
@@ -286,12 +287,17 @@ module gbl_route_engine
   assign reconvert_arm = commit_valid && plan.cj_valid && plan.commit_cj
       && plan.cj_new_count == '0 && plan.commit_level < plan.last;
 
+  // The parent entry is taken only from a level this walk reached, because
+  // deeper entries are left from an earlier walk or unwritten since reset
+  assign reconvert_parent = plan.commit_level <= walk_depth
+      ? path_table[LevelIdxBits'(plan.commit_level-1'b1)] : '0;
+
   gbl_route_reconvert u_reconvert (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .load_i        (walk_take),
       .load_level_i  (plan.commit_level),
-      .load_parent_i (path_table[LevelIdxBits'(plan.commit_level-1'b1)]),
+      .load_parent_i (reconvert_parent),
       .arm_i         (reconvert_arm),
       .arm_level_i   (plan.commit_level),
       .start_i       (reconvert_start),

@@ -93,6 +93,7 @@ module gbl_route_reconvert
   logic                            job_pulse_q;
   logic                            committed_q;
 
+  logic                            load_job;
   logic      [     LevelWidth-1:0] parent_level;
   logic      [   MntAddrWidth-1:0] array_row;
   logic                            req_taken;
@@ -120,14 +121,11 @@ module gbl_route_reconvert
   // Keeper, parent and arming
   // ---------------------------------------------------------------------------
 
-  // The walk's parent entry is taken as the walk is handed over. The commit
-  // arms the job only at that keeper, whose parent's array holds full nodes.
+  // The walk's parent entry is taken as the walk is handed over
   always_ff @(posedge clk_i) begin
     if (load_i) begin
-      keeper_q      <= load_level_i;
       parent_word_q <= load_parent_i.word;
       parent_row_q  <= load_parent_i.row;
-      count_q       <= load_parent_i.child_count;
     end
   end
 
@@ -136,14 +134,23 @@ module gbl_route_reconvert
   assign unused_parent = ^{load_parent_i.entries, load_parent_i.inline_part, load_parent_i.half,
                            load_parent_i.entry_count};
 
+  // The commit arms the job only at that keeper, whose parent's array holds
+  // full nodes. The count is taken only for such a keeper, because the walk
+  // leaves the entries of levels it did not reach unwritten.
+  assign load_job = load_level_i != '0 && !load_parent_i.leaf && !load_parent_i.word.child_leaf
+      && load_parent_i.child_count != '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      keeper_q <= '0;
+      count_q  <= '0;
       loaded_q <= 1'b0;
       armed_q  <= 1'b0;
     end else if (load_i) begin
-      loaded_q <= load_level_i != '0 && !load_parent_i.leaf && !load_parent_i.word.child_leaf
-          && load_parent_i.child_count != '0;
-      armed_q <= 1'b0;
+      keeper_q <= load_level_i;
+      count_q  <= load_job ? load_parent_i.child_count : '0;
+      loaded_q <= load_job;
+      armed_q  <= 1'b0;
     end else if (arm_i) begin
       armed_q <= loaded_q && arm_level_i == keeper_q;
     end else if (start_i) begin
