@@ -12,6 +12,14 @@ builder in ``dv/top/gbl_image_pkg.sv``, which can also write prefix parts in
 the inline form wherever they fit. Every run starts from a random initial
 state, with all bound checkers in ``rtl/chk/`` active.
 
+Every top-level run of ``dv/top/tests*.list`` also goes through a second,
+four-state simulator (``make test-sim2``, outside CI) with the same bound
+checkers. There registers start unknown rather than random, so a checker that
+reads control state which was never reset or was loaded from an unwritten
+entry fails as soon as it compares such a value. A run passes when the simulator
+exits without an error and the testbench prints its pass line. Its random
+draws differ from Verilator's, so a test's stimulus differs between the two.
+
 Tests are named ``bench build test`` and listed in ``dv/unit/*/tests.list`` and
 ``dv/top/tests*.list``, which ``make test`` and CI run. Top-level runs that take
 a minute or more of simulation each are listed in ``dv/top/long.list`` and run

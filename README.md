@@ -130,7 +130,7 @@ so that the objects its change leaves alone come from the compiler cache.
 | `make measure` | long loads through the command port that measure memory per prefix, capacity and the update rate (outside CI) |
 | `make coverage` | the same as `make test` |
 | `make synth-units`, `make synth` | synthesis and timing at the slow corner, per unit and whole |
-| `make test-sim2` | five top-level tests in the second simulator (outside CI) |
+| `make test-sim2` | every run of `dv/top/tests*.list` in both builds in the second, four-state simulator, with every bound checker (outside CI); `SIM2_TESTS` names a smaller set |
 | `make pnr` | synthesis, layout and equivalence of unit tops on ASAP7, and a gate-level run of the small top (outside CI, see Layout) |
 | `make pnr-rows` | the same for the unit tops named in `PNR_UNITS` alone, rewriting only their rows of the layout table (outside CI) |
 
@@ -523,8 +523,20 @@ describes the flow, the port delays and which tree each row was taken on.
   so macro timing is not at the slow corner.
 - The gate-level run covers one top-level test, `top small lookup_one_group`
   (`make pnr`), on the synthesized netlist without wire delays.
-- Only five top-level tests are run in the second simulator (`make test-sim2`),
-  outside CI.
+- In the second simulator (`make test-sim2`, outside CI) the 195 top-level
+  runs of `dv/top/tests*.list` gave 194 passed and 1 failed on commit
+  992fc33, in 42 minutes on one core shared with other jobs. The failing run
+  is `small lookup_underlay`. Every result matched the reference model, but
+  only 19 came from a backup port, where the test requires at least 20 to
+  have exercised failover. Its list line has no `+SEED`, so its keys and
+  downed ports follow the simulator's own random stream, which differs from
+  Verilator's. With the simulator's seeds 2, 3 and 4 the same run gave 41, 30
+  and 27 backup results and passed. The test's stimulus has not been widened,
+  so the run stays failing there.
+- The route plan (`gbl_route_plan`) has no reset, so its valid flags and
+  status hold unknown values until the first command loads them. No check
+  has failed on them in either simulator, since the plan is loaded as each
+  command starts, but this departs from the rule that control state is reset.
 - Verilator 5.052 misjudges some assertions on nets declared inside generate
   blocks, so several checkers assert on ports and flops only.
 - CI exceeds its CPU budget. A run of `.ci/run` in a fresh clone with an
