@@ -530,9 +530,9 @@ describes the flow, the port delays and which tree each row was taken on.
   only 19 came from a backup port, where the test requires at least 20 to
   have exercised failover. Its list line has no `+SEED`, so its keys and
   downed ports follow the simulator's own random stream, which differs from
-  Verilator's. With the simulator's seeds 2, 3 and 4 the same run gave 41, 30
-  and 27 backup results and passed. The test's stimulus has not been widened,
-  so the run stays failing there.
+  Verilator's, where the same line gives 41 backup results. With the second
+  simulator's seeds 2, 3 and 4 the run gave 41, 30 and 27 and passed. The
+  test's stimulus has not been widened, so the run stays failing there.
 - The route plan (`gbl_route_plan`) has no reset, so its valid flags and
   status hold unknown values until the first command loads them. No check
   has failed on them in either simulator, since the plan is loaded as each
