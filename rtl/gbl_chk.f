@@ -19,6 +19,7 @@ rtl/chk/gbl_route_reclaim_chk.sv
 rtl/chk/gbl_route_reconvert_chk.sv
 rtl/chk/gbl_node_alloc_chk.sv
 rtl/chk/gbl_node_alloc_pool_chk.sv
+rtl/chk/gbl_node_alloc_lists_chk.sv
 rtl/chk/gbl_group_control_chk.sv
 rtl/chk/gbl_group_scan_walk_chk.sv
 rtl/chk/gbl_group_region_chk.sv

@@ -7,9 +7,10 @@
 // buddy merges), and its accesses are issued back to back wherever they do not
 // depend on a read. A list head may carry a stale prev link, because the head
 // is known from the flops; every other member's prev link is exact. The table
-// requests and the record checks are formed in gbl_node_alloc_port, the request
-// slots and block pieces are kept in gbl_node_alloc_slot, and the usage
-// counters and the bad record report in gbl_node_alloc_report.
+// requests and the record checks are formed in gbl_node_alloc_port, the list
+// flops are kept in gbl_node_alloc_lists, the request slots and block pieces
+// are kept in gbl_node_alloc_slot, and the usage counters and the bad record
+// report in gbl_node_alloc_report.
 //
 // A free with keep fills the pool's one-entry hold instead of the lists, and
 // the block stays counted as allocated there. A held request answers the
@@ -62,7 +63,6 @@ module gbl_node_alloc_pool
   localparam int unsigned TopOrder = $clog2(Usable + 1) - 1;
   localparam int unsigned LargestOrder = gbl_alloc_largest_order(Pool, Units);
   localparam int unsigned StepWidth = 2;
-  localparam int unsigned OrderIdxWidth = (UnitBits > 1) ? $clog2(UnitBits) : 1;
   localparam int unsigned ZoneBits = gbl_alloc_zone_bits(Pool, Units);
   localparam int unsigned Zones = 1 << ZoneBits;
   localparam int unsigned ZoneIdxWidth = (ZoneBits > 0) ? ZoneBits : 1;
@@ -114,12 +114,6 @@ module gbl_node_alloc_pool
     return (ZoneBits == 0) ? '0 : zone_t'(zone + 2'(unit >= (UnitBits + 1)'(ZoneStart3)));
   endfunction
 
-  // Orders above the top list never reach here. The clamp only keeps the list
-  // reads inside their arrays, whose length is not a power of two.
-  function automatic logic [OrderIdxWidth-1:0] order_idx(input order_t order);
-    return (32'(order) < UnitBits) ? OrderIdxWidth'(order) : OrderIdxWidth'(UnitBits - 1);
-  endfunction
-
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
@@ -128,13 +122,21 @@ module gbl_node_alloc_pool
   gbl_alloc_seq_e                      state_d;
   logic                                built_q;
   logic                                built_d;
-  unit_t                               head_q            [Zones][UnitBits];
-  unit_t                               head_d            [Zones][UnitBits];
-  unit_t                               count_q           [Zones][UnitBits];
-  unit_t                               count_d           [Zones][UnitBits];
-  lists_t                              list_valid_q;
-  lists_t                              list_valid_d;
-  lists_t                              stray_q;
+  lists_t                              list_valid;
+  logic             [    UnitBits-1:0] list_single;
+  lists_t                              op_list;
+  lists_t                              split_list;
+  logic                                list_head_we;
+  logic                                list_count_we;
+  logic                                list_valid_we;
+  logic                                list_stray_we;
+  logic                                split_list_we;
+  unit_t                               list_head;
+  unit_t                               list_count;
+  logic                                list_listed;
+  unit_t                               count_up;
+  unit_t                               count_down;
+  logic                                count_listed;
   unit_t                               op_base_q;
   unit_t                               op_base_d;
   order_t                              op_order_q;
@@ -213,6 +215,9 @@ module gbl_node_alloc_pool
   unit_t                               head_of_order;
   logic                                list_of_order;
   unit_t                               count_of_order;
+  logic                                stray_of_order;
+  unit_t                               search_head;
+  logic                                tail_listed;
   unit_t                               op_count_q;
   logic                                op_listed_q;
   logic                                rd_done;
@@ -226,7 +231,6 @@ module gbl_node_alloc_pool
   logic                                whole_take;
   logic                                alloc_reserve;
   logic                                alloc_held;
-  logic             [    UnitBits-1:0] list_single;
 
   // Hold, and the reserve block while it is out
   logic                                hold_valid_q;
@@ -284,7 +288,8 @@ module gbl_node_alloc_pool
       .next_i          (next_q),
       .head_i          (head_of_order),
       .list_i          (list_of_order),
-      .stray_i         (stray_q[op_zone][order_idx(op_order_q)]),
+      .listed_i        (op_listed_q),
+      .stray_i         (stray_of_order),
       .count_i         (op_count_q),
       .keep_row_load_i (keep_row_load),
       .keep_row_read_i (keep_row_read),
@@ -333,9 +338,13 @@ module gbl_node_alloc_pool
   always_comb begin
     state_d       = state_q;
     built_d       = built_q;
-    head_d        = head_q;
-    count_d       = count_q;
-    list_valid_d  = list_valid_q;
+    list_head_we  = 1'b0;
+    list_count_we = 1'b0;
+    list_valid_we = 1'b0;
+    split_list_we = 1'b0;
+    list_head     = op_base_q;
+    list_count    = count_up;
+    list_listed   = 1'b1;
     op_base_d     = op_base_q;
     op_zone_d     = op_zone;
     op_order_d    = op_order_q;
@@ -372,15 +381,14 @@ module gbl_node_alloc_pool
     unique case (state_q)
       SeqBuild: begin
         if (req_grant && req_last) begin
-          head_d[op_zone][order_idx(op_order_q)] = op_base_q;
-          count_d[op_zone][order_idx(op_order_q)] = op_listed_q ? op_count_q + unit_t'(1) :
-              unit_t'(1);
-          list_valid_d[op_zone][order_idx(op_order_q)] = 1'b1;
+          list_head_we     = 1'b1;
+          list_count_we    = 1'b1;
+          list_valid_we    = 1'b1;
           stat_step_d.kind = StatFreeUp;
-          step_d = '0;
-          op_base_d = build_base_q;
-          op_zone_d = zone_of((UnitBits + 1)'(build_base_q));
-          op_order_d = build_order_q;
+          step_d           = '0;
+          op_base_d        = build_base_q;
+          op_zone_d        = zone_of((UnitBits + 1)'(build_base_q));
+          op_order_d       = build_order_q;
           if (build_last_q) begin
             built_d = 1'b1;
             state_d = SeqIdle;
@@ -399,7 +407,7 @@ module gbl_node_alloc_pool
           rsp_refuse = 1'b1;
         end else if (alloc_live && !alloc_held && search_found && !reserve_short
             && !(whole_take && reserve_out_q) && !(free_valid && prefer_free_q)) begin
-          op_base_d     = head_q[search_zone][order_idx(search_order)];
+          op_base_d     = search_head;
           op_zone_d     = search_zone;
           op_order_d    = search_order;
           op_target_d   = whole_take ? search_order : alloc_order;
@@ -425,20 +433,20 @@ module gbl_node_alloc_pool
       end
 
       SeqPopCheck: begin
+        list_head   = unit_t'(first_next);
+        list_count  = check.pop_ok ? count_down : '0;
+        list_listed = check.pop_ok && (first_next != NullLink);
         if (check_go) begin
-          step_d = '0;
+          step_d        = '0;
+          list_count_we = 1'b1;
+          list_valid_we = 1'b1;
           if (check.pop_ok) begin
-            head_d[op_zone][order_idx(op_order_q)] = unit_t'(first_next);
-            list_valid_d[op_zone][order_idx(op_order_q)] = first_next != NullLink;
-            count_d[op_zone][order_idx(op_order_q)] = (op_count_q == '0) ? '0 :
-                op_count_q - unit_t'(1);
+            list_head_we = 1'b1;
             stat_step_d.kind = StatFreeDown;
             split_order_d = op_order_q - order_t'(1);
             split_clear_d = op_order_q <= split_lowest;
             state_d = SeqSplit;
           end else begin
-            list_valid_d[op_zone][order_idx(op_order_q)] = 1'b0;
-            count_d[op_zone][order_idx(op_order_q)] = '0;
             stat_step_d.kind = StatLeak;
             stat_step_d.blocks = PoolAddrWidth'(op_count_q);
             perr_raise = 1'b1;
@@ -450,24 +458,24 @@ module gbl_node_alloc_pool
         end
       end
 
+      // Upper halves go onto the split list, and at the end of a split to
+      // order 0 the block's own upper half goes onto the order-0 list
       SeqSplit: begin
+        list_head  = split_clear_q ? (op_base_q | unit_t'(1)) : split_unit;
+        list_count = unit_t'(1);
         if (req_grant && req_last) begin
           step_d = '0;
           if (!split_clear_q) begin
-            head_d[op_zone][order_idx(split_order_q)]       = split_unit;
-            count_d[op_zone][order_idx(split_order_q)]      = unit_t'(1);
-            list_valid_d[op_zone][order_idx(split_order_q)] = 1'b1;
-            stat_step_d.kind                                = StatFreeUp;
-            stat_step_d.order                               = split_order_q;
+            split_list_we     = 1'b1;
+            stat_step_d.kind  = StatFreeUp;
+            stat_step_d.order = split_order_q;
             if (split_order_q == split_lowest) split_clear_d = 1'b1;
             else split_order_d = split_order_q - order_t'(1);
           end else begin
             if (!IsResult && !Pair && (op_target_q == '0) && (op_order_q != '0)) begin
-              head_d[op_zone][0]       = op_base_q | unit_t'(1);
-              count_d[op_zone][0]      = unit_t'(1);
-              list_valid_d[op_zone][0] = 1'b1;
-              stat_step_d.kind         = StatFreeUp;
-              stat_step_d.order        = '0;
+              split_list_we     = 1'b1;
+              stat_step_d.kind  = StatFreeUp;
+              stat_step_d.order = '0;
             end
             stat_step_d.granted = 1'b1;
             lock_d              = 1'b0;
@@ -498,7 +506,12 @@ module gbl_node_alloc_pool
         if (req_grant && req_last) state_d = SeqBuddyCheck;
       end
 
+      // The buddy at the head leaves the list here, and the count follows in
+      // the unlink write. A damaged head drops the list.
       SeqBuddyCheck: begin
+        list_head   = unit_t'(first_next);
+        list_count  = '0;
+        list_listed = check.buddy_links_ok && (first_next != NullLink);
         if (check_go) begin
           step_d        = '0;
           rd_issued_d   = '0;
@@ -516,10 +529,10 @@ module gbl_node_alloc_pool
               step_d       = 2'd1;
             end
           end else if (check.buddy_links_ok && op_listed_q && check.head_is_buddy) begin
-            head_d[op_zone][order_idx(op_order_q)]       = unit_t'(first_next);
-            list_valid_d[op_zone][order_idx(op_order_q)] = first_next != NullLink;
-            step_d                                       = 2'd2;
-            state_d                                      = SeqUnlinkWrite;
+            list_head_we  = 1'b1;
+            list_valid_we = 1'b1;
+            step_d        = 2'd2;
+            state_d       = SeqUnlinkWrite;
           end else if (check.buddy_links_ok && check.buddy_shape_ok) begin
             prev_d       = first_prev;
             next_valid_d = first_next != NullLink;
@@ -527,8 +540,8 @@ module gbl_node_alloc_pool
             state_d      = SeqUnlinkRead;
           end else if (check.head_is_buddy) begin
             // The head comes from the flops, so its bad links mean the list itself is damaged
-            list_valid_d[op_zone][order_idx(op_order_q)] = 1'b0;
-            count_d[op_zone][order_idx(op_order_q)] = '0;
+            list_count_we = 1'b1;
+            list_valid_we = 1'b1;
             stat_step_d.kind = StatLeak;
             stat_step_d.blocks = PoolAddrWidth'(op_count_q);
             perr_raise = 1'b1;
@@ -572,9 +585,9 @@ module gbl_node_alloc_pool
       // later free would read it as a buddy.
       SeqUnlinkWrite: begin
         if (req_grant && (step_q == '0) && !next_valid_q) step_d = 2'd2;
+        list_count = count_down;
         if (req_grant && req_last) begin
-          count_d[op_zone][order_idx(op_order_q)] = (op_count_q == '0) ? '0 :
-              op_count_q - unit_t'(1);
+          list_count_we = 1'b1;
           stat_step_d.kind = StatFreeDown;
           op_base_d = op_base_q & ~order_bit;
           op_order_d = op_order_q + order_t'(1);
@@ -592,12 +605,14 @@ module gbl_node_alloc_pool
       end
 
       SeqInsertCheck: begin
+        list_count  = '0;
+        list_listed = 1'b0;
         if (check_go) begin
           if (check.head_record_ok) begin
             step_d = '0;
           end else begin
-            list_valid_d[op_zone][order_idx(op_order_q)] = 1'b0;
-            count_d[op_zone][order_idx(op_order_q)] = '0;
+            list_count_we = 1'b1;
+            list_valid_we = 1'b1;
             stat_step_d.kind = StatLeak;
             stat_step_d.blocks = PoolAddrWidth'(op_count_q);
             perr_raise = 1'b1;
@@ -611,16 +626,15 @@ module gbl_node_alloc_pool
 
       SeqInsertWrite: begin
         if (req_grant && req_last) begin
-          head_d[op_zone][order_idx(op_order_q)] = op_base_q;
-          list_valid_d[op_zone][order_idx(op_order_q)] = 1'b1;
-          count_d[op_zone][order_idx(op_order_q)] = next_valid_q ? op_count_q + unit_t'(1) :
-              unit_t'(1);
+          list_head_we     = 1'b1;
+          list_count_we    = 1'b1;
+          list_valid_we    = 1'b1;
           stat_step_d.kind = StatFreeUp;
-          lock_d = 1'b0;
-          rsp_grant = rsp_late_q;
-          rsp_late_d = 1'b0;
-          tail_d = tail_q && tail_left;
-          state_d = tail_d ? SeqTailStep : SeqIdle;
+          lock_d           = 1'b0;
+          rsp_grant        = rsp_late_q;
+          rsp_late_d       = 1'b0;
+          tail_d           = tail_q && tail_left;
+          state_d          = tail_d ? SeqTailStep : SeqIdle;
         end
       end
 
@@ -635,7 +649,7 @@ module gbl_node_alloc_pool
         keep_row_load = 1'b1;
         op_base_d     = tail_base;
         op_order_d    = tail_order;
-        if (list_valid_q[op_zone][order_idx(tail_order)]) begin
+        if (tail_listed) begin
           state_d = SeqInsertRead;
         end else begin
           next_valid_d = 1'b0;
@@ -674,9 +688,6 @@ module gbl_node_alloc_pool
   assign split_unit = op_base_q | (order_mask(split_order_q) + unit_t'(1));
   assign split_lowest = (!IsResult && !Pair && (op_target_q == '0)) ? order_t'(1) : op_target_q;
   assign op_zone = op_zone_q;
-  assign head_of_order = head_q[op_zone][order_idx(op_order_q)];
-  assign list_of_order = list_valid_q[op_zone][order_idx(op_order_q)];
-  assign count_of_order = count_q[op_zone][order_idx(op_order_q)];
   assign check_go = rd_done && check_settled && !perr_valid;
 
   // Initial lists: each zone's units as their aligned power-of-two blocks,
@@ -745,12 +756,6 @@ module gbl_node_alloc_pool
     end
   end
 
-  always_comb begin
-    for (int order = 0; order < UnitBits; order++) begin
-      list_single[order] = list_valid_q[0][order] && (count_q[0][order] == unit_t'(1));
-    end
-  end
-
   // Result records keep their links in the forwarding fields
   if (IsResult && LinkWidth > FwdWidth) begin : g_result_record_check
     $error(
@@ -766,66 +771,6 @@ module gbl_node_alloc_pool
   assign tail_load = (state_q == SeqSplit) && split_clear_q;
 
   // ---------------------------------------------------------------------------
-  // Zone sizes
-  // ---------------------------------------------------------------------------
-
-  function automatic int unsigned zone_end(input int unsigned zone);
-    return gbl_alloc_zone_start(Pool, Units, zone + 1);
-  endfunction
-
-  // Blocks stay inside their zone, so a list of a zone holds no block above
-  // the zone's size, and at most the zone's units of its order. The flops
-  // outside these bounds, and the low head bits below a block's alignment,
-  // hold zero.
-  function automatic int unsigned zone_units(input int unsigned zone);
-    return zone_end(zone) - gbl_alloc_zone_start(Pool, Units, zone);
-  endfunction
-
-  function automatic logic list_kept(input int unsigned zone, input int unsigned order);
-    return (zone_units(zone) >> order) != 0;
-  endfunction
-
-  function automatic unit_t head_kept(input int unsigned zone, input int unsigned order);
-    return list_kept(zone, order) ? ~order_mask(order_t'(order)) : '0;
-  endfunction
-
-  typedef logic [Zones-1:0][UnitBits-1:0][UnitBits-1:0] list_masks_t;
-
-  function automatic lists_t lists_kept();
-    lists_t kept;
-    for (int zone = 0; zone < Zones; zone++) begin
-      for (int order = 0; order < UnitBits; order++) kept[zone][order] = list_kept(zone, order);
-    end
-    return kept;
-  endfunction
-
-  function automatic list_masks_t heads_kept();
-    list_masks_t kept;
-    for (int zone = 0; zone < Zones; zone++) begin
-      for (int order = 0; order < UnitBits; order++) kept[zone][order] = head_kept(zone, order);
-    end
-    return kept;
-  endfunction
-
-  function automatic unit_t count_kept(input int unsigned zone, input int unsigned order);
-    int unsigned count_bits;
-    count_bits = $clog2((zone_units(zone) >> order) + 1);
-    return unit_t'((64'(1) << count_bits) - 64'(1));
-  endfunction
-
-  function automatic list_masks_t counts_kept();
-    list_masks_t kept;
-    for (int zone = 0; zone < Zones; zone++) begin
-      for (int order = 0; order < UnitBits; order++) kept[zone][order] = count_kept(zone, order);
-    end
-    return kept;
-  endfunction
-
-  localparam lists_t ListsKept = lists_kept();
-  localparam list_masks_t HeadsKept = heads_kept();
-  localparam list_masks_t CountsKept = counts_kept();
-
-  // ---------------------------------------------------------------------------
   // Flops
   // ---------------------------------------------------------------------------
 
@@ -833,7 +778,6 @@ module gbl_node_alloc_pool
     if (!rst_ni) begin
       state_q       <= SeqBuild;
       built_q       <= 1'b0;
-      list_valid_q  <= '0;
       op_base_q     <= '0;
       op_zone_q     <= '0;
       op_order_q    <= order_t'(FirstBuildOrder);
@@ -852,7 +796,6 @@ module gbl_node_alloc_pool
     end else begin
       state_q       <= state_d;
       built_q       <= built_d;
-      list_valid_q  <= list_valid_d & ListsKept;
       op_base_q     <= op_base_d;
       op_zone_q     <= op_zone_d;
       op_order_q    <= op_order_d;
@@ -922,18 +865,6 @@ module gbl_node_alloc_pool
     end
   end
 
-  // Lists that have been abandoned. The blocks behind the bad record keep
-  // their records, which nothing tells apart from those of the refilled list,
-  // so a merge step at such a list merges only with its head until reset. The
-  // flag is tested at every merge step, at the order of that step.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stray_q <= '0;
-    end else if (stat_step_d.kind == StatLeak) begin
-      stray_q[op_zone][order_idx(op_order_q)] <= 1'b1;
-    end
-  end
-
   // Count and valid flag of the current list, a clock behind their flops.
   // Every use in a list update comes at least a clock after the list was
   // chosen and after its last update, so the registers hold the flops' values
@@ -950,25 +881,49 @@ module gbl_node_alloc_pool
     end
   end
 
-  // List heads and counts, qualified by list_valid_q
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int zone = 0; zone < Zones; zone++) begin
-        for (int order = 0; order < UnitBits; order++) begin
-          head_q[zone][order]  <= '0;
-          count_q[zone][order] <= '0;
-        end
-      end
-    end else begin
-      for (int zone = 0; zone < Zones; zone++) begin
-        for (int order = 0; order < UnitBits; order++) begin
-          head_q[zone][order]  <= head_d[zone][order] & HeadsKept[zone][order];
-          count_q[zone][order] <= count_d[zone][order] & CountsKept[zone][order];
-        end
-      end
-    end
-  end
+  // List count steps, one of each for every state. The build goes by the
+  // registered flag, and an insert by next_valid_q, which is set exactly when
+  // the list was found valid.
+  assign count_listed = (state_q == SeqBuild) ? op_listed_q : next_valid_q;
+  assign count_up = count_listed ? op_count_q + unit_t'(1) : unit_t'(1);
+  assign count_down = (op_count_q == '0) ? '0 : op_count_q - unit_t'(1);
+  assign list_stray_we = stat_step_d.kind == StatLeak;
 
+  gbl_node_alloc_lists #(
+      .Pool           (Pool),
+      .Units          (Units),
+      .OpOrderReset   (FirstBuildOrder),
+      .SplitOrderReset(TopOrder)
+  ) u_lists (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .op_zone_next_i    (op_zone_d),
+      .op_order_next_i   (op_order_d),
+      .split_order_next_i(split_order_d),
+      .split_clear_next_i(split_clear_d),
+      .op_head_we_i      (list_head_we),
+      .op_count_we_i     (list_count_we),
+      .op_valid_we_i     (list_valid_we),
+      .op_stray_we_i     (list_stray_we),
+      .split_we_i        (split_list_we),
+      .head_i            (list_head),
+      .count_i           (list_count),
+      .valid_i           (list_listed),
+      .op_list_o         (op_list),
+      .split_list_o      (split_list),
+      .op_head_o         (head_of_order),
+      .op_count_o        (count_of_order),
+      .op_listed_o       (list_of_order),
+      .op_stray_o        (stray_of_order),
+      .search_zone_i     (search_zone),
+      .search_order_i    (search_order),
+      .search_head_o     (search_head),
+      .tail_zone_i       (op_zone),
+      .tail_order_i      (tail_order),
+      .tail_listed_o     (tail_listed),
+      .list_valid_o      (list_valid),
+      .list_single_o     (list_single)
+  );
 
   gbl_node_alloc_slot #(
       .UnitBits    (UnitBits),
@@ -981,7 +936,7 @@ module gbl_node_alloc_pool
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .built_i            (built_q),
-      .list_valid_i       (list_valid_q),
+      .list_valid_i       (list_valid),
       .list_single_i      (list_single),
       .search_found_o     (search_found),
       .search_order_o     (search_order),

@@ -37,6 +37,7 @@ module gbl_node_alloc_port
     input  logic             [  UnitBits-1:0] next_i,
     input  logic             [  UnitBits-1:0] head_i,
     input  logic                              list_i,
+    input  logic                              listed_i,
     input  logic                              stray_i,
     input  logic             [  UnitBits-1:0] count_i,
     input  logic                              keep_row_load_i,
@@ -495,9 +496,12 @@ module gbl_node_alloc_port
   // Table request
   // ---------------------------------------------------------------------------
 
+  // The build's steps go by the list flag registered a clock ahead, which
+  // keeps the list read out of the last-write decision. The build pauses
+  // three clocks after each block, so the register has caught up by then.
   logic [StepWidth-1:0] build_step;
 
-  assign build_step = step_i + StepWidth'(!list_i);
+  assign build_step = step_i + StepWidth'(!listed_i);
 
   always_comb begin
     mnt_req_o  = '0;

@@ -16,21 +16,24 @@ module gbl_node_alloc_pool_chk
     input logic                 [  OrderWidth-1:0]               op_order_q,
     input logic                 [    UnitBits-1:0]               op_base_q,
     input logic                 [ZoneIdxWidth-1:0]               op_zone,
-    input logic                 [    UnitBits-1:0]               head_q        [Zones][UnitBits],
     input logic                 [  OrderWidth-1:0]               split_order_q,
     input logic                                                  split_clear_q,
     input logic                 [    UnitBits-1:0]               buddy,
     input logic                 [    UnitBits-1:0]               head_of_order,
     input logic                                                  list_of_order,
+    input logic                                                  stray_of_order,
     input logic                 [    UnitBits-1:0]               count_of_order,
     input logic                 [    UnitBits-1:0]               op_count_q,
     input logic                                                  op_listed_q,
     input logic                                                  next_valid_q,
     input logic                                                  req_grant,
     input logic                                                  req_last,
-    input logic                 [       Zones-1:0][UnitBits-1:0] list_valid_q,
-    input logic                 [       Zones-1:0][UnitBits-1:0] list_valid_d,
-    input logic                 [       Zones-1:0][UnitBits-1:0] stray_q,
+    input logic                 [       Zones-1:0][UnitBits-1:0] op_list,
+    input logic                 [       Zones-1:0][UnitBits-1:0] split_list,
+    input logic                                                  list_head_we,
+    input logic                                                  list_count_we,
+    input logic                                                  list_valid_we,
+    input logic                                                  split_list_we,
     input gbl_alloc_stat_step_t                                  stat_step_d,
     input logic                                                  init_done_i,
     input gbl_mnt_req_t                                          req,
@@ -70,7 +73,8 @@ module gbl_node_alloc_pool_chk
 
   a_unlink_keeps_lists :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == SeqUnlinkCheck |-> (list_valid_d == list_valid_q) && !abandon)
+      state_q == SeqUnlinkCheck |->
+      !list_head_we && !list_count_we && !list_valid_we && !split_list_we && !abandon)
   else $error("pool %0d changed its lists on an unlink check", Pool);
 
   // The registered count of the current list matches its flops wherever the
@@ -87,7 +91,7 @@ module gbl_node_alloc_pool_chk
 
   a_listed_register :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q == SeqBuddyCheck) || ((state_q == SeqBuild) && req_grant && req_last) |->
+      (state_q == SeqBuddyCheck) || ((state_q == SeqBuild) && req.valid) |->
       op_listed_q == list_of_order)
   else $error("pool %0d registered list flag disagrees with its flops", Pool);
 
@@ -95,6 +99,26 @@ module gbl_node_alloc_pool_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == SeqInsertWrite |-> next_valid_q == list_of_order)
   else $error("pool %0d inserts with a next link that disagrees with its list", Pool);
+
+  // The lists named a clock ahead are those of the zone and order flops.
+  // Every list write and every read of the operation's list goes by them.
+  function automatic logic [Zones-1:0][UnitBits-1:0] list_of(input logic [ZoneIdxWidth-1:0] zone,
+                                                             input logic [OrderWidth-1:0] order);
+    logic [Zones-1:0][UnitBits-1:0] list;
+    list = '0;
+    if (32'(order) < UnitBits) list[(Zones==1)?0 : zone][order] = 1'b1;
+    return list;
+  endfunction
+
+  a_op_list_register :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) op_list == list_of(op_zone, op_order_q))
+  else $error("pool %0d operation list register disagrees with its zone and order", Pool);
+
+  a_split_list_register :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) split_list == list_of(
+      op_zone, split_clear_q ? '0 : split_order_q
+  ))
+  else $error("pool %0d split list register disagrees with its zone and order", Pool);
 
   // The registered request valid matches the state it stands for
   a_request_valid_state :
@@ -111,7 +135,7 @@ module gbl_node_alloc_pool_chk
   // After an abandon, blocks off the head may be left behind and are never unlinked
   a_stray_head_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q == SeqUnlinkRead) && (32'(op_order_q) < UnitBits) |-> !stray_q[op_zone][op_order_q])
+      state_q == SeqUnlinkRead |-> !stray_of_order)
   else $error("pool %0d unlinks a buddy off the head of an abandoned order", Pool);
 
   // Hold and reserve block. The top offers a kept free only to an empty hold,
@@ -138,8 +162,8 @@ module gbl_node_alloc_pool_chk
       reserve_grant |-> !reserve_out_q && (op_order_q == OrderWidth'(LargestOrder)))
   else $error("pool %0d took a second block whole, or one of another order", Pool);
 
-  // Every free block lies inside one zone: each block put on a list, and
-  // each list head
+  // Every free block lies inside one zone, checked here for each block put on
+  // a list, and for each list head in the lists' checker
   localparam longint unsigned ZoneStart1 = gbl_alloc_zone_start(Pool, Units, 1);
   localparam longint unsigned ZoneStart2 = gbl_alloc_zone_start(Pool, Units, 2);
   localparam longint unsigned ZoneStart3 = gbl_alloc_zone_start(Pool, Units, 3);
@@ -169,41 +193,6 @@ module gbl_node_alloc_pool_chk
       last_unit(op_base_q, op_order_q)
   ) == 32'(op_zone)))
   else $error("pool %0d lists a block that leaves its zone", Pool);
-
-  // Every listed head, checked in one loop so that the pool's heads cost one
-  // assertion per clock rather than one per zone and order
-  logic                    head_outside;
-  logic [ZoneIdxWidth-1:0] head_outside_zone;
-  logic [  OrderWidth-1:0] head_outside_order;
-
-  always_comb begin
-    head_outside       = 1'b0;
-    head_outside_zone  = '0;
-    head_outside_order = '0;
-    for (int unsigned zone = 0; zone < Zones; zone++) begin
-      for (int unsigned order = 0; order < UnitBits; order++) begin
-        if (list_valid_q[zone][order] && !head_outside && ((zone_of(
-                head_q[zone][order]
-            ) != zone) || (zone_of(
-                last_unit(head_q[zone][order], OrderWidth'(order))
-            ) != zone))) begin
-          head_outside       = 1'b1;
-          head_outside_zone  = ZoneIdxWidth'(zone);
-          head_outside_order = OrderWidth'(order);
-        end
-      end
-    end
-  end
-
-  a_head_in_zone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !head_outside)
-  else
-    $error(
-        "pool %0d zone %0d order %0d: head outside the zone",
-        Pool,
-        head_outside_zone,
-        head_outside_order
-    );
 
 endmodule
 

@@ -10,3 +10,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/gbl_top.sv" -match "*hash_dly_valid_c35*"
 
 // A free takes the pool and units of an allocation slot's request, not its reserve bit
 lint_off -rule UNUSEDSIGNAL -file "*/gbl_route_update.sv" -match "*free_now_req*"
+
+// The pool's checker compares the lists named a clock ahead with the zone and order flops
+lint_off -rule UNUSEDSIGNAL -file "*/gbl_node_alloc_pool.sv" -match "*'op_list'*"
+lint_off -rule UNUSEDSIGNAL -file "*/gbl_node_alloc_pool.sv" -match "*'split_list'*"
