@@ -42,6 +42,7 @@ rtl/gbl_node_alloc_port.sv
 rtl/gbl_node_alloc_report.sv
 rtl/gbl_node_alloc_slot.sv
 rtl/gbl_node_alloc_lists.sv
+rtl/gbl_node_alloc_build.sv
 rtl/gbl_node_alloc_pool.sv
 rtl/gbl_node_alloc.sv
 rtl/gbl_route_reclaim.sv

@@ -8,9 +8,10 @@
 // depend on a read. A list head may carry a stale prev link, because the head
 // is known from the flops; every other member's prev link is exact. The table
 // requests and the record checks are formed in gbl_node_alloc_port, the list
-// flops are kept in gbl_node_alloc_lists, the request slots and block pieces
-// are kept in gbl_node_alloc_slot, and the usage counters and the bad record
-// report in gbl_node_alloc_report.
+// flops are kept in gbl_node_alloc_lists, the initial blocks are worked out in
+// gbl_node_alloc_build, the request slots and block pieces are kept in
+// gbl_node_alloc_slot, and the usage counters and the bad record report in
+// gbl_node_alloc_report.
 //
 // A free with keep fills the pool's one-entry hold instead of the lists, and
 // the block stays counted as allocated there. A held request answers the
@@ -202,10 +203,10 @@ module gbl_node_alloc_pool
   logic                                buddy_out;
   unit_t                               merge_first;
   unit_t                               merge_last;
-  logic                                build_last_q;
+  logic                                build_last;
   logic                                build_gap;
-  unit_t                               build_base_q;
-  order_t                              build_order_q;
+  unit_t                               build_base;
+  order_t                              build_order;
   unit_t                               split_unit;
   order_t                              split_lowest;
   zone_t                               op_zone;
@@ -386,10 +387,10 @@ module gbl_node_alloc_pool
           list_valid_we    = 1'b1;
           stat_step_d.kind = StatFreeUp;
           step_d           = '0;
-          op_base_d        = build_base_q;
-          op_zone_d        = zone_of((UnitBits + 1)'(build_base_q));
-          op_order_d       = build_order_q;
-          if (build_last_q) begin
+          op_base_d        = build_base;
+          op_zone_d        = zone_of((UnitBits + 1)'(build_base));
+          op_order_d       = build_order;
+          if (build_last) begin
             built_d = 1'b1;
             state_d = SeqIdle;
           end
@@ -690,71 +691,25 @@ module gbl_node_alloc_pool
   assign op_zone = op_zone_q;
   assign check_go = rd_done && check_settled && !perr_valid;
 
-  // Initial lists: each zone's units as their aligned power-of-two blocks,
-  // rising from the zone's first unit and falling to its end, so an order
-  // occurs at most twice in a zone. A block's order is that of the lowest set
-  // bit of its base or of the highest set bit of the units left in its zone,
-  // whichever is lower. The next block is worked out from the current one in
-  // three registered steps, and the table request pauses three clocks after
-  // reset and after each block, so all steps have caught up when the next
-  // block is written.
-  logic   [UnitBits:0] build_after;
-  logic   [UnitBits:0] build_left;
-  logic                build_last;
-  unit_t               build_base;
-  order_t              build_order;
-  logic   [UnitBits:0] build_after_q;
-  logic   [UnitBits:0] build_left_q;
-  logic   [       1:0] build_wait_q;
-
-  always_comb begin
-    logic   [UnitBits:0] build_end;
-    order_t              rise_order;
-    order_t              fall_order;
-    build_after = (UnitBits + 1)'(op_base_q) + ((UnitBits + 1)'(1) << op_order_q);
-    build_end   = (UnitBits + 1)'(Usable);
-    if (build_after_q < (UnitBits + 1)'(ZoneStart3)) build_end = (UnitBits + 1)'(ZoneStart3);
-    if (build_after_q < (UnitBits + 1)'(ZoneStart2)) build_end = (UnitBits + 1)'(ZoneStart2);
-    if (build_after_q < (UnitBits + 1)'(ZoneStart1)) build_end = (UnitBits + 1)'(ZoneStart1);
-    build_left = build_end - build_after_q;
-    rise_order = order_t'(UnitBits);
-    for (int bit_index = UnitBits; bit_index >= 0; bit_index--) begin
-      if (build_after_q[bit_index]) rise_order = order_t'(bit_index);
-    end
-    fall_order = '0;
-    for (int bit_index = 0; bit_index <= UnitBits; bit_index++) begin
-      if (build_left_q[bit_index]) fall_order = order_t'(bit_index);
-    end
-    build_order = (rise_order < fall_order) ? rise_order : fall_order;
-    build_base  = unit_t'(build_after_q);
-    build_last  = build_after_q >= (UnitBits + 1)'(Usable);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      build_after_q <= '0;
-      build_left_q  <= '0;
-      build_last_q  <= 1'b0;
-      build_base_q  <= '0;
-      build_order_q <= '0;
-    end else if (state_q == SeqBuild) begin
-      build_after_q <= build_after;
-      build_left_q  <= build_left;
-      build_last_q  <= build_last;
-      build_base_q  <= build_base;
-      build_order_q <= build_order;
-    end
-  end
-
-  assign build_gap = ((state_q == SeqBuild) && req_grant && req_last) || (build_wait_q != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      build_wait_q <= '1;
-    end else begin
-      build_wait_q <= {build_wait_q[0], (state_q == SeqBuild) && req_grant && req_last};
-    end
-  end
+  // Initial lists, built block by block
+  gbl_node_alloc_build #(
+      .UnitBits  (UnitBits),
+      .Usable    (Usable),
+      .ZoneStart1(ZoneStart1),
+      .ZoneStart2(ZoneStart2),
+      .ZoneStart3(ZoneStart3)
+  ) u_build (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .build_i     (state_q == SeqBuild),
+      .written_i   (req_grant && req_last),
+      .base_i      (op_base_q),
+      .order_i     (op_order_q),
+      .next_base_o (build_base),
+      .next_order_o(build_order),
+      .last_o      (build_last),
+      .gap_o       (build_gap)
+  );
 
   // Result records keep their links in the forwarding fields
   if (IsResult && LinkWidth > FwdWidth) begin : g_result_record_check
