@@ -808,7 +808,10 @@ held block's base, hands out its first units under the ordinary size rule
 rest of the block into its free slot at once, without limbo, since it has
 already drained. The free slot splits that rest into the largest aligned
 pieces that fit, rising from its first unit and then falling, and each piece
-merges with its buddy as in any free. So a delete from five words to four
+merges with its buddy as in any free. The slot moves its base past a piece,
+or past the units handed out, in the clock after the take or the load, by a
+registered step, so the first piece of the rest is offered a clock after the
+held request is answered. So a delete from five words to four
 gives back one word, and a 33-word array held in 64 words that shrinks to 32
 gives back 32. The engine copies the array out of the reserve block into the
 held block, commits a second time at the same word, frees the reserve block

@@ -176,6 +176,7 @@ module gbl_node_alloc_pool
   unit_t                               pad_unit;
 
   logic                                free_valid;
+  logic                                free_settled;
   logic                                free_take;
   unit_t                               free_base;
   order_t                              free_order;
@@ -241,7 +242,7 @@ module gbl_node_alloc_pool
   logic                                hold_free;
   logic                                held_go;
   logic                                held_fits;
-  unit_t                               held_rest_base;
+  unit_t                               held_skip;
   logic             [    UnitsWidth:0] held_rest_units;
   logic                                whole_q;
   logic                                whole_d;
@@ -415,7 +416,7 @@ module gbl_node_alloc_pool
           whole_d       = whole_take;
           prefer_free_d = 1'b1;
           state_d       = SeqPopRead;
-        end else if (free_valid) begin
+        end else if (free_valid && free_settled) begin
           free_take     = 1'b1;
           op_base_d     = free_base;
           op_zone_d     = zone_of((UnitBits + 1)'(free_base));
@@ -423,7 +424,7 @@ module gbl_node_alloc_pool
           keep_row_load = 1'b1;
           prefer_free_d = 1'b0;
           state_d       = SeqFreeStep;
-        end else if (alloc_live && !alloc_held && (!search_found || reserve_short)
+        end else if (alloc_live && !alloc_held && !free_valid && (!search_found || reserve_short)
             && !limbo_pending_i && !(alloc_reserve && reserve_out_q)) begin
           rsp_refuse = 1'b1;
         end
@@ -779,7 +780,7 @@ module gbl_node_alloc_pool
   assign held_go = (state_q == SeqIdle) && alloc_live && alloc_held && hold_valid_q && !free_valid;
   assign hold_free = alloc_live && alloc_held && hold_valid_q;
   assign held_fits = !alloc_bad && (alloc_units <= hold_units_q);
-  assign held_rest_base = held_fits ? hold_base_q + unit_t'(alloc_units) : hold_base_q;
+  assign held_skip = held_fits ? unit_t'(alloc_units) : '0;
   assign held_rest_units = held_fits ? hold_units_q - alloc_units : hold_units_q;
 
   assign hold_ready_o = built_q && !hold_valid_q;
@@ -926,10 +927,12 @@ module gbl_node_alloc_pool
       .free_whole_i       (reserve_back),
       .free_hold_i        (hold_free),
       .held_load_i        (held_go),
-      .held_base_i        (held_rest_base),
+      .held_base_i        (hold_base_q),
+      .held_skip_i        (held_skip),
       .held_units_i       (held_rest_units),
       .free_return_units_o(free_return_units),
       .free_piece_valid_o (free_valid),
+      .free_piece_ready_o (free_settled),
       .free_piece_base_o  (free_base),
       .free_piece_order_o (free_order),
       .free_take_i        (free_take),

@@ -63,9 +63,11 @@ module gbl_node_alloc_slot
     input logic free_hold_i,
     input logic held_load_i,
     input logic [UnitBits-1:0] held_base_i,
+    input logic [UnitBits-1:0] held_skip_i,
     input logic [UnitsWidth:0] held_units_i,
     output logic [UnitsWidth:0] free_return_units_o,
     output logic free_piece_valid_o,
+    output logic free_piece_ready_o,
     output logic [UnitBits-1:0] free_piece_base_o,
     output logic [OrderWidth-1:0] free_piece_order_o,
     input logic free_take_i,
@@ -272,8 +274,18 @@ module gbl_node_alloc_slot
   // units left. From a block's first unit that is the units' pieces largest
   // first. The rest of a held block starts inside it, so its pieces first
   // rise to the alignment of the units left and then fall.
+  //
+  // The base moves past a piece, or past the held request's units, in the
+  // clock after the take or the load, from a registered step. The add then
+  // starts from flops alone, and synthesis does not merge it into the load
+  // from the engine's free, which used to put the whole free handshake in
+  // front of a carry chain. A piece is not offered while its base is moving.
+  // The sequencer spends at least two clocks on every piece, so only the
+  // first piece of a held block's rest waits for it.
   logic   free_valid_q;
   unit_t  free_base_q;
+  logic   free_step_q;
+  unit_t  free_add_q;
   count_t free_left_q;
   count_t free_left_next;
   order_t free_fit_order;
@@ -287,6 +299,7 @@ module gbl_node_alloc_slot
   assign free_piece_order_o = (free_base_order < free_fit_order) ? free_base_order : free_fit_order;
   assign free_piece_base_o = free_base_q;
   assign free_piece_valid_o = free_valid_q;
+  assign free_piece_ready_o = !free_step_q;
   assign free_left_next = free_left_q - (count_t'(1) << free_piece_order_o);
 
   // Units loaded: the rest of a held block, the whole reserve block, or a
@@ -302,14 +315,22 @@ module gbl_node_alloc_slot
       free_valid_q <= 1'b0;
       free_base_q  <= '0;
       free_left_q  <= '0;
+      free_step_q  <= 1'b0;
+      free_add_q   <= '0;
     end else if (free_load) begin
       free_valid_q <= free_return_units_o != '0;
       free_base_q  <= held_load_i ? held_base_i : unit_t'(free_base_i);
       free_left_q  <= free_return_units_o;
+      free_step_q  <= held_load_i;
+      free_add_q   <= held_skip_i;
     end else if (free_take_i) begin
       free_valid_q <= free_left_next != '0;
-      free_base_q  <= free_base_q + (unit_t'(1) << free_piece_order_o);
       free_left_q  <= free_left_next;
+      free_step_q  <= 1'b1;
+      free_add_q   <= unit_t'(1) << free_piece_order_o;
+    end else if (free_step_q) begin
+      free_base_q <= free_base_q + free_add_q;
+      free_step_q <= 1'b0;
     end
   end
 
