@@ -206,8 +206,35 @@ module gbl_route_reconvert
     end
   end
 
-  // The back end waits from its start strobe until we are idle again
-  assign busy_o = state_q != RecIdle;
+  // The back end waits from its start strobe until we are idle again. Busy
+  // selects every port, request and free that the engine shares with us, so
+  // it is a flop of its own, moved with the state into and out of idle.
+  logic busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        RecIdle: begin
+          if (start_i && armed_q) busy_q <= 1'b1;
+        end
+        RecCheck: begin
+          if (child_seen_q || bad_seen_q) busy_q <= 1'b0;
+        end
+        RecWait: begin
+          if (alloc_done_i && !alloc_rsp_i.ok) busy_q <= 1'b0;
+        end
+        RecDrain: begin
+          if (passed_q) busy_q <= 1'b0;
+        end
+        RecRead, RecAlloc, RecCopy, RecMark, RecCommit, RecFree: ;
+        default: busy_q <= 1'b0;
+      endcase
+    end
+  end
+
+  assign busy_o = busy_q;
 
   // ---------------------------------------------------------------------------
   // Marks

@@ -128,6 +128,10 @@ module gbl_route_reconvert_chk
       free_o
   ));
 
+  // Busy is its own flop and must follow the state
+  a_busy_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_o == !idle);
+
   // A reconversion that runs to its end, and one stopped by a child
   c_commit :
   cover property (@(posedge clk_i) disable iff (!rst_ni) commit_valid_o);
