@@ -63,6 +63,11 @@ module gbl_node_alloc_lists
     return (32'(order) < UnitBits) ? OrderIdxWidth'(order) : OrderIdxWidth'(UnitBits - 1);
   endfunction
 
+  // A pool of one zone still has a one-bit zone index, which is always zero
+  function automatic zone_t zone_idx(input zone_t zone);
+    return (Zones > 1) ? zone : zone_t'(0);
+  endfunction
+
   // One-hot list of a zone and order, none for an order above the top list
   function automatic lists_t list_hot(input zone_t zone, input order_t order);
     lists_t hot;
@@ -222,8 +227,8 @@ module gbl_node_alloc_lists
 
   assign op_listed_o   = (list_valid_q & op_list_q) != '0;
   assign op_stray_o    = (stray_q & op_list_q) != '0;
-  assign search_head_o = head_q[search_zone_i][order_idx(search_order_i)];
-  assign tail_listed_o = list_valid_q[tail_zone_i][order_idx(tail_order_i)];
+  assign search_head_o = head_q[zone_idx(search_zone_i)][order_idx(search_order_i)];
+  assign tail_listed_o = list_valid_q[zone_idx(tail_zone_i)][order_idx(tail_order_i)];
   assign list_valid_o  = list_valid_q;
 
   always_comb begin
