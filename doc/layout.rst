@@ -13,8 +13,7 @@ was taken on f8c9d6c and gave the same on cb36efc. The result merge, the ECMP se
 the port arbiter, the scrubber, the long-prefix unit and the group engine were
 taken on an earlier tree, after the result memory's early request and the host
 table's response registers, the key unit after the RAM wrapper's group
-registers, the route unit on the tree just before them, and the rest on
-earlier trees. The RAM wrapper's group address registers now hold only the
+registers, the route unit on 23da3bc, and the rest on earlier trees. The RAM wrapper's group address registers now hold only the
 row bits of one tile in every table asked a clock early, which the figures of
 the units other than the trie walk predate.
 
@@ -24,6 +23,48 @@ at +140 ps by ideal-clock timing, off the list of worst paths. The next run of t
 engine then showed the bucket pass's rewrite decision at +75 ps, from the
 buffered word's parity through the rewrite compare into the write request, so
 the buffer now takes each word's parity as it arrives. The route unit's figure is with the node pools in four zones of a quarter each.
+
+The node pools' list heads, counts and flags sit in ``gbl_node_alloc_lists``,
+written through one-hot registers that name the operation's list and the
+split's list a clock ahead, which took the pools' operation order off the
+list of worst paths. The first run with them (1dc2f72) had the route unit
+alone at +5 ps by the estimate and -45 ps by ideal-clock timing, from the
+retirement count input through the limbo release into a pool's free slot
+base. Synthesis had merged the slot's two base adds, the step past a taken
+piece and the held block's rest, with the load of a new free, so the whole
+free handshake ran into one carry chain. The base now moves in the clock
+after a take or a held load, by a registered step, and the add starts from
+flops alone. A taken piece costs no clock, since the sequencer spends at
+least two on every piece, and only the first piece of a held block's rest
+waits one clock. The route unit then gave +71 ps and +314 ps (23da3bc), on a
+pool's next link register to the maintenance request output.
+
+Whole top
+~~~~~~~~~
+
+``make synth`` synthesizes the whole ``gbl_top`` of the large build with the
+same library and clock. The target is positive slack, with every path aimed
+at 150 ps or more.
+
+=========  ========  ===========  ===============  ==================================================
+Tree       Cells     Estimate ps  Ideal clock ps   Worst path
+=========  ========  ===========  ===============  ==================================================
+23da3bc    611,775   +33          +86              ECMP selector's lookup bucket request, through the
+                                                   scrubber's arbitration and a carry chain, into the
+                                                   scrubber's request valid flop (the estimate's worst
+                                                   is the scrubber's own read pipeline into the same
+                                                   flop); every route unit path at +213 ps or more
+1dc2f72    610,678   +17          +61              the route engine's free into a node pool's free
+                                                   slot base, through the merged carry chain; next
+                                                   the reconversion's busy decode into the level-1
+                                                   bank's early row registers at +78 ps
+=========  ========  ===========  ===============  ==================================================
+
+The reconversion's busy flag selected every port, request and free that the
+route engine shares with it, and was decoded from its state with fan-outs of
+about 50. It is now a flop of its own, moved with the state into and out of
+idle and asserted equal to the decode, and its path is off the list. The
+scrubber path is still short of the 150 ps aim and has not been worked on.
 
 Layout
 ------

@@ -154,7 +154,7 @@ below list what is not proved.
 | failover after a liveness fall | within 16 clocks | 3 to 4 clocks (4 in the last CI run) | `make test` (`top small lookup_failover`) |
 | route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 101 to 104 clocks per update, inline writing on | `make test` (`route_engine small rate`, `route_engine large rate`) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
-| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | -119 ps by ideal-clock timing and +21 ps by the layout estimate (f8c9d6c, and the same on cb36efc), on a node pool's operation order into its list counts through unbuffered fan-outs, after the trie's child add was shortened and its tile-row carry taken apart, which put the trie walk's worst path at +383 ps; the best run is on the tree just before (385a740), +70 and +17 ps, on the trie walk's row enables of the level-5 bank; before that -18 and +23 ps on the level-4 bank's row enables, after the node pools' list count and listed flag were registered a clock ahead; before that -119 and +10 ps on the per-zone list counts (c832ab9), -6 and +6 ps with zones by address bits (476ca6d), -152 and +35 ps before that, and +59 and +12 ps before exact sizes | `make synth` |
+| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +86 ps by ideal-clock timing and +33 ps by the layout estimate (23da3bc), met but short of the aim, on the ECMP selector's lookup bucket request into the scrubber's request valid flop, with every route unit path at +213 ps or more; +61 and +17 ps on 1dc2f72, on the route engine's free into a node pool's free slot base, before that base moved a clock after its take; -119 and +21 ps on f8c9d6c (and the same on cb36efc), on a node pool's operation order into its list counts through unbuffered fan-outs, after the trie's child add was shortened and its tile-row carry taken apart, which put the trie walk's worst path at +383 ps; the best run is on the tree just before (385a740), +70 and +17 ps, on the trie walk's row enables of the level-5 bank; before that -18 and +23 ps on the level-4 bank's row enables, after the node pools' list count and listed flag were registered a clock ahead; before that -119 and +10 ps on the per-zone list counts (c832ab9), -6 and +6 ps with zones by address bits (476ca6d), -152 and +35 ps before that, and +59 and +12 ps before exact sizes | `make synth` |
 | worst setup slack of each unit alone, large build, slow corner | at least 0 at 3.0 ns | see the table below | `make synth-units` |
 | unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | every unit top laid out meets every figure: the large build's next-hop table (64 RAM macros) and the host table on the tree with the RAM wrapper's group registers, the group engine at the small build's sizes and the trie walk and route unit at the formal build's on the tree before it, and the other 11 unit tops on earlier trees, not laid out again (see Layout); the trie's level-4 stage with its bank misses setup at WC by 3,272 ps after the clock tree at best, in two attempts (see the known issues) | `make pnr`, the rows of single units by `make pnr-rows` |
 | small build's synthesized top in one top-level test, from unknown register values | passes, control outputs known | `top small lookup_one_group` passes, control outputs known in every clock out of reset | `make pnr` |
@@ -192,7 +192,7 @@ and the tree each row was taken on.
 | `gbl_mem_init` | 8,110 | +1,939 | +1,899 | grant input to a row counter |
 | `gbl_port_arbiter` | 892 | +1,215 | +1,195 | lookup request input to the RAM write enable |
 | `gbl_long_prefix` | 86,513 | +169 | +636 | engine's way word to its walk's path register, after the host ways' response registers (before: 81,973 cells, +194 and +212) |
-| `gbl_route_unit` | 262,550 | +19 | -1 | a node pool's operation order to its list-valid flops, through high-fanout decodes, with zones of a quarter each and list heads and counts cut to the bits a zone needs; the tree just before gave 312,101 cells, +92 and +83, on a pool's operation order to a list head, and a run of this tree a few edits earlier 261,904 cells, +1 and +148 |
+| `gbl_route_unit` | 269,487 | +71 | +314 | a node pool's next link register to the maintenance request output, on 23da3bc, with the pools' lists in their own unit and the free slot's base moved a clock after its take (before, on 1dc2f72: 269,698 cells, +5 and -45, from the retirement count input through the limbo release and a merged carry chain into a pool's free slot base; earlier, 262,550 cells, +19 and -1, on a pool's operation order to its list-valid flops) |
 | `gbl_group_engine` | 62,178 | +160 | +152 | aging interval input to the aging tick, after the member tables moved to early requests (before: 55,952 cells, +163 and +317) |
 
 ## Layout
@@ -336,49 +336,35 @@ describes the flow, the port delays and which tree each row was taken on.
   route tests have not been run at the new depths. The smaller banks leave less
   room for a load of another shape than the generated one, and only the
   generated loads have been measured.
-- The whole top misses 3.0 ns at the slow corner by 119 ps by ideal-clock
-  timing, while the layout estimate has it met with 21 ps to spare (`make
-  synth` on f8c9d6c, and the same figures on cb36efc). The ten worst path groups all lie in the route unit's
-  node pools, from a pool's operation order into its list counts, base, heads
-  and list-valid flags (-119 to +120 ps). The worst path drives fan-outs of 25
-  to 62 pins from single small cells that synthesis leaves for the layout to
-  buffer, so ideal-clock timing counts their slew in full, and the estimate,
-  which counts that buffering, puts every node pool path at +111 ps or more
-  and its own worst, +21 ps, in the scrubber. That logic did not change in the
-  run. The trie walk's path from a level's compute clock
-  into the next bank's early row enable, the worst on the tree just before
-  (385a740: +70 ps by ideal-clock timing and +17 ps by the estimate, met, the
-  best run so far), is off the list: its child add now covers only the low
-  bits of the base, the next bank's tile-row bits come from the word with the
-  add's carry beside them, and the request no longer waits for the parity
-  tree, which put the walk's worst endpoint in the whole top at +383 ps. Before
-  that the top missed by 18 ps on the same trie path, and before that by
-  119 ps on the node pools' per-zone list counts, which the zones of a quarter
-  each brought in. The current list's count and
-  listed flag are now registered a clock ahead of their update (asserted equal
-  to the flops wherever used), which took every node pool path out of the 20
-  worst in the runs on 385a740 and the tree before it. Earlier trees missed by 6 ps (zones by address bits), by 152 ps (the
-  tail-piece bases, since loaded off the table grant) and met by 59 ps before
-  exact sizes. Pipelining has been made in rounds: the executor, key unit and
-  down bits; the route engine's leak counter, the prune's decode and the group
-  dividers; the group engine's unbalanced count and bucket rewrite decision;
-  and the node pools' list counts. The route unit alone meets by 6 ps by the
-  layout estimate and 147 ps by ideal-clock timing (`make synth-units`).
+- The whole top meets 3.0 ns at the slow corner, but its worst path is short
+  of the 150 ps aim after two attempts: +86 ps by ideal-clock timing and
+  +33 ps by the layout estimate (`make synth` on 23da3bc). It runs from the ECMP
+  selector's lookup bucket request through the scrubber's arbitration and a
+  carry chain into the scrubber's request valid flop, and the estimate's
+  worst ends in the same flop. That path has not been pipelined. Every route
+  unit path is at +213 ps or more. The first attempt (1dc2f72), with the node
+  pools' lists in their own unit, gave +61 and +17 ps on the route engine's
+  free into a node pool's free slot base, where synthesis had merged the
+  slot's base adds with the load of the free, and +78 ps on the reconversion's
+  busy decode into the level-1 bank's early row registers. The slot's base
+  now moves a clock after its take from a registered step, and the busy flag
+  is a flop of its own (the synthesis and layout document). Earlier trees
+  missed by 119 ps on the node pools' list counts (f8c9d6c, cb36efc), and met
+  by 70 ps on the trie walk's row enables of the level-5 bank (385a740).
   Synthesis draws the netlist anew on any change of the text, and runs on
   intermediate versions of this tree moved paths with unchanged logic by up to
-  about 100 ps, and the node pools by at least 190 ps between 385a740 and
-  f8c9d6c.
+  about 100 ps.
 - The small build's whole top, synthesized for the gate-level run of
   `make pnr`, meets 3.0 ns with 2 ps to spare by the layout estimate and
   62 ps by ideal-clock timing, on the route engine's walk into its plan and on
   its leak counter. An intermediate version of this tree missed by 205 ps in
   ideal-clock timing on the leak counter. `make synth` times the large
   build's top unless `BUILD=small` is given.
-- `gbl_node_alloc_pool` had 620 lines of logic, a little above the 600-line
-  guide, after its usage counters and bad-record report moved to
-  `gbl_node_alloc_report` and its request slots and block pieces to
-  `gbl_node_alloc_slot`. The zone bounds, the zone-by-zone list build and the
-  cut list flops added about 110 more, and have not been moved out yet. `gbl_group_bucket` (572), `gbl_group_control` (585)
+- `gbl_node_alloc_pool` is still above the 600-line guide. Its usage
+  counters and bad-record report are in `gbl_node_alloc_report`, its request
+  slots and block pieces in `gbl_node_alloc_slot`, its list flops in
+  `gbl_node_alloc_lists` and its initial block walk in `gbl_node_alloc_build`,
+  which took it from 865 to 808 lines that are neither blank nor comment. `gbl_group_bucket` (572), `gbl_group_control` (585)
   and `gbl_long_prefix_engine` (595) sit just under it.
 - One mutant is waived with its reason in `dv/mutants/waivers.tsv`.
   Row 9 changes only a value that the read pointer never selects. Its proof
@@ -392,6 +378,16 @@ describes the flow, the port delays and which tree each row was taken on.
   replaces the record RAM by one whose read data is an input shared by both
   designs while every RAM input is proved equal. It closed in 178 s of wall
   time and 78 CPU-seconds on a loaded machine.
+- Row 24 survived its last run because its line number had not followed the
+  node pool's edits. The mutation run takes the line nearest the row's number
+  that holds the row's text, which on main was the free step's next-link flag
+  for a buddy past the pool or zone (line 492), not the damaged-head branch
+  the row was drawn on. The row names that branch again (line 551), and
+  `run_mutants.py --only 24` kills it with `node_alloc small bad_head_link`.
+  The fault that was applied instead, put into a copy of `rtl/` by hand, is
+  caught by other tests of the allocator bench: the checker assertion
+  `a_insert_listed` fails on it in `node_alloc small split_coalesce` and its
+  second seed.
 - Rows 5, 18 and 31 have left the mutant table because the lines they
   changed are gone, and the table was topped up to 30 rows by
   `draw_mutants.py --fill 30` from the units that lost them, with the kind
