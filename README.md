@@ -384,10 +384,11 @@ describes the flow, the port delays and which tree each row was taken on.
   for a buddy past the pool or zone (line 492), not the damaged-head branch
   the row was drawn on. The row names that branch again (line 551), and
   `run_mutants.py --only 24` kills it with `node_alloc small bad_head_link`.
-  The fault that was applied instead, put into a copy of `rtl/` by hand, is
-  caught by other tests of the allocator bench: the checker assertion
-  `a_insert_listed` fails on it in `node_alloc small split_coalesce` and its
-  second seed.
+  The fault that was applied instead, put into a copy of `rtl/` by hand and
+  run through the whole allocator bench, passes 7 of its 40 runs
+  (`bad_head_link`, both `bad_neighbour` runs, the three `bad_leftover`
+  tests and `reserve_hold_reset`) and fails the other 33, each on the checker
+  assertion `a_insert_listed`.
 - Rows 5, 18 and 31 have left the mutant table because the lines they
   changed are gone, and the table was topped up to 30 rows by
   `draw_mutants.py --fill 30` from the units that lost them, with the kind
