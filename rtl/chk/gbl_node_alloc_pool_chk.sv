@@ -46,12 +46,21 @@ module gbl_node_alloc_pool_chk
     input logic                                                  reserve_grant,
     input logic                                                  reserve_out_q,
     input logic                                                  alloc_live,
-    input logic                                                  alloc_held
+    input logic                                                  alloc_held,
+    input logic                                                  free_take,
+    input logic                                                  free_valid,
+    input logic                                                  free_settled
 );
 
   logic abandon;
 
   assign abandon = stat_step_d.kind == StatLeak;
+
+  // The free slot's base moves a clock after a take, and no piece is taken
+  // before it has
+  a_free_take_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_take |-> free_valid && free_settled)
+  else $error("pool %0d took a free piece while its base was moving", Pool);
 
   // The list flops are indexed by clamped orders, which is exact only in range
   a_order_range :
