@@ -29,3 +29,4 @@ rtl/chk/gbl_cmd_dispatch_bound_chk.sv
 rtl/chk/gbl_node_alloc_reuse_chk.sv
 rtl/chk/gbl_group_bucket_keep_chk.sv
 rtl/chk/gbl_route_commit_chk.sv
+rtl/chk/gbl_route_bound_chk.sv
