@@ -6,7 +6,7 @@ JOBS        ?= $(shell nproc)
 VERILATOR   ?= verilator
 SLANG       ?= slang
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top test-long measure alloc-replay coverage elab mutants mutant-proofs formal clean
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top test-long measure alloc-replay coverage elab mutants mutant-proofs formal formal-route-bound clean
 
 all: lint test elab
 
@@ -101,6 +101,17 @@ formal:
 	    echo "formal: $$proof $$mode failed, see build/formal/sby/$${proof}_$$mode.log"; status=1; \
 	  fi; \
 	done; exit $$status
+
+# Route command bounds by property-directed reachability, outside CI because
+# the proof has not finished (see the known issues); a time-out fails it
+ROUTE_BOUND_TIMEOUT ?= 3600
+
+formal-route-bound:
+	@mkdir -p build/formal/sby
+	cd formal && timeout $(ROUTE_BOUND_TIMEOUT) sby -f -d ../build/formal/sby/gbl_route_bound_pdr \
+	  gbl_route_bound.sby pdr > ../build/formal/sby/gbl_route_bound_pdr.log 2>&1 \
+	  || { echo "formal: gbl_route_bound pdr failed, see build/formal/sby/gbl_route_bound_pdr.log"; exit 1; }
+	@echo "formal: gbl_route_bound pdr passed"
 
 clean:
 	rm -rf build
