@@ -926,6 +926,44 @@ completion until the drain mark of the last write has passed, at most ``L``
 clocks after that write. We have not proved those clocks for commands that an
 engine executes, so the table gives the engine's part only.
 
+The route engine walks the next command while the back end builds and
+commits the current one, so we state its bound for a command that the engine
+accepts while it holds no other command, with its back end idle and no
+reclaim walk running. The next command may be accepted meanwhile. The bound
+counts from the accept to the completion offered by the engine, and it holds
+for every status and any table contents, bad parity included. Each grant on a
+node bank below the root or on the result memory takes at most 147 clocks
+(three waits of 49), because the engine shares those ports with the allocator,
+whose locked read-modify-write can pass two accesses ahead. A root table
+grant takes at most 48. An access then costs ``S = 151`` clocks with the read
+latency and the clock to issue the next one. With ``N`` levels and ``C =
+2^stride`` children per array, the parts are one walk ``2 + 153 N``, one
+child-array or result-array job ``(2C + 4) S + 4`` (every job of a phase runs
+on its own bank at once), a commit ``L + 2S + 4`` with the drain mark of the
+previous commit, and the next command's walk passes, ``4 N S``, whose reads go
+ahead of the copies. ``a`` is the longest time the allocator takes to answer
+one request and ``f`` the longest time it takes to accept one free.
+
+==============================  =================================  ==============  ========
+Route command                   Bound                              large, small    formal
+==============================  =================================  ==============  ========
+modify                          walk, job, commit, passes, 8       28,634          8,234
+add                             walk, job, commit, passes, 12,     28,638 +        8,238 +
+                                ``2(N + 2)`` answers,              ``26a + 13f``   ``20a + 10f``
+                                ``N + 2`` frees
+delete, prune                   the add's, a reconversion          78,957 +        13,230 +
+                                ``8 + CS + job + 2L + 2S``, a      ``28a + 15f``   ``22a + 12f``
+                                second pass ``job + commit + 2``,
+                                two more answers and frees
+==============================  =================================  ==============  ========
+
+The allocation count covers a removal whose plan falls back to the in-place
+write and asks again. The figures are sums of the accesses each step can
+make, taken from the RTL, and they take every access at its longest wait,
+so they are loose. They have not been proved (see the known issues). The
+checker ``gbl_route_bound_chk`` checks them in every simulation, with the
+allocator's and the frees' waits as they occur.
+
 A route command that follows a prune waits for that prune's reclaim on top of
 its own time. With ``W`` words in the detached subtrees, the reclaim makes
 ``W`` reads and at most ``2W + 1`` frees, one result array per word and one
