@@ -62,6 +62,54 @@ one-move search at step 32, after a walk of two moves at step 48, and that
 walk's completion with status ok at step 49, the steps that the engine's
 states give with no grant wait (13 minutes, run by hand).
 
+The route bound check (``formal/gbl_route_bound_fv.sv``) runs the route
+engine as built, with its walk, plan, back end, node and result copiers,
+reconversion and reclaim walk. Every word its tables return is a free input.
+The allocator is replaced by a model that takes one request at a time,
+answers it within ``a`` clocks and accepts a free within ``f``, where ``a``
+and ``f`` are free inputs held from reset (up to 255). That answer time is an
+assumption, because no proof bounds the real allocator's. The root table
+grants within 48 clocks, the wait of ``gbl_port_grant`` prove. Every other
+port grants within 147 clocks, three waits of ``gbl_port_grant`` prove_early,
+because the route unit shares it with the allocator and a locked
+read-modify-write of the allocator can pass two accesses ahead. That rule of
+the share is asserted in simulation by ``gbl_mnt_share_chk``, not proved. A
+read returns two clocks after its grant, and every lookup retires exactly 46
+clocks after its admission, which is the timing that ``gbl_lookup_order`` pipe
+proves, so every drain mark passes within 46 clocks. Commands arrive at any
+time. The harness tracks one that the engine accepts while it holds no other
+command, with its back end and reclaim walk idle, and asserts that its
+completion is offered within the bound of its class in the interface
+specification, and that every table request stays up and unchanged until its
+grant. The next command can be accepted and walk meanwhile.
+
+The bound is not proved. The pdr task (``make formal-route-bound``, outside
+CI) ran for 47 minutes on the shared machine without an answer, its deepest
+frame 28 and no counterexample, so it is a failure and is listed in the known
+issues. An earlier form of the harness, which let no other command into the
+engine, found in 2 minutes a request that changed its fill bit while waiting.
+No unit of the engine ever sets that bit, and every flop behind it only holds
+its reset value of zero, yet the bit is free in the model. We have not found
+which step of the script frees it, and other fields that a unit never writes
+after reset (the reclaim walk's write enable and data) may be free in the
+same way. The hold assertion leaves the fill bit out. With that change the
+earlier form ran for 15 minutes, to frame 39 without a counterexample, before
+we stopped it. The prove task, k-induction to depth 8 with no helper
+assertions, passes its base case and fails its step on the hold assertion of
+a node bank, from a state that no run reaches (112 s). It needs helper
+assertions on the state of every unit, as the long-prefix harness has, and
+none were written. The cover task grants every request at once. In 25
+minutes it reached a prune and a modify completed with status ok at step 25
+and a delete at step 26, and its time-out stopped it at step 26 before an add
+was reached. No bounded check reaches any of the bounds, which are thousands of clocks
+deep. In simulation the checker ``gbl_route_bound_chk`` asserts the
+same bounds on every command that the engine accepts while it holds no other,
+with the real allocator and tables, and it adds the clocks in which the engine
+waits for an allocator answer or a free, or a grant waits past the limits
+above. With the add bound lowered to 20 clocks in a copy of the checker,
+``route_engine small add_delete`` and ``top small route_add_delete`` fail on
+it.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 50 14 14
@@ -118,6 +166,10 @@ states give with no grant wait (13 minutes, run by hand).
      - a drained block is handed out again within the depth (expected to fail, and does)
      - bounded, depth 40
      - 35 s, 34 s and 20 s, 20 s at depth 32
+   * - ``gbl_route_bound`` pdr (``make formal-route-bound``)
+     - a route add, delete, modify or prune that the engine accepts with no other command in it completes within the bound of the interface specification, with the allocator's answer time free
+     - property-directed reachability
+     - not finished, stopped after 47 min with frame 28 its deepest and no counterexample
    * - ``gbl_route_commit`` add (by hand)
      - a lookup in flight across an add's commit returns the old or the new longest match
      - bounded, depth 66

@@ -484,8 +484,13 @@ interface, from the engine's accept      words, unbounded, with the grant waits
                                          above and each table's read latency
                                          taken from the RTL (not proved);
                                          gbl_long_prefix_bound_chk a_cpl_bound
-route and group commands complete        not proved; member remove measured by
-within a bound                           top group_remove_bound
+route add, delete, modify and prune      not proved: ``gbl_route_bound`` pdr on
+complete within the interface bounds     the route engine with a model allocator
+                                         and free table words, not finished
+                                         (``make formal-route-bound``);
+                                         gbl_route_bound_chk a_cpl_bound
+group commands complete within a bound   not proved; member remove measured by
+                                         top group_remove_bound
 a member add, remove or weight pass      ``gbl_group_keep`` keep on the bucket unit,
 keeps every surviving owner              unbounded (bmc, depth 16, by hand);
                                          gbl_group_bucket_keep_chk a_owner_kept,

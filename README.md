@@ -408,10 +408,17 @@ describes the flow, the port delays and which tree each row was taken on.
   proof takes the general 48-clock wait for each of the `T` reads of a
   command's scan. The long-prefix bounds are loose by up to about 45 clocks a
   ternary entry (1,440 clocks in the large and small builds) until a grant
-  proof of that port without lookups replaces the assumption. Route add, delete, modify and prune, and group create, delete,
-  member and swap commands have no proved bound: no harness of the route
-  unit with its allocator or of the group engine was written, so no depth was
-  reached. The member remove bound of the specification is measured in
+  proof of that port without lookups replaces the assumption. Group create, delete, member and swap commands have no proved bound: no
+  harness of the group engine was written, so no depth was reached. Route
+  add, delete, modify and prune have no proved bound either. Their bounds
+  in the interface specification are sums of accesses taken from the RTL,
+  and the route engine's harness with a model allocator (`make
+  formal-route-bound`, outside CI) did not finish: PDR ran for 47 minutes
+  without an answer, and k-induction with no helper assertions fails its
+  step from a state that no run reaches.
+  The bounds are checked only in simulation, by `gbl_route_bound_chk`, and
+  they also rest on an allocator answer time and on the route unit's share
+  passing at most two allocator accesses ahead, which no proof covers. The member remove bound of the specification is measured in
   simulation only (`top group_remove_bound`). The grant waits are
   proved once initialization has finished, and each command bound holds for a
   command that finds no earlier command pending. The group proofs cover one
