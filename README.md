@@ -124,6 +124,7 @@ names.
 | `make test` | unit and top-level tests, directed and random on fixed seeds, from a random initial state, with every bound checker, then the coverage check |
 | `make elab` | synthesis reads each shipped build whole and refuses latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs and bounded checks of the formal build (`formal/`) |
+| `make formal-route-bound` | the route command bound proof by PDR (outside CI, not finished; see the known issues) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` |
 | `make test-long` | the runs of `dv/top/long.list` and `dv/unit/*/long.list` (outside CI): top-level runs of a minute or more, the large-build runs of the dependent-route and aging-scan tests, the allocator's large-build runs and the formal-size runs of the unit benches |
 | `make measure` | long loads through the command port that measure memory per prefix, capacity and the update rate (outside CI) |
