@@ -522,7 +522,11 @@ interface, from the engine's accept      words, unbounded, with the grant waits
                                          above and each table's read latency
                                          taken from the RTL (not proved);
                                          gbl_long_prefix_bound_chk a_cpl_bound
-route commands complete within a bound   not proved
+route add, delete, modify and prune      not proved: ``gbl_route_bound`` pdr on
+complete within the interface bounds     the route engine with a model allocator
+                                         and free table words, not finished
+                                         (``make formal-route-bound``);
+                                         gbl_route_bound_chk a_cpl_bound
 every group command completes within     ``gbl_group_engine_bound`` remove, add,
 the group bounds of the interface, from  weight, create, delete and swap on the
 the first clock the engine is offered    group engine with its units cut out,

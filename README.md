@@ -128,6 +128,7 @@ so that the objects its change leaves alone come from the compiler cache.
 | `make elab` | synthesis reads each shipped build whole and refuses latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs and bounded checks of the formal build (`formal/`) |
 | `make formal-commit` | the route engine's bounded commit check and the walk commit cover (outside CI) |
+| `make formal-route-bound` | the route command bound proof by PDR (outside CI, not finished; see the known issues) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` |
 | `make test-long` | the runs of `dv/top/long.list` and `dv/unit/*/long.list` (outside CI): top-level runs of a minute or more, the large-build runs of the dependent-route and aging-scan tests, the allocator's large-build runs and the formal-size runs of the unit benches |
 | `make measure` | long loads through the command port that measure memory per prefix, capacity and the update rate (outside CI) |
@@ -439,8 +440,16 @@ describes the flow, the port delays and which tree each row was taken on.
   proof takes the general 48-clock wait for each of the `T` reads of a
   command's scan. The long-prefix bounds are loose by up to about 45 clocks a
   ternary entry (1,440 clocks in the large and small builds) until a grant
-  proof of that port without lookups replaces the assumption. Route add, delete, modify and prune have no proved bound: no harness of the
-  route unit with its allocator was written. The group commands' bounds are
+  proof of that port without lookups replaces the assumption. Route
+  add, delete, modify and prune have no proved bound. Their bounds
+  in the interface specification are sums of accesses taken from the RTL,
+  and the route engine's harness with a model allocator (`make
+  formal-route-bound`, outside CI) did not finish: PDR ran for 47 minutes
+  without an answer, and k-induction with no helper assertions fails its
+  step from a state that no run reaches.
+  The bounds are checked only in simulation, by `gbl_route_bound_chk`, and
+  they also rest on an allocator answer time and on the route unit's share
+  passing at most two allocator accesses ahead, which no proof covers. The group commands' bounds are
   proved on the group engine alone, with the limits that the formal proofs
   document lists, and the specification's member remove bound is measured in
   simulation only (`top group_remove_bound`). The grant waits are proved once
