@@ -44,6 +44,7 @@ rtl/gbl_node_alloc_slot.sv
 rtl/gbl_node_alloc_pool.sv
 rtl/gbl_node_alloc.sv
 rtl/gbl_route_reclaim.sv
+rtl/gbl_route_survey.sv
 rtl/gbl_route_reconvert.sv
 rtl/gbl_group_divider.sv
 rtl/gbl_group_member_fetch.sv

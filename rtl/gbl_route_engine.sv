@@ -18,7 +18,9 @@
 // its keeper without children also runs the reconversion before it completes:
 // one read of each node of the parent's array (64 accesses at most), a leaf
 // copy (96), the first commit's drain mark, the second commit and its own
-// mark, so about 2,700 clocks more with one free cycle in 16.
+// mark, so about 2,700 clocks more with one free cycle in 16. A removal
+// first reads its keeper's array (64 reads, about 1,030 clocks), once more
+// for each keeper that the survey removes in turn.
 module gbl_route_engine
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -135,6 +137,14 @@ module gbl_route_engine
   logic                  [   LevelWidth-1:0]               walk_commit_level;
   logic                  [ MntAddrWidth-1:0]               walk_commit_row;
   gbl_route_path_t       [    PathTable-1:0]               path_table;
+  logic                                                    survey_start;
+  logic                                                    survey_busy;
+  logic                                                    survey_done;
+  logic                  [    ChildBits-1:0]               survey_empty;
+  logic                                                    survey_child;
+  gbl_mnt_req_t          [       Levels-1:0]               survey_mnt_req;
+  logic                  [       Levels-1:0]               survey_mnt_gnt;
+  gbl_mnt_rsp_t          [       Levels-1:0]               survey_mnt_rsp;
   logic                                                    reconvert_arm;
   logic                                                    reconvert_start;
   logic                                                    reconvert_busy;
@@ -193,6 +203,9 @@ module gbl_route_engine
       .count_i         (plan_count),
       .order_i         (plan_order),
       .fallback_i      (plan_fallback),
+      .survey_i        (survey_done),
+      .survey_empty_i  (survey_empty),
+      .survey_child_i  (survey_child),
       .walk_op_i       (walk_op),
       .walk_status_i   (walk_status),
       .walk_fwd_i      (walk_fwd),
@@ -226,6 +239,8 @@ module gbl_route_engine
       .reclaim_busy_i    (reclaim_busy),
       .reconvert_start_o (reconvert_start),
       .reconvert_busy_i  (reconvert_busy),
+      .survey_start_o    (survey_start),
+      .survey_done_i     (survey_done),
       .node_job_valid_o  (update_job_valid),
       .node_job_o        (update_job),
       .node_busy_i       (node_busy),
@@ -279,6 +294,25 @@ module gbl_route_engine
       .free_o          (reclaim_free),
       .perr_o          (reclaim_perr),
       .leak_count_o    (leak_count_o)
+  );
+
+  // Survey of the keeper's array before a removal's copy
+  gbl_route_survey u_survey (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (survey_start),
+      .level_i     (LevelIdxBits'(plan.cj_level + 1'b1)),
+      .base_i      (plan.cj_old_base),
+      .leaf_i      (plan.cj_old_leaf),
+      .old_bits_i  (plan.cj_old_bits),
+      .kept_bits_i (plan.cj_new_bits),
+      .busy_o      (survey_busy),
+      .done_o      (survey_done),
+      .empty_bits_o(survey_empty),
+      .child_seen_o(survey_child),
+      .mnt_req_o   (survey_mnt_req),
+      .mnt_gnt_i   (survey_mnt_gnt),
+      .mnt_rsp_i   (survey_mnt_rsp)
   );
 
   // Reconversion of a childless keeper's parent array, inside the command
@@ -374,19 +408,25 @@ module gbl_route_engine
   assign reclaim_mnt_gnt[0] = 1'b0;
   assign reclaim_mnt_rsp[0] = '0;
 
-  // The reclaim walk runs between commands and the reconversion inside one,
-  // so the two take turns on the share's second requester
+  // The reclaim walk runs between commands, and the survey and the
+  // reconversion inside one at different steps, so the three take turns on
+  // the share's second requester
   logic unused_root_reconvert;
-  assign unused_root_reconvert = ^reconvert_mnt_req[0];
+  assign unused_root_reconvert = ^{reconvert_mnt_req[0], survey_mnt_req[0]};
   assign reconvert_mnt_gnt[0] = 1'b0;
   assign reconvert_mnt_rsp[0] = '0;
+  assign survey_mnt_gnt[0] = 1'b0;
+  assign survey_mnt_rsp[0] = '0;
 
   for (genvar level = 1; level < Levels; level++) begin : g_share
-    assign share_mnt_req[level] = reconvert_busy ? reconvert_mnt_req[level] : reclaim_mnt_req[level];
-    assign reclaim_mnt_gnt[level] = share_mnt_gnt[level] && !reconvert_busy;
-    assign reclaim_mnt_rsp[level] = reconvert_busy ? '0 : share_mnt_rsp[level];
+    assign share_mnt_req[level] = reconvert_busy ? reconvert_mnt_req[level]
+        : survey_busy ? survey_mnt_req[level] : reclaim_mnt_req[level];
+    assign reclaim_mnt_gnt[level] = share_mnt_gnt[level] && !reconvert_busy && !survey_busy;
+    assign reclaim_mnt_rsp[level] = (reconvert_busy || survey_busy) ? '0 : share_mnt_rsp[level];
     assign reconvert_mnt_gnt[level] = share_mnt_gnt[level] && reconvert_busy;
     assign reconvert_mnt_rsp[level] = reconvert_busy ? share_mnt_rsp[level] : '0;
+    assign survey_mnt_gnt[level] = share_mnt_gnt[level] && survey_busy && !reconvert_busy;
+    assign survey_mnt_rsp[level] = (survey_busy && !reconvert_busy) ? share_mnt_rsp[level] : '0;
 
     gbl_mnt_share u_share (
         .clk_i (clk_i),

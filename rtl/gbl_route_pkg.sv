@@ -81,6 +81,7 @@ package gbl_route_pkg;
     logic                                    prune;
     logic                                    reserve;
     logic                                    remove;
+    logic                                    survey;
     gbl_fwd_t                                fwd;
     logic [LevelWidth-1:0]                   target;
     logic [LevelWidth-1:0]                   last;

@@ -5,9 +5,12 @@
 // the change and the blocks that the commit unlinks. A delete or prune that
 // empties its node removes it, with every ancestor left bare, by a copy of the
 // keeper's child array; when the back end finds no node block for that copy
-// it asks for the fallback, which empties the node in place. The plan is
-// loaded as the walk is taken, counted on the next clock and its block sizes
-// on the one after, and then holds still until the next load or fallback.
+// it asks for the fallback, which empties the node in place. The survey of
+// the keeper's array then drops its empty nodes from the copy, turns an
+// array of childless full nodes into leaves, or moves the keeper up when it
+// is left bare. The plan is loaded as the walk is taken, counted once the
+// survey is done and its block sizes on the clock after, and then holds
+// still until the next load or fallback.
 module gbl_route_plan
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -20,6 +23,9 @@ module gbl_route_plan
     input  logic                                             count_i,
     input  logic                                             order_i,
     input  logic                                             fallback_i,
+    input  logic                                             survey_i,
+    input  logic             [    ChildBits-1:0]             survey_empty_i,
+    input  logic                                             survey_child_i,
     input  logic             [              7:0]             walk_op_i,
     input  gbl_status_e                                      walk_status_i,
     input  gbl_fwd_t                                         walk_fwd_i,
@@ -100,6 +106,12 @@ module gbl_route_plan
   logic             [ ResultPtrWidth-1:0]             mod_base_q;
   logic             [      MatchBits-1:0]             mod_below_q;
 
+  // Sibling survey of a removal: the level below which the keeper is
+  // searched once a survey has emptied a keeper, and the survey's state
+  logic                                               lifted_q;
+  logic             [     LevelWidth-1:0]             limit_q;
+  logic                                               surveyed_q;
+
   // Place of the emptied node, for the fallback
   logic                                               empty_leaf_q;
   logic             [   MntAddrWidth-1:0]             empty_row_q;
@@ -153,6 +165,11 @@ module gbl_route_plan
   logic                                               end_empty;
   logic                                               remove_node;
   gbl_node_t                                          empty_word;
+  logic             [     LevelWidth-1:0]             keeper_limit;
+  logic             [      ChildBits-1:0]             survey_kept;
+  logic                                               keeper_bare;
+  logic                                               lift;
+  logic                                               replan;
 
   // Inline leaf edits: entries stay in ascending position and unused ones zero
   function automatic gbl_leaf_inline_t inline_insert(
@@ -279,7 +296,7 @@ module gbl_route_plan
     end
     keeper = '0;
     for (int unsigned level = 1; level < Levels; level++) begin
-      if (LevelWidth'(level) < walk_end_i && !bare[level]) keeper = LevelWidth'(level);
+      if (LevelWidth'(level) < keeper_limit && !bare[level]) keeper = LevelWidth'(level);
     end
     for (int unsigned level = 0; level < Levels; level++) begin
       removed_arrays[level] = LevelWidth'(level) >= keeper && LevelWidth'(level) < walk_end_i;
@@ -289,6 +306,27 @@ module gbl_route_plan
   // The keeper's old array, the one-node arrays of removed ancestors, and
   // the node's own array when a prune detached its children
   assign remove_free = removed_arrays | ((remove_children != '0) ? Levels'(1) << walk_end_i : '0);
+
+  // A survey that finds every other child of a keeper without a prefix empty
+  // removes that keeper too, so the plan is made again from the held walk
+  // with the keeper searched above it, and that keeper's array is surveyed in
+  // turn. The root entry is never removed.
+  assign survey_kept = cj_new_bits_q & ~survey_empty_i;
+  assign keeper_bare = survey_kept == '0 && path_table[commit_level_q].entry_count == '0
+      && commit_level_q != '0;
+  assign lift = survey_i && keeper_bare;
+  assign replan = load_i || lift;
+  assign keeper_limit = lift ? commit_level_q : (lifted_q ? limit_q : walk_end_i);
+
+  always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      lifted_q <= 1'b0;
+      limit_q  <= walk_end_i;
+    end else if (lift) begin
+      lifted_q <= 1'b1;
+      limit_q  <= commit_level_q;
+    end
+  end
 
   assign path_k = path_table[keeper];
   assign keeper_kept = path_k.word.child_bitmap & ~(ChildBits'(1) << chunk_table[keeper]);
@@ -306,7 +344,7 @@ module gbl_route_plan
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk_i) begin
-    if (load_i) begin
+    if (replan) begin
       status_q        <= walk_status_i;
       modify_q        <= op_modify;
       prune_q         <= op_prune;
@@ -353,6 +391,7 @@ module gbl_route_plan
       inline_word_q   <= '0;
       free_child_q    <= '0;
       free_result_q   <= 1'b0;
+      surveyed_q      <= 1'b0;
       leak_bits_q     <= '0;
       mod_base_q      <= path_t.word.result_base;
       mod_below_q     <= entries_t & below_pos;
@@ -519,6 +558,13 @@ module gbl_route_plan
         commit_inline_q <= 1'b1;
         inline_word_q   <= inline_modified;
       end
+    end else if (survey_i) begin
+      // The keeper stays: its empty children leave with the removed one, and
+      // an array of full nodes of which none that stays has a child is
+      // copied as leaves
+      surveyed_q    <= 1'b1;
+      cj_new_bits_q <= survey_kept;
+      cj_new_leaf_q <= cj_old_leaf_q || !survey_child_i;
     end else if (fallback_i) begin
       // No node block for the copy: the node stays in its parent's array,
       // emptied in place, and only the arrays it unlinks itself are freed
@@ -609,6 +655,7 @@ module gbl_route_plan
   assign plan_o.prune = prune_q;
   assign plan_o.reserve = reserve_q;
   assign plan_o.remove = remove_q;
+  assign plan_o.survey = remove_q && cj_valid_q && cj_new_bits_q != '0 && !surveyed_q;
   assign plan_o.fwd = fwd_q;
   assign plan_o.target = target_q;
   assign plan_o.last = last_q;

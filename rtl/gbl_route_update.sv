@@ -10,7 +10,8 @@
 // removal that finds no node block for its copy is planned again as the empty
 // node written in place. The walk is let go as the plan is counted, so that
 // the next command walks meanwhile, and no plan is taken while the reclaim
-// walk of a prune still frees.
+// walk of a prune still frees. A removal's plan is counted only after the
+// survey of its keeper's array.
 //
 // A delete or prune whose result array took the reserve block whole commits,
 // frees its old array into the allocator's hold, takes that block back at the
@@ -37,6 +38,8 @@ module gbl_route_update
     input  logic                                        reclaim_busy_i,
     output logic                                        reconvert_start_o,
     input  logic                                        reconvert_busy_i,
+    output logic                                        survey_start_o,
+    input  logic                                        survey_done_i,
     output logic                  [         Levels-1:0] node_job_valid_o,
     output gbl_route_node_job_t   [         Levels-1:0] node_job_o,
     input  logic                  [         Levels-1:0] node_busy_i,
@@ -92,7 +95,8 @@ module gbl_route_update
     UpdCpl       = 4'd10,
     UpdReconvert = 4'd11,
     UpdRecWait   = 4'd12,
-    UpdHeld      = 4'd13
+    UpdHeld      = 4'd13,
+    UpdSurvey    = 4'd14
   } upd_e;
 
   typedef logic [PoolAddrWidth-1:0] pool_addr_t;
@@ -161,7 +165,7 @@ module gbl_route_update
   // The first pass's frees are out and its old result array is kept
   assign held_start = state_q == UpdFree && free_mask_q == '0 && whole_q && !second_q;
   assign copy_start = state_q == UpdBuild && second_q;
-  assign plan_count_o = state_q == UpdPlan;
+  assign plan_count_o = state_q == UpdPlan && !plan_i.survey;
   assign plan_order_o = state_q == UpdCount;
 
   // A removal asks for one block, its copy's. When the pool has none, the
@@ -192,7 +196,10 @@ module gbl_route_update
     end
   end
 
-  assign walk_take_o = state_q == UpdPlan;
+  // A removal holds the walk until its keeper's array has been surveyed,
+  // because a survey that removes the keeper too plans again from it
+  assign walk_take_o = state_q == UpdPlan && !plan_i.survey;
+  assign survey_start_o = state_q == UpdPlan && plan_i.survey;
 
   assign jobs_done = !settle_q && node_busy_i == '0 && !result_busy_i;
 
@@ -521,7 +528,10 @@ module gbl_route_update
           if (walk_ready_i && !reclaim_busy_i) state_q <= UpdPlan;
         end
         UpdPlan: begin
-          state_q <= UpdCount;
+          state_q <= plan_i.survey ? UpdSurvey : UpdCount;
+        end
+        UpdSurvey: begin
+          if (survey_done_i) state_q <= UpdPlan;
         end
         UpdCount: begin
           if (plan_i.status != StOk) state_q <= UpdCpl;

@@ -1037,6 +1037,81 @@ module tb_route_engine;
     end
   endfunction
 
+  // Nothing left behind under a VRF's root entries: every node below a root
+  // holds a prefix or a child, and every array of full nodes has a node with
+  // a child (or, on the last level, a full-length prefix in its child
+  // bitmap). Words with bad parity are left out.
+  int unsigned tidy_faults = 0;
+
+  function automatic void tidy_node(bit family, int unsigned level, int unsigned row, bit half,
+                                    bit leaf, string where, output bit has_child);
+    bit        [MntDataWidth-1:0] word;
+    gbl_node_t                    node;
+    bit                           bad;
+    bit                           last;
+    bit                           any_child;
+    bit                           child_has;
+    int unsigned                  entries;
+    int unsigned                  idx;
+    word = mem_read(level, row);
+    last = level == family_levels(family) - 1;
+    if (leaf) begin
+      bit [HalfWidth-1:0] half_word;
+      half_word = half ? word[2*HalfWidth-1:HalfWidth] : word[HalfWidth-1:0];
+      bad  = ^half_word;
+      node = '0;
+      {node.internal_bitmap, node.result_base} = half_word[LeafWidth-1:0];
+    end else begin
+      bad  = ^word[RowWidth-1:0];
+      node = gbl_node_t'(word[NodeWidth-1:0]);
+    end
+    has_child = bad || (!leaf && node.child_bitmap != '0);
+    if (bad) return;
+    if (half_inline({1'b0, node.internal_bitmap, node.result_base})) begin
+      entries = inline_of({1'b0, node.internal_bitmap, node.result_base}).count;
+    end else begin
+      entries = $countones(node.internal_bitmap);
+    end
+    if (!leaf) entries += last ? $countones(node.child_bitmap) : 0;
+    if (level != 0 && entries == 0 && (leaf || node.child_bitmap == '0)) begin
+      tidy_faults++;
+      $display("TIDY %s: empty %s on level %0d, row %0d half %0d", where,
+               leaf ? "leaf" : "full node", level, row, half);
+    end
+    if (leaf || last || node.child_bitmap == '0) return;
+    idx = 0;
+    any_child = 1'b0;
+    for (int unsigned chunk = 0; chunk < ChildBits; chunk++) begin
+      if (node.child_bitmap[chunk]) begin
+        if (node.child_leaf) begin
+          tidy_node(family, level + 1, (node.child_base + idx) >> 1, (node.child_base + idx) & 1,
+                    1'b1, $sformatf("%s/%0d", where, chunk), child_has);
+        end else begin
+          tidy_node(family, level + 1, (node.child_base >> 1) + idx, 1'b0, 1'b0,
+                    $sformatf("%s/%0d", where, chunk), child_has);
+        end
+        any_child |= child_has;
+        idx++;
+      end
+    end
+    if (!node.child_leaf && !any_child) begin
+      tidy_faults++;
+      $display("TIDY %s: array of %0d full nodes on level %0d with no child", where, idx,
+               level + 1);
+    end
+  endfunction
+
+  function automatic void check_tidy(int unsigned vrf, string what);
+    bit unused_child;
+    tidy_faults = 0;
+    for (int unsigned family = 0; family < 2; family++) begin
+      tidy_node(family, 0, family * VrfCount + vrf, 1'b0, 1'b0,
+                $sformatf("%s: vrf %0d family %0d", what, vrf, family), unused_child);
+    end
+    if (tidy_faults != 0) $fatal(1, "%s: %0d empty nodes or childless full arrays", what,
+                                 tidy_faults);
+  endfunction
+
   // Units of each pool held by live blocks, leaked subtrees left out
   typedef int unsigned pool_units_t[PoolCount];
 
@@ -1810,6 +1885,7 @@ module tb_route_engine;
     ReqForm,
     ReqPoke,
     ReqCorrupt,
+    ReqTidy,
     ReqRandom
   } request_e;
 
@@ -1861,6 +1937,7 @@ module tb_route_engine;
         end
         ReqPoke: execute_poke(req_arg[0], req_arg[1], req_data);
         ReqCorrupt: execute_corrupt(req_arg[0], req_arg[1], req_arg[2][0], req_arg[2][1]);
+        ReqTidy: check_tidy(req_cmd.vrf, req_text);
         default: begin
           server.set_randstate(req_state);
           execute_random(req_arg[0], req_arg[1], req_arg[2] != 0);
@@ -1963,6 +2040,12 @@ module tb_route_engine;
   task automatic corrupt(int unsigned level, int unsigned row, bit half, bit leaf);
     req_arg = '{level, row, {leaf, half}};
     request(ReqCorrupt);
+  endtask
+
+  task automatic chk_tidy(int unsigned vrf, string what);
+    req_cmd.vrf = vrf;
+    req_text    = what;
+    request(ReqTidy);
   endtask
 
   // Every process draws from its own generator. The random mix is the one
@@ -3257,9 +3340,11 @@ module tb_route_engine;
       run(OpRouteDelete, 27, family, family_width(family), addr);
       expect_node_allocs(allocs_before, 1, "removal of a last-level full node");
       expect_gone(27, family, addr, last, "full node after its full-length prefix");
-      // The sibling became a full node with it and stays one
-      prior[last-1] += 1;
+      // The sibling became a full node with it, and the copy that removes the
+      // full node takes it back to a leaf
+      expect_form(27, family, other, last, 1'b1, "sibling of the removed full node");
       expect_usage(prior, "last-level removal of a full node");
+      chk_tidy(27, "last-level removal of a full node");
       chk_around(27, family, length_at(family, last, 2), other);
       chk_structure();
 
@@ -3315,6 +3400,148 @@ module tb_route_engine;
       expect_usage(prior, "prune that empties a node");
       chk_around(29, family, length_at(family, last, 2), other);
       chk_structure();
+    end
+  endtask
+
+  // Address that differs from the given one in the second bit of a level's
+  // chunk, for a third node beside the two that sibling_at gives
+  function automatic addr_t cousin_at(bit family, int unsigned level, addr_t addr);
+    addr_t other;
+    int unsigned bit_pos;
+    other   = addr;
+    bit_pos = length_at(family, level, 1);
+    other[127-bit_pos] = !other[127-bit_pos];
+    return other;
+  endfunction
+
+  // A leaf emptied in place by a delete on a parked node pool, the way the
+  // fallback leaves it
+  task automatic empty_in_place(int unsigned vrf, bit family, int unsigned len, addr_t addr,
+                                int unsigned pool);
+    int unsigned fallbacks_before;
+    repeat (2 * RetireDelay) @(posedge clk);
+    fallbacks_before = fallbacks;
+    pool_park(pool);
+    run(OpRouteDelete, vrf, family, len, addr);
+    pool_unpark(pool);
+    if (fallbacks != fallbacks_before + 1) $fatal(1, "the delete met no refusal");
+    if (last_status != StOk) $fatal(1, "delete on a full node pool gave %s", last_status.name());
+  endtask
+
+  // A removal's copy leaves nothing behind: empty siblings go with the removed
+  // node, a keeper with no prefix whose other children were all empty goes
+  // too, and an array of full nodes of which none that stays has a child is
+  // copied as leaves. Every case ends with the pools as they stood before its
+  // adds and with no empty node or childless full array under its VRF.
+  task automatic test_remove_siblings();
+    for (int family = 0; family < 2; family++) begin
+      int unsigned last;
+      int unsigned leaf_len;
+      int unsigned allocs_before;
+      addr_t       addr;
+      addr_t       empty;
+      addr_t       other;
+      pool_units_t prior;
+      last     = family_levels(family) - 1;
+      leaf_len = length_at(family, last, 2);
+
+      // An empty sibling beside the removed leaf, and a third that stays
+      addr  = random_addr();
+      empty = sibling_at(family, last - 1, addr);
+      other = cousin_at(family, last - 1, addr);
+      run(OpRouteAdd, 30, family, leaf_len, other, random_fwd());
+      prior = usage();
+      run(OpRouteAdd, 30, family, leaf_len, empty, random_fwd());
+      run(OpRouteAdd, 30, family, leaf_len, addr, random_fwd());
+      empty_in_place(30, family, leaf_len, empty, last - 1);
+      expect_form(30, family, empty, last, 1'b1, "sibling emptied in place");
+      allocs_before = node_allocs;
+      run(OpRouteDelete, 30, family, leaf_len, addr);
+      expect_node_allocs(allocs_before, 1, "removal beside an empty sibling");
+      expect_gone(30, family, addr, last, "removed leaf");
+      expect_gone(30, family, empty, last, "empty sibling of the removed leaf");
+      expect_form(30, family, other, last, 1'b1, "sibling that keeps a prefix");
+      expect_usage(prior, "removal beside an empty sibling");
+      chk_around(30, family, leaf_len, other);
+      chk_structure();
+      chk_tidy(30, "removal beside an empty sibling");
+
+      // The keeper's other child is empty and the keeper holds no prefix, so
+      // it goes as well, and its parent, which has another child, keeps
+      addr  = random_addr();
+      empty = sibling_at(family, last - 1, addr);
+      other = sibling_at(family, last - 2, addr);
+      run(OpRouteAdd, 31, family, leaf_len, other, random_fwd());
+      prior = usage();
+      run(OpRouteAdd, 31, family, leaf_len, empty, random_fwd());
+      run(OpRouteAdd, 31, family, leaf_len, addr, random_fwd());
+      empty_in_place(31, family, leaf_len, empty, last - 1);
+      allocs_before = node_allocs;
+      run(OpRouteDelete, 31, family, leaf_len, addr);
+      expect_node_allocs(allocs_before, 1, "removal that empties its keeper");
+      expect_gone(31, family, addr, last - 1, "keeper left with an empty child only");
+      expect_form(31, family, other, last, 1'b1, "leaf beside the removed keeper");
+      expect_usage(prior, "removal that empties its keeper");
+      chk_around(31, family, leaf_len, other);
+      chk_structure();
+      chk_tidy(31, "removal that empties its keeper");
+
+      // The keeper holds a prefix, so it stays without children, and its own
+      // array goes back to a leaf
+      addr  = random_addr();
+      empty = sibling_at(family, last - 1, addr);
+      run(OpRouteAdd, 32, family, length_at(family, last - 1, 2), addr, random_fwd());
+      prior = usage();
+      run(OpRouteAdd, 32, family, leaf_len, empty, random_fwd());
+      run(OpRouteAdd, 32, family, leaf_len, addr, random_fwd());
+      empty_in_place(32, family, leaf_len, empty, last - 1);
+      run(OpRouteDelete, 32, family, leaf_len, addr);
+      expect_gone(32, family, addr, last, "removed leaf under a keeper with a prefix");
+      expect_gone(32, family, empty, last, "empty sibling under a keeper with a prefix");
+      expect_form(32, family, addr, last - 1, 1'b1, "keeper left with its prefix alone");
+      expect_usage(prior, "removal that takes the keeper's last children");
+      chk_around(32, family, length_at(family, last - 1, 2), addr);
+      chk_structure();
+      chk_tidy(32, "removal that takes the keeper's last children");
+
+      // A full node emptied by the removal of its chain leaves an array whose
+      // only other node has no child, so the copy makes it a leaf again
+      addr  = random_addr();
+      other = sibling_at(family, 2, addr);
+      run(OpRouteAdd, 33, family, length_at(family, 3, 2), other, random_fwd());
+      expect_form(33, family, other, 3, 1'b1, "leaf before its sibling's chain");
+      prior = usage();
+      run(OpRouteAdd, 33, family, family_width(family), addr, random_fwd());
+      expect_form(33, family, other, 3, 1'b0, "full node beside a chain");
+      allocs_before = node_allocs;
+      run(OpRouteDelete, 33, family, family_width(family), addr);
+      expect_node_allocs(allocs_before, 1, "removal of a full node beside a childless one");
+      expect_gone(33, family, addr, 3, "full node of the removed chain");
+      expect_form(33, family, other, 3, 1'b1, "sibling copied back as a leaf");
+      expect_usage(prior, "removal of a full node beside a childless one");
+      chk_around(33, family, length_at(family, 3, 2), other);
+      chk_structure();
+      chk_tidy(33, "removal of a full node beside a childless one");
+
+      // The same with an empty sibling in the full array: it goes, and the
+      // node that stays becomes a leaf
+      addr  = random_addr();
+      other = sibling_at(family, 2, addr);
+      empty = cousin_at(family, 2, addr);
+      run(OpRouteAdd, 34, family, length_at(family, 3, 2), other, random_fwd());
+      prior = usage();
+      run(OpRouteAdd, 34, family, length_at(family, 3, 2), empty, random_fwd());
+      run(OpRouteAdd, 34, family, family_width(family), addr, random_fwd());
+      empty_in_place(34, family, length_at(family, 3, 2), empty, 2);
+      expect_form(34, family, empty, 3, 1'b0, "full node emptied in place");
+      run(OpRouteDelete, 34, family, family_width(family), addr);
+      expect_gone(34, family, addr, 3, "full node of the removed chain");
+      expect_gone(34, family, empty, 3, "empty full node beside the chain");
+      expect_form(34, family, other, 3, 1'b1, "node left alone, copied as a leaf");
+      expect_usage(prior, "removal beside an empty full node");
+      chk_around(34, family, length_at(family, 3, 2), other);
+      chk_structure();
+      chk_tidy(34, "removal beside an empty full node");
     end
   endtask
 
@@ -3886,6 +4113,7 @@ module tb_route_engine;
   `GBL_TB_TEST(collapse)
   `GBL_TB_TEST(delete_in_place)
   `GBL_TB_TEST(remove_nodes)
+  `GBL_TB_TEST(remove_siblings)
   `GBL_TB_TEST(modify)
   `GBL_TB_TEST(exhaust)
   `GBL_TB_TEST(parity)
@@ -3981,6 +4209,7 @@ module tb_route_engine;
       "collapse": return 1_000;
       "delete_in_place": return 9_000;
       "remove_nodes": return 12_000;
+      "remove_siblings": return 9_000;
       "modify": return 13_000;
       "exhaust": return 24_000;
       "parity": return 2_000;
