@@ -414,6 +414,27 @@ the one-node child arrays of every removed ancestor below it and the result
 array of the changed node, if it had one, and all of them are freed with the
 commit's mark.
 
+Before the copy asks for its block, the back end surveys the keeper's old
+array. The survey (``gbl_route_survey``) reads every node of it through the
+bank's second maintenance port and reports two things about the nodes that
+stay. A node that holds no prefix and no child, as the fallback below leaves
+one, is dropped from the copy, and its bit is cleared in the keeper's word
+with the path child's. If no node that stays has a child, an array of full
+nodes is copied as leaves and the keeper's word gets the leaf flag. So the
+keeper's one commit takes out the removed node, every empty sibling, and the
+half rows that childless full nodes no longer need. A word with bad parity or
+a free record counts as a node with a child, so it is copied as it is and the
+array stays full.
+
+When the survey finds that every other child of the keeper is empty and the
+keeper holds no prefix, the keeper is removed too. The walk is still held,
+because the back end lets it go only after the survey, so the plan is made
+again from it with the keeper searched above the old one, and the new
+keeper's array is surveyed in turn. Each such step moves up at least one
+level, so a removal surveys at most ten arrays. A survey costs one read per
+node of the array (64 at most), and the next command's walk waits for it,
+because the walk is held until the plan is counted.
+
 For example, take 10.1.2.0/24 as the only prefix under 10.0.0.0/14. It sits
 in the level-4 node of 10.1.0.0/20 (IPv4 levels 1 to 5 start at /2, /8, /14,
 /20 and /26), a leaf that is its parent's only child. Its delete removes the
@@ -433,9 +454,10 @@ on a full node bank. A delete therefore asks for the copy's block with the
 reserve bit, like its result array requests, and when the node pool has no
 block and nothing in limbo, the delete falls back to the old rule: the changed
 node gets an empty prefix part written in place and stays in its parent's
-array. The plan never reads siblings, so such a node stays until an add puts a
-prefix in it again. It is reachable and counted as allocated, so it is not a
-leak. A delete never completes with no space because of a node bank.
+array. Such a node stays until the next removal from the same array drops it
+in its survey, or until an add puts a prefix in it again. It is reachable and
+counted as allocated, so it is not a leak. A delete never completes with no
+space because of a node bank.
 
 A delete or prune whose result array took the reserve block whole, as the
 Node allocator section describes, runs a second pass before it completes.
@@ -463,8 +485,10 @@ of its array without the detached children, and when no block is found it
 writes nothing and completes with no space.
 
 An array of full nodes in which no node has a child any more holds twice the
-memory it needs, so such an array goes back to leaves. When a delete or prune
-commit leaves its keeper without children, the back end starts the
+memory it needs, so such an array goes back to leaves. The removal's copy does
+this for the keeper's own array, as the survey above decides. When a delete or
+prune commit leaves its keeper without children, the keeper's parent's array
+may be the one left childless, and the back end starts the
 reconversion job before it completes the command. The job reads every node of
 the keeper's parent's array, the keeper included, through the bank's
 maintenance port. If none of them has a child, it copies the array as leaves

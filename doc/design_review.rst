@@ -537,9 +537,11 @@ who had no part in them.
        no later command reads its siblings.
      - medium
      - Stated: it stays, reachable and counted, until an add fills it. It only
-       arises on a full node bank.
+       arises on a full node bank. Later, removals were made to read the
+       keeper's array first, so the next removal from the same array drops
+       it.
      - ``route_engine small remove_nodes`` (fallback cases), ``route_engine
-       formal random``
+       formal random``, ``route_engine small remove_siblings``
    * - DR-40
      - The count walk under a bad word follows that word's own pointer fields,
        so a flip there makes the leak count wrong and can read an unrelated

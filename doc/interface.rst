@@ -429,7 +429,8 @@ other child, by copying the child array of the nearest ancestor that stays
 without it. That copy takes a node block, and when the node bank has none the
 delete writes an empty prefix part into the node in place instead and the
 node stays in the trie, so a delete never completes with no space because of
-a node bank. A result array that shrinks is built in free
+a node bank. The next delete or prune that removes a node from the same
+array removes the emptied node with it. A result array that shrinks is built in free
 memory, so the result memory keeps a reserve for deletes: one free block of
 ``2^stride`` words (64 at stride 6), the size of the largest result array. An
 add whose result array would take or split the last free block of that size,
