@@ -1253,6 +1253,105 @@ task automatic body_route_reconvert_leaves();
   lk_require(RsnNone, 500, "reconversion");
 endtask
 
+// A removal's copy drops what would be left behind. First a full node of a
+// chain goes from an array whose other node has no child, so that node is
+// copied back as a leaf. Then an empty sibling, planted by a raw write of an
+// empty inline part as the delete's fallback on a full node bank leaves it,
+// goes with the next removal from its array. Each time the pools are checked
+// against the memory reachable from the root rows and against their figures
+// before the routes.
+task automatic ch_expect_units(input string what, input longint baseline[PoolCount]);
+  string changed;
+  repeat (200) @(posedge clk_i);
+  ch_count(what);
+  changed = ch_units_changed(baseline);
+  lk_check(changed == "", $sformatf(
+           "%s: the pools hold other figures than before the routes, in units:%s", what,
+           changed));
+endtask
+
+task automatic body_route_delete_drops_siblings();
+  ms_route_t beside   [$];
+  ms_route_t chain;
+  ms_route_t planted;
+  ms_route_t removed;
+  longint    baseline [PoolCount];
+  rt_loc_t   loc;
+  word_t     word;
+  logic [HalfWidth-1:0] half_bits;
+  rt_setup();
+  beside.push_back(ch_route(9, FamilyV4, 0, 0, lk_fwd(FwdNexthop, 1)));
+  beside.push_back(ch_route(9, FamilyV4, 8, 32'h0A00_0000, lk_fwd(FwdNexthop, 2)));
+  beside.push_back(ch_route(9, FamilyV4, 17, 32'h0A40_0000, lk_fwd(FwdNexthop, 3)));
+  chain   = ch_route(9, FamilyV4, 21, 32'h0A00_3000, lk_fwd(FwdNexthop, 4));
+  planted = ch_route(9, FamilyV4, 17, 32'h0A80_0000, lk_fwd(FwdNexthop, 5));
+  removed = ch_route(9, FamilyV4, 17, 32'h0AC0_0000, lk_fwd(FwdNexthop, 6));
+  foreach (beside[i])
+    void'(rt_track_op(OpRouteAdd, beside[i].vrf, beside[i].family, beside[i].len, beside[i].addr,
+                      beside[i].fwd));
+  rt_run("dropped siblings, routes beside");
+
+  rt_pool.delete();
+  foreach (beside[i]) rt_pool.push_back(ch_prefix(beside[i]));
+  rt_pool.push_back(ch_prefix(chain));
+  rt_pool.push_back(ch_prefix(planted));
+  rt_pool.push_back(ch_prefix(removed));
+  rt_track_on = 1'b1;
+  rt_stream_depth = 16;
+  rt_stream_start();
+  ch_extra_clear();
+  repeat (200) @(posedge clk_i);
+  ch_count("dropped siblings, leaf of 10.64.0.0/17 alone");
+  for (int p = 0; p < int'(PoolCount); p++) baseline[p] = ch_reach_units[p];
+
+  // The /21 makes 10.0.0.0/14 a full node with a child, so the level-3 array
+  // under 10.0.0.0/8 becomes full. Its delete removes that node, and the
+  // node of 10.64.0.0/17 goes back to a leaf in the copy.
+  void'(rt_track_op(OpRouteAdd, chain.vrf, chain.family, chain.len, chain.addr, chain.fwd));
+  rt_run("dropped siblings, chain added");
+  rt_find(9, FamilyV4, 32'h0A40_0000, 3, loc);
+  lk_check(loc.found && !loc.leaf, "dropped siblings: 10.64.0.0/14 is not a full node beside the chain");
+  void'(rt_track_op(OpRouteDelete, chain.vrf, chain.family, chain.len, chain.addr));
+  rt_run("dropped siblings, chain deleted");
+  rt_find(9, FamilyV4, 32'h0A40_0000, 3, loc);
+  lk_check(loc.found && loc.leaf, "dropped siblings: 10.64.0.0/14 stays a full node without a child");
+  ch_expect_units("dropped siblings, chain deleted", baseline);
+
+  // Two more leaves in the same array, one of them emptied by a raw write
+  // while no lookup runs, as the fallback would write it
+  void'(rt_track_op(OpRouteAdd, planted.vrf, planted.family, planted.len, planted.addr,
+                    planted.fwd));
+  void'(rt_track_op(OpRouteAdd, removed.vrf, removed.family, removed.len, removed.addr,
+                    removed.fwd));
+  rt_run("dropped siblings, two leaves added");
+  rt_stream_stop();
+  rt_find(9, FamilyV4, 32'h0A80_0000, 3, loc);
+  lk_check(loc.found && loc.leaf, "dropped siblings: 10.128.0.0/14 is not a leaf");
+  word = loc.word;
+  half_bits = '0;
+  half_bits[0] = 1'b1;
+  half_bits[HalfWidth-1] = 1'b1;
+  word[loc.half*HalfWidth+:HalfWidth] = half_bits;
+  rt_raw_write(loc.table_id, loc.row, word, RawParityVerbatim, "dropped siblings, leaf emptied");
+  void'(lk_model.begin_change());
+  lk_model.delete_route(VrfWidth'(planted.vrf), planted.family, planted.len, planted.addr);
+  rt_stream_start();
+
+  // The delete of the other new leaf copies the array without both
+  void'(rt_track_op(OpRouteDelete, removed.vrf, removed.family, removed.len, removed.addr));
+  rt_run("dropped siblings, delete beside the empty leaf");
+  rt_find(9, FamilyV4, 32'h0A80_0000, 3, loc);
+  lk_check(!loc.found, "dropped siblings: the empty leaf of 10.128.0.0/14 is still in the trie");
+  ch_expect_units("dropped siblings, empty leaf dropped", baseline);
+
+  rt_stream_stop();
+  rt_track_on = 1'b0;
+  rt_sweep("dropped siblings, every route at the end");
+  vsb_report("dropped siblings");
+  rt_require_spanning(50, "dropped siblings");
+  lk_require(RsnNone, 200, "dropped siblings");
+endtask
+
 // ---------------------------------------------------------------------------
 // Test list
 // ---------------------------------------------------------------------------
@@ -1264,3 +1363,4 @@ endtask
 `GBL_RT_TEST(route_scrub_odd_leaf)
 `GBL_RT_TEST(route_delete_removes_nodes)
 `GBL_RT_TEST(route_reconvert_leaves)
+`GBL_RT_TEST(route_delete_drops_siblings)
