@@ -232,6 +232,18 @@ last-level full-length prefixes, the
 fallback on a full node pool, prunes;
 pools back to their figure before the
 adds
+a removal's copy leaves nothing behind:  route_engine remove_siblings
+an empty sibling dropped with the
+removed leaf, a keeper without a prefix
+removed when its other children are
+empty, a keeper with a prefix left
+childless, an emptied full node removed
+from an array whose other nodes have no
+child (copied as leaves) with and
+without an empty sibling; pools back to
+their figure before the adds and no
+empty node or childless full array
+under the VRF
 inline prefix parts: one to five         route_engine inline
 prefixes and back, a leaf gaining a
 child beside inline siblings,
@@ -334,6 +346,14 @@ IPv6 level-1 nodes that gain and lose
 children: pool usage back to the
 leaf-array figure and equal to the
 reachable count, lookups at full rate
+an emptied full node removed beside a    top route_delete_drops_siblings
+childless one, which goes back to a
+leaf, and a leaf emptied by a raw write
+as the fallback leaves it, dropped by
+the next removal from its array: pool
+usage back to its figure before the
+routes and equal to the reachable
+count, lookups at full rate
 deletes on a full result memory, filled  top route_delete_full_memory (small and
 with 64-word arrays until an add         large), route_delete_full_reserve (small),
 completes with no space, then with       all in ``dv/top/long.list``
@@ -596,6 +616,10 @@ gbl_route_reconvert_chk     c_commit                    an array of full nodes c
                                                         leaves
 gbl_route_reconvert_chk     c_bad_word                  a sibling read with bad parity that stops
                                                         a reconversion
+gbl_route_survey_chk        c_empty_dropped             an empty sibling dropped from a removal's
+                                                        copy
+gbl_route_survey_chk        c_leaf_copy                 a removal's array of full nodes copied as
+                                                        leaves
 ==========================  ==========================  ============================================
 
 The cases in the tables above are checked by their directed tests, each of

@@ -50,7 +50,12 @@ layout runs each have their own document in `doc/`. Software uses
   delete_in_place`), and a delete or prune that empties its node removes it
   with every ancestor it leaves empty, by one copy of the keeper's child
   array, or writes the emptied node in place when the node bank has no block
-  for that copy (`route_engine small remove_nodes`). After a prune's commit
+  for that copy (`route_engine small remove_nodes`). Before that copy the
+  engine reads the keeper's array, leaves out every node that holds no prefix
+  and no child, removes the keeper as well when nothing else is left under
+  it, and copies an array of full nodes as leaves when no node that stays has
+  a child (`route_engine small remove_siblings`, `top small
+  route_delete_drops_siblings`). After a prune's commit
   the engine walks the detached subtrees and frees every block that hangs
   under words with good parity, and counts in `ROUTE_LEAK` only the units under
   a bad word (`route_engine small reclaim`, `route_engine small
@@ -154,7 +159,7 @@ side is proved without a depth limit.
 | lookup rate, IPv4 and IPv6, output always ready | 312 M/s | 0.9375 per clock = 312.2 M/s at 333 MHz | `make test` (`top small rate`) |
 | latency, both families | at most 56 clocks | 56 clocks (55 before the result memory's request moved a clock ahead of its access, 54 before the next-hop table's) | `make test` (`top small rate`, `top large lookup_latency`) |
 | failover after a liveness fall | within 16 clocks | 3 to 4 clocks (4 in the last CI run) | `make test` (`top small lookup_failover`) |
-| route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 101 to 104 clocks per update, inline writing on | `make test` (`route_engine small rate`, `route_engine large rate`) |
+| route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 114.6 (small) and 120.1 (large) clocks per update, inline writing on, with a removal's survey of its keeper's array (106.1 and 110.3 on the tree before it) | `make test` (`route_engine small rate`, `route_engine large rate`) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
 | worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | -119 ps by ideal-clock timing and +21 ps by the layout estimate (f8c9d6c, and the same on cb36efc), on a node pool's operation order into its list counts through unbuffered fan-outs, after the trie's child add was shortened and its tile-row carry taken apart, which put the trie walk's worst path at +383 ps; the best run is on the tree just before (385a740), +70 and +17 ps, on the trie walk's row enables of the level-5 bank; before that -18 and +23 ps on the level-4 bank's row enables, after the node pools' list count and listed flag were registered a clock ahead; before that -119 and +10 ps on the per-zone list counts (c832ab9), -6 and +6 ps with zones by address bits (476ca6d), -152 and +35 ps before that, and +59 and +12 ps before exact sizes | `make synth` |
 | worst setup slack of each unit alone, large build, slow corner | at least 0 at 3.0 ns | see the table below | `make synth-units` |
@@ -264,18 +269,22 @@ describes the flow, the port delays and which tree each row was taken on.
   has started. Reset during the walk is tested in the route engine's bench
   only.
 - An array of full nodes none of whose nodes has a child any more is copied
-  back as leaves only by the delete or prune that takes the last child of one
-  of them. An array left childless by the node-bank fallback, by a
-  reconversion skipped for a bad word or a full node bank, or by a prune that
-  empties its node in place stays full until a later keeper in it loses its
-  last child. So does the copy that removes an emptied full node from its
-  parent's array when the nodes left in it have no child, because that copy
-  reads no sibling.
+  back as leaves only by a delete or prune that removes a node from it or
+  takes the last child of one of them. An array left childless by the
+  node-bank fallback, by a reconversion skipped for a bad word or a full node
+  bank, or by a prune that empties its node in place stays full until then.
+  An array that holds a word with bad parity stays full, because that word is
+  copied as it is.
 - A delete that finds no node block for the copy that removes its node
   writes the node empty in place. That node stays in its parent's array until
-  it takes a prefix again and a later delete empties it, or a prune covers it.
-  A delete that empties one of its siblings copies it along, where the
-  architecture says that delete removes it too.
+  the next delete or prune that removes a node from the same array, until it
+  takes a prefix again and a later delete empties it, or until a prune covers
+  it.
+- A removal now reads its keeper's array before its copy, one read per node
+  (64 at most) for each keeper it surveys, and the next command's walk waits
+  for it. This added about 9 clocks per update in `route_engine small rate`
+  and 10 in `large rate`, and the top-level update-rate figures in the table
+  above were measured before it.
 - A node array of an odd number of half rows above 32 takes a whole
   power-of-two block, and the allocator clears the row of its last leaf before
   it answers, so a scrub never reports that row (`node_alloc small
