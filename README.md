@@ -284,7 +284,10 @@ describes the flow, the port delays and which tree each row was taken on.
   (64 at most) for each keeper it surveys, and the next command's walk waits
   for it. This added about 9 clocks per update in `route_engine small rate`
   and 10 in `large rate`, and the top-level update-rate figures in the table
-  above were measured before it.
+  above were measured before it. Synthesis has not been run since the survey
+  was added. A survey that removes its keeper plans again in one clock, from
+  the survey's registers through the keeper search into the plan's
+  registers, and its timing is not known.
 - A node array of an odd number of half rows above 32 takes a whole
   power-of-two block, and the allocator clears the row of its last leaf before
   it answers, so a scrub never reports that row (`node_alloc small
