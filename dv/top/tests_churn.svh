@@ -1279,6 +1279,7 @@ task automatic body_route_delete_drops_siblings();
   rt_loc_t   loc;
   word_t     word;
   logic [HalfWidth-1:0] half_bits;
+  gbl_node_t node;
   rt_setup();
   beside.push_back(ch_route(9, FamilyV4, 0, 0, lk_fwd(FwdNexthop, 1)));
   beside.push_back(ch_route(9, FamilyV4, 8, 32'h0A00_0000, lk_fwd(FwdNexthop, 2)));
@@ -1325,14 +1326,24 @@ task automatic body_route_delete_drops_siblings();
                     removed.fwd));
   rt_run("dropped siblings, two leaves added");
   rt_stream_stop();
+  // The array is one of leaves unless the first part failed, and either way
+  // the node gets an empty inline part with its parity made good
   rt_find(9, FamilyV4, 32'h0A80_0000, 3, loc);
-  lk_check(loc.found && loc.leaf, "dropped siblings: 10.128.0.0/14 is not a leaf");
+  lk_check(loc.found, "dropped siblings: no node of 10.128.0.0/14");
   word = loc.word;
-  half_bits = '0;
-  half_bits[0] = 1'b1;
-  half_bits[HalfWidth-1] = 1'b1;
-  word[loc.half*HalfWidth+:HalfWidth] = half_bits;
-  rt_raw_write(loc.table_id, loc.row, word, RawParityVerbatim, "dropped siblings, leaf emptied");
+  if (loc.leaf) begin
+    half_bits = '0;
+    half_bits[0] = 1'b1;
+    half_bits[HalfWidth-1] = 1'b1;
+    word[loc.half*HalfWidth+:HalfWidth] = half_bits;
+  end else begin
+    node = gbl_node_t'(word[NodeWidth-1:0]);
+    lk_check(node.child_bitmap == '0, "dropped siblings: 10.128.0.0/14 has a child");
+    {node.internal_bitmap, node.result_base} = LeafWidth'(1);
+    word[NodeWidth-1:0] = node;
+    word[RowWidth-1] = ^node;
+  end
+  rt_raw_write(loc.table_id, loc.row, word, RawParityVerbatim, "dropped siblings, node emptied");
   void'(lk_model.begin_change());
   lk_model.delete_route(VrfWidth'(planted.vrf), planted.family, planted.len, planted.addr);
   rt_stream_start();
