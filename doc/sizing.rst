@@ -6,10 +6,10 @@ buddy pool, built zone by zone, so a depth can be any whole number of RAM
 tiles. Node units are half rows and result units are words. We read the use of
 each pool from its usage registers once a load is done and the freed blocks
 have left limbo. Headroom in the tables below is the units of a bank divided by
-the larger of its two measured uses.
+the largest of its measured uses.
 
 Each depth is at least 1.25 times the larger use of the two loads of its
-build, rounded up to whole tiles of the RAM wrapper (2,048 rows). The quarter
+build, and in the small build also of its use under churn, rounded up to whole tiles of the RAM wrapper (2,048 rows). The quarter
 above the measured use covers the blocks that copy-on-write holds while a
 command runs, the split blocks that a random load order leaves behind and the
 result pool's reserve. A bank that needs less than one tile still takes a whole
@@ -111,23 +111,38 @@ earlier depths on commit 385a740 and again at the depths below on commit
 every route, refused none, leaked nothing and found every route. The IPv4 load
 takes 91.3 bits per prefix. Node rows are 160 bits and result words 39 bits.
 
-======  =======  =======  ==========  ==========  =====  ========
-Bank    Rows     Units    Used, IPv4  Used, all   Use    Headroom
-======  =======  =======  ==========  ==========  =====  ========
+======  =======  =======  ==========  ==========  =======  =====  ========
+Bank    Rows     Units    Used, IPv4  Used, all   Churn    Use    Headroom
+======  =======  =======  ==========  ==========  =======  =====  ========
 0       128      root
-1       2,048    4,096    398         604         15 %   6.78
-2       4,096    8,192    3,182       4,212       51 %   1.94
-3       4,096    8,192    4,549       5,817       71 %   1.41
-4       6,144    12,288   8,258       9,532       78 %   1.29
-5       2,048    4,096    630         1,874       46 %   2.19
-6       2,048    4,096    0           2,482       61 %   1.65
-7       4,096    8,192    0           3,363       41 %   2.44
-8       4,096    8,192    0           4,334       53 %   1.89
-9       2,048    4,096    0           1,175       29 %   3.49
-10      2,048    4,096    0           467         11 %   8.77
-result  6,144    6,144    3,460       3,460       56 %   1.78
-======  =======  =======  ==========  ==========  =====  ========
+1       2,048    4,096    398         604         678      17 %   6.04
+2       4,096    8,192    3,182       4,212       6,077    74 %   1.35
+3       6,144    12,288   4,549       5,817       9,010    73 %   1.36
+4       8,192    16,384   8,258       9,532       11,611   71 %   1.41
+5       2,048    4,096    630         1,874       2,483    61 %   1.65
+6       2,048    4,096    0           2,482       3,156    77 %   1.30
+7       4,096    8,192    0           3,363       3,916    48 %   2.09
+8       4,096    8,192    0           4,334       4,339    53 %   1.89
+9       2,048    4,096    0           1,175       1,217    30 %   3.37
+10      2,048    4,096    0           467         491      12 %   8.34
+result  6,144    6,144    3,460       3,460       2,598    56 %   1.78
+======  =======  =======  ==========  ==========  =======  =====  ========
 
 Banks 1, 9 and 10 need less than one tile, so most of their headroom is the
 rounding to a whole tile. The IPv6 routes of this load take no result word, so
 the result memory's use is that of the IPv4 load.
+
+The small build also takes its use under churn into account. ``top small
+route_churn_full`` (``make test-long``) loads the whole stated table, 16,384
+IPv4, 4,096 IPv6 and 2,048 host routes, and then runs ten rounds that each
+delete a random quarter and add a fresh quarter with lookups at full rate.
+Once the spare routes of the generated file run out, the fresh routes are
+loaded routes moved to a nearby VRF, so they share fewer nodes than the
+generated table. The "Churn" column is the largest use read at the end of a
+round. At the depths sized from the two loads alone (banks 3 and 4 at 4,096
+and 6,144 rows), bank 3 filled in the first round and every round refused
+adds. Banks 3 and 4 now take 6,144 and 8,192 rows, 1.25 times their churn use
+rounded up to whole tiles, and with them the run refused no add or delete and
+leaked nothing (commit 6952776 with these depths). Every other bank already had a quarter
+of headroom over its churn use. The large build has not been run under churn,
+so its depths come from its two loads only.

@@ -15,7 +15,7 @@ package gbl_cfg_pkg;
   // Node bank rows per level, level 0 being the root table
   localparam int unsigned Levels = 11;
   localparam int unsigned NodeRows[Levels] = '{
-      128, 2048, 4096, 4096, 6144, 2048, 2048, 4096, 4096, 2048, 2048
+      128, 2048, 4096, 6144, 8192, 2048, 2048, 4096, 4096, 2048, 2048
   };
   localparam int unsigned NodePtrWidth = 15;
   localparam int unsigned ResultWords = 6144;

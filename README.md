@@ -173,7 +173,7 @@ side is proved without a depth limit.
 | route updates per second at the top under full lookup load, small build | at least 500K | 2.13 M (156.1 clocks per update, 2,000 mixed updates over 5,150 prefixes), lookups at 312.2 M/s and 54 clocks meanwhile | `make test-long` (`top small route_update_rate`) |
 | route updates per second at the top under full lookup load, large build, 12,078 prefixes loaded | at least 500K | 2.31 M (144.2 clocks per update, 3,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile, measured before blocks took their exact size and not repeated since | `make test-long` (`top large route_update_rate`) |
 | route updates per second under full lookup load, large build, 32,768 prefixes loaded | at least 500K | 4.00 M (83.3 clocks per update, 4,000 mixed updates: 1,664 adds, 1,369 deletes, 967 modifies), lookups at 312.2 M/s and 56 clocks meanwhile, all 346,153 results returned and each matching the old or the new state, on commit 5ace250 (4.06 M and 82.0 clocks on 0fbc687) | `make measure` (`top large measure_update_rate`) |
-| route churn at the small build's whole stated table, lookups at full rate | no add or delete refused, nothing leaked | not met at the new depths: on commit 5ace250 the 22,528 routes load with none refused, but every one of the ten rounds refuses adds with no space (437 of 5,120 in the first, 3,664 in all) with the level-3 node bank (pool 2) at 8,191 of its 8,191 units at the end of the first round; no delete refused, 8.1 M results checked with no mismatch, and at the end every pool's allocated units equal the units reachable from the root rows, with nothing leaked (see the known issues). It passed on commit e73284c at the earlier depths | `make test-long` (`top small route_churn_full`) |
+| route churn at the small build's whole stated table, lookups at full rate | no add or delete refused, nothing leaked | 22,528 loaded, then ten rounds of 5,120 deletes and 5,120 adds with none refused, 9.3 M results checked with no mismatch, every pool's allocated units equal to the units reachable from the root rows, on commit 6952776 with the level-3 and level-4 banks raised to 6,144 and 8,192 rows (at 4,096 and 6,144 rows every round refused adds) | `make test-long` (`top small route_churn_full`) |
 
 ### Synthesis timing per unit
 
@@ -338,25 +338,11 @@ describes the flow, the port delays and which tree each row was taken on.
   route, and so do the large build's two loads (`top large measure_bits` and
   `top large measure_capacity` on commit 8fe52f1). The long small-build runs of `make test-long`
   (`route_delete_reserve_sequence` among them) and the large build's
-  route tests have not been run at the new depths, except `route_churn_full`.
+  route tests have not been run at the new depths. The small build's
+  level-3 and level-4 banks were raised afterwards from their use under
+  churn (`route_churn_full`), as the sizing document gives.
   The smaller banks leave less room for a load of another shape than the
   generated one, and only the generated loads have been measured.
-- `top small route_churn_full` fails at the new depths (commit 5ace250,
-  seed 511). The stated load goes in whole. The rounds add the 3,722 routes
-  of the extra file and, once those run short, loaded routes moved to a
-  nearby VRF, so the table's shape drifts from the generated load's. We have
-  not analysed which routes take the extra level-3 nodes. At the end of the
-  first round the level-3 node bank (pool 2) holds all 8,191 of its units
-  (the sizing document gives 5,817 at the stated load), and 437 of the 5,120 adds complete with no space, the
-  first at command 8,810. Every later round refuses 162 to 621 adds, and
-  ends with that pool at 7,747 to 7,987 units allocated. No delete is refused, no
-  lookup result is wrong, and at the end the pool registers equal the
-  units reachable from the root rows with nothing leaked. The add's status is
-  what the interface specification gives for a full bank, so the miss lies
-  in the bank's depth or its fragmentation under this load, not in a wrong
-  status. The same run with `+CH_ROUNDS=1` stops after the first round and
-  shows the same 437 refusals in about 2.2 million clocks. The run is listed
-  in `dv/known_failures.txt`.
 - A prune of a range that holds only a node which a delete emptied in place
   completes with status no space instead of ok (`top small
   route_prune_emptied_node`, seed 509, listed in `dv/known_failures.txt`).
