@@ -174,6 +174,7 @@ side is proved without a depth limit.
 | route updates per second at the top under full lookup load, large build, 12,078 prefixes loaded | at least 500K | 2.31 M (144.2 clocks per update, 3,000 mixed updates), lookups at 312.2 M/s and 54 clocks meanwhile, measured before blocks took their exact size and not repeated since | `make test-long` (`top large route_update_rate`) |
 | route updates per second under full lookup load, large build, 32,768 prefixes loaded | at least 500K | 4.00 M (83.3 clocks per update, 4,000 mixed updates: 1,664 adds, 1,369 deletes, 967 modifies), lookups at 312.2 M/s and 56 clocks meanwhile, all 346,153 results returned and each matching the old or the new state, on commit 5ace250 (4.06 M and 82.0 clocks on 0fbc687) | `make measure` (`top large measure_update_rate`) |
 | route churn at the small build's whole stated table, lookups at full rate | no add or delete refused, nothing leaked | 22,528 loaded, then ten rounds of 5,120 deletes and 5,120 adds with none refused, 9.3 M results checked with no mismatch, every pool's allocated units equal to the units reachable from the root rows, on commit 6952776 with the level-3 and level-4 banks raised to 6,144 and 8,192 rows (at 4,096 and 6,144 rows every round refused adds) | `make test-long` (`top small route_churn_full`) |
+| route churn on the large build, shorter run, lookups at full rate | no add or delete refused, nothing leaked | 10,240 routes (8,192 IPv4, 2,048 IPv6) and 512 host routes loaded, then four rounds of 2,560 deletes and 2,560 adds with none refused, 1.78 M results checked with no mismatch, every pool's allocated units equal to the units reachable from the root rows, latency 56 clocks, on commit 5ace250 (the large build's depths have not changed since) | `make test-long` (`top large route_churn`) |
 
 ### Synthesis timing per unit
 
@@ -338,7 +339,7 @@ describes the flow, the port delays and which tree each row was taken on.
   route, and so do the large build's two loads (`top large measure_bits` and
   `top large measure_capacity` on commit 8fe52f1). The long small-build runs of `make test-long`
   (`route_delete_reserve_sequence` among them) and the large build's
-  route tests have not been run at the new depths. The small build's
+  route tests other than `route_churn` have not been run at the new depths. The small build's
   level-3 and level-4 banks were raised afterwards from their use under
   churn (`route_churn_full`), as the sizing document gives.
   The smaller banks leave less room for a load of another shape than the
