@@ -249,7 +249,10 @@ describes the flow, the port delays and which tree each row was taken on.
   parity and leaves the lost word's owner with a count one higher than the
   buckets it holds, so a resilient group can stay counted in
   `AGING_UNBALANCED` until software swaps it (`top group_remove_parity`). The
-  test injects one bad word per command.
+  test injects one bad word per command. Rebuilding the group's buckets
+  after such a command would make every count exact, but it would move
+  flows in buckets whose primary is live, which the resilient rule forbids
+  outside an idle move, so it is not done.
 - The aging scan's pass bound in the interface specification counts at most
   ceil(m / 4) + 5 turns for an opening of m member rows. This follows from the
   member passes' allowance of 64 clocks per row in the remove bound and is
