@@ -68,6 +68,7 @@ module gbl_route_engine
   logic                  [   LevelWidth-1:0]               walk_target;
   logic                  [   LevelWidth-1:0]               walk_end;
   logic                  [   LevelWidth-1:0]               walk_depth;
+  logic                                                    walk_below;
   logic                  [   LevelWidth-1:0]               walk_last;
   logic                  [    MatchBits-1:0]               walk_cover_entries;
   logic                  [    ChildBits-1:0]               walk_cover_children;
@@ -174,6 +175,7 @@ module gbl_route_engine
       .target_o      (walk_target),
       .walk_end_o    (walk_end),
       .depth_o       (walk_depth),
+      .below_o       (walk_below),
       .last_o        (walk_last),
       .cover_entries_o (walk_cover_entries),
       .cover_children_o(walk_cover_children),
@@ -199,6 +201,7 @@ module gbl_route_engine
       .walk_target_i   (walk_target),
       .walk_end_i      (walk_end),
       .walk_depth_i    (walk_depth),
+      .walk_below_i    (walk_below),
       .walk_last_i     (walk_last),
       .walk_cover_entries_i (walk_cover_entries),
       .walk_cover_children_i(walk_cover_children),

@@ -5,9 +5,12 @@
 // the change and the blocks that the commit unlinks. A delete or prune that
 // empties its node removes it, with every ancestor left bare, by a copy of the
 // keeper's child array; when the back end finds no node block for that copy
-// it asks for the fallback, which empties the node in place. The plan is
-// loaded as the walk is taken, counted on the next clock and its block sizes
-// on the one after, and then holds still until the next load or fallback.
+// it asks for the fallback, which empties the node in place. A prune of a
+// whole node copies its parent's array without it, and falls back the same
+// way to emptying that node in place when the walk read it with good parity.
+// The plan is loaded as the walk is taken, counted on the next clock and its
+// block sizes on the one after, and then holds still until the next load or
+// fallback.
 module gbl_route_plan
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -26,6 +29,7 @@ module gbl_route_plan
     input  logic             [   LevelWidth-1:0]             walk_target_i,
     input  logic             [   LevelWidth-1:0]             walk_end_i,
     input  logic             [   LevelWidth-1:0]             walk_depth_i,
+    input  logic                                             walk_below_i,
     input  logic             [   LevelWidth-1:0]             walk_last_i,
     input  logic             [    MatchBits-1:0]             walk_cover_entries_i,
     input  logic             [    ChildBits-1:0]             walk_cover_children_i,
@@ -100,7 +104,13 @@ module gbl_route_plan
   logic             [ ResultPtrWidth-1:0]             mod_base_q;
   logic             [      MatchBits-1:0]             mod_below_q;
 
-  // Place of the emptied node, for the fallback
+  // Place of the emptied node, for the fallback, and what a whole-node
+  // prune's node holds
+  logic                                               whole_q;
+  logic                                               whole_result_q;
+  logic             [   NodePtrWidth-1:0]             whole_base_q;
+  logic                                               whole_leaf_q;
+  logic             [      ChildBits-1:0]             whole_bits_q;
   logic                                               empty_leaf_q;
   logic             [   MntAddrWidth-1:0]             empty_row_q;
   logic                                               empty_half_q;
@@ -152,6 +162,7 @@ module gbl_route_plan
   logic             [         Levels-1:0]             remove_free;
   logic                                               end_empty;
   logic                                               remove_node;
+  logic                                               whole_node;
   gbl_node_t                                          empty_word;
 
   // Inline leaf edits: entries stay in ascending position and unused ones zero
@@ -272,6 +283,11 @@ module gbl_route_plan
       && walk_depth_i == walk_end_i && (remove_entries != '0 || remove_children != '0)
       && end_empty && walk_end_i != '0;
 
+  // A prune of a whole node whose parent keeps other prefixes or children.
+  // The walk read the node, so a refused copy can empty it in place instead.
+  assign whole_node = walk_status_i == StOk && op_prune && walk_end_i != walk_target_i
+      && walk_depth_i == walk_end_i && remove_children != '0 && !end_empty && walk_below_i;
+
   always_comb begin
     for (int unsigned level = 0; level < Levels; level++) begin
       bare[level] = path_table[level].entry_count == '0
@@ -312,6 +328,8 @@ module gbl_route_plan
       prune_q         <= op_prune;
       reserve_q       <= op_delete || op_prune;
       remove_q        <= 1'b0;
+      whole_q         <= 1'b0;
+      whole_result_q  <= path_t.entry_count != '0 && !path_t.inline_part;
       fwd_q           <= walk_fwd_i;
       target_q        <= walk_target_i;
       last_q          <= walk_last_i;
@@ -509,6 +527,11 @@ module gbl_route_plan
           commit_cj_q     <= 1'b1;
           free_child_q    <= remove_free;
         end
+        if (whole_node) begin
+          remove_q   <= 1'b1;
+          whole_q    <= 1'b1;
+          rj_level_q <= walk_target_i;
+        end
       end
 
       if (walk_status_i == StOk && op_modify && !(found_t && (entries_t & pos_bit) != '0)) begin
@@ -523,12 +546,16 @@ module gbl_route_plan
       // No node block for the copy: the node stays in its parent's array,
       // emptied in place, and only the arrays it unlinks itself are freed
       remove_q       <= 1'b0;
+      whole_q        <= 1'b0;
       cj_valid_q     <= 1'b0;
       commit_cj_q    <= 1'b0;
       commit_level_q <= rj_level_q;
       for (int unsigned level = 0; level < Levels; level++) begin
         if (LevelWidth'(level) < rj_level_q) free_child_q[level] <= 1'b0;
       end
+      // A whole-node prune's node gives up its own result array now and its
+      // children to the reclaim walk, and stays in its parent's array
+      if (whole_q) free_result_q <= whole_result_q;
     end
   end
 
@@ -543,7 +570,9 @@ module gbl_route_plan
   logic [   ChildBits-1:0] detach_bits_q;
 
   // Children a prune detaches at the node where its prefix ends, whatever the
-  // commit. The reclaim walk frees them and the node's old child array.
+  // commit. The reclaim walk frees them and the node's old child array. A
+  // whole-node prune that falls back detaches the children of the node it
+  // empties instead, and its parent's array stays in place.
   always_ff @(posedge clk_i) begin
     if (load_i) begin
       detach_level_q <= walk_end_i;
@@ -552,6 +581,15 @@ module gbl_route_plan
       detach_old_bits_q <= path_x.word.child_bitmap;
       detach_bits_q     <= (walk_status_i == StOk && op_prune && walk_depth_i == walk_end_i)
           ? remove_children : '0;
+      whole_base_q <= path_t.word.child_base;
+      whole_leaf_q <= path_t.word.child_leaf;
+      whole_bits_q <= (path_t.child_count != '0) ? path_t.word.child_bitmap : '0;
+    end else if (fallback_i && whole_q) begin
+      detach_level_q    <= rj_level_q;
+      detach_base_q     <= whole_base_q;
+      detach_leaf_q     <= whole_leaf_q;
+      detach_old_bits_q <= whole_bits_q;
+      detach_bits_q     <= whole_bits_q;
     end
   end
 

@@ -4,7 +4,9 @@
 // towards the prefix's node, one word per level, keeping every word on the
 // path. The walk stops at the prefix's level or where the path ends. It runs
 // while the back end still copies and commits the previous command, and is
-// repeated if that commit rewrote a row on the path.
+// repeated if that commit rewrote a row on the path. A prune of a whole node
+// ends at its parent, and we read the node below as well for the back end's
+// fallback, with its parity left to the reclaim walk.
 module gbl_route_walk
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -31,6 +33,7 @@ module gbl_route_walk
     output logic             [   LevelWidth-1:0]               target_o,
     output logic             [   LevelWidth-1:0]               walk_end_o,
     output logic             [   LevelWidth-1:0]               depth_o,
+    output logic                                               below_o,
     output logic             [   LevelWidth-1:0]               last_o,
     output logic             [    MatchBits-1:0]               cover_entries_o,
     output logic             [    ChildBits-1:0]               cover_children_o,
@@ -113,10 +116,12 @@ module gbl_route_walk
   logic             [   NodePtrWidth-1:0] step_child_base_q;
   logic                                   step_child_leaf_q;
   logic                                   step_bad_q;
+  logic                                   step_record_q;
   logic                                   step_descend_q;
   logic             [ChildCountWidth-1:0] step_index_q;
   logic             [   NodePtrWidth-1:0] next_half;
   logic                                   stop;
+  logic                                   past_end;
   chunk_t           [     LevelTable-1:0] chunk_table;
   logic             [     LevelTable-1:0] gnt_table;
   logic             [     LevelTable-1:0] rvalid_table;
@@ -281,6 +286,7 @@ module gbl_route_walk
       step_child_base_q <= check_word.child_base;
       step_child_leaf_q <= check_word.child_leaf;
       step_bad_q <= check_bad;
+      step_record_q <= &check_word.result_base;
       step_descend_q <= !leaf_q && level_q != check_last && check_word.child_bitmap[check_chunk];
       step_index_q <= gbl_route_count64(check_word.child_bitmap & below_mask);
       path_o[level_idx].word <= check_word;
@@ -301,7 +307,9 @@ module gbl_route_walk
     end
   end
 
-  assign stop = step_bad_q || !step_descend_q || level_q == walk_end_o;
+  // A whole-node prune reads one level past its end, the node it detaches
+  assign stop = step_bad_q || !step_descend_q || level_q == target_o;
+  assign past_end = level_q > walk_end_o;
   assign next_half = step_child_base_q + NodePtrWidth'(step_index_q);
 
   // ---------------------------------------------------------------------------
@@ -318,12 +326,14 @@ module gbl_route_walk
       check_status_q <= StOk;
       status_o       <= StOk;
       depth_o        <= '0;
+      below_o        <= 1'b0;
     end else begin
       unique case (state_q)
         WalkIdle: begin
           if (cmd_valid_i && out_of_reset_q) state_q <= WalkDecode;
         end
         WalkDecode: begin
+          below_o        <= 1'b0;
           check_status_q <= range_bad ? StRange : StOk;
           status_o       <= range_bad ? StRange : StOk;
           level_q        <= '0;
@@ -342,9 +352,10 @@ module gbl_route_walk
           state_q <= WalkStep;
         end
         WalkStep: begin
-          if (step_bad_q) status_o <= StParity;
+          if (step_bad_q && !past_end) status_o <= StParity;
           if (stop) begin
-            depth_o <= level_q;
+            depth_o <= past_end ? walk_end_o : level_q;
+            below_o <= past_end && !step_bad_q && !step_record_q;
             state_q <= WalkReady;
           end else begin
             level_q <= level_q + 1'b1;
@@ -358,6 +369,7 @@ module gbl_route_walk
         WalkReady: begin
           if (stale_q && check_status_q == StOk) begin
             status_o <= StOk;
+            below_o  <= 1'b0;
             level_q  <= '0;
             leaf_q   <= 1'b0;
             half_q   <= 1'b0;
@@ -437,7 +449,7 @@ module gbl_route_walk
       perr_pending_q <= '0;
     end else if (state_q == WalkDecode || (state_q == WalkReady && stale_q)) begin
       perr_pending_q <= '0;
-    end else if (state_q == WalkStep && step_bad_q) begin
+    end else if (state_q == WalkStep && step_bad_q && !past_end) begin
       perr_pending_q.valid    <= 1'b1;
       perr_pending_q.table_id <= TblNode0 + TableIdWidth'(level_q);
       perr_pending_q.addr     <= row_q;

@@ -1365,6 +1365,37 @@ module tb_route_engine;
     return (entries & ~covered) == '0 && (children & ~covered_children) == '0;
   endfunction
 
+  // Whether a prune covers a whole node whose word is good. Such a prune
+  // ends at the parent, and when the copy of the parent's array is refused
+  // its block the node is emptied in place instead.
+  function automatic bit prunes_whole_node(cmd_t c);
+    int unsigned           key_len;
+    int unsigned           target;
+    int unsigned           row;
+    bit                    half;
+    bit                    leaf;
+    bit                    bad;
+    bit [MntDataWidth-1:0] word;
+    gbl_node_t             node;
+    if (c.op != OpRoutePrune || c.vrf >= VrfCount || c.len > family_width(c.family)) return 1'b0;
+    key_len = c.len + family_pad(c.family);
+    target  = key_len / Stride;
+    if (key_len % Stride != 0 || target == 0 || target >= family_levels(c.family)) return 1'b0;
+    if (!locate(c.vrf, c.family, c.addr, target, row, half, leaf)) return 1'b0;
+    word = mem_read(target, row);
+    if (leaf) begin
+      bit [HalfWidth-1:0] half_word;
+      half_word = half ? word[2*HalfWidth-1:HalfWidth] : word[HalfWidth-1:0];
+      bad  = ^half_word;
+      node = '0;
+      {node.internal_bitmap, node.result_base} = half_word[LeafWidth-1:0];
+    end else begin
+      bad  = ^word[RowWidth-1:0];
+      node = gbl_node_t'(word[NodeWidth-1:0]);
+    end
+    return !bad && !(&node.result_base);
+  endfunction
+
   cmd_t cmd_queue[$];
 
   // Reference update and expected status in issue order; the driver sends it
@@ -1373,7 +1404,8 @@ module tb_route_engine;
     c.leak     = leak_expect;
     c.detached = detach_count;
     if (c.op == OpRoutePrune) note_prune_detach(c);
-    c.removal  = (c.op == OpRouteDelete || c.op == OpRoutePrune) && empties_node(c);
+    c.removal  = (c.op == OpRouteDelete || c.op == OpRoutePrune)
+        && (empties_node(c) || prunes_whole_node(c));
     c.leak     = leak_expect - c.leak;
     c.detached = detach_count - c.detached;
     c.expect_status = expect_cmd(c);
@@ -3878,6 +3910,94 @@ module tb_route_engine;
     end
   endtask
 
+  // Prunes of a whole node on a full node pool. A delete in the full pool
+  // leaves its leaf linked and empty, and a prune of that leaf's range then
+  // completes ok and writes the leaf empty again. A node that holds prefixes
+  // and a child is emptied in place by its prune the same way, and the reclaim
+  // walk frees what it held. Once the pool has blocks again, a prune of an
+  // emptied node removes it.
+  task automatic test_prune_emptied();
+    for (int family = 0; family < 2; family++) begin
+      int unsigned last;
+      int unsigned fallbacks_before;
+      addr_t       addr;
+      addr_t       other;
+      pool_units_t prior;
+      pool_units_t full;
+      pool_units_t after;
+      last = family_levels(family) - 1;
+
+      // A leaf emptied by a delete, then its prune
+      addr  = random_addr();
+      other = sibling_at(family, last - 1, addr);
+      run(OpRouteAdd, 30, family, length_at(family, last, 2), other, random_fwd());
+      prior = usage();
+      run(OpRouteAdd, 30, family, length_at(family, last, 2), addr, random_fwd());
+      repeat (2 * RetireDelay) @(posedge clk);
+      full = usage();
+      fallbacks_before = fallbacks;
+      pool_park(last - 1);
+      run(OpRouteDelete, 30, family, length_at(family, last, 2), addr);
+      if (fallbacks != fallbacks_before + 1) $fatal(1, "the delete met no refusal");
+      if (last_status != StOk) $fatal(1, "delete on a full node pool gave %s", last_status.name());
+      expect_form(30, family, addr, last, 1'b1, "leaf emptied by its delete");
+      run(OpRoutePrune, 30, family, length_at(family, last, 0), addr);
+      if (fallbacks != fallbacks_before + 2) $fatal(1, "the prune met no refusal");
+      if (last_status != StOk) $fatal(1, "prune of an emptied leaf gave %s", last_status.name());
+      pool_unpark(last - 1);
+      expect_form(30, family, addr, last, 1'b1, "emptied leaf after its prune");
+      expect_inline(30, family, addr, last, InlineSlots > 0, "emptied leaf after its prune");
+      after = usage();
+      for (int pool = 0; pool < PoolResult; pool++) begin
+        if (after[pool] != full[pool]) $fatal(1, "prune of an emptied leaf changed pool %0d", pool);
+      end
+      chk_around(30, family, length_at(family, last, 2), other);
+      chk_structure();
+      run(OpRoutePrune, 30, family, length_at(family, last, 0), addr);
+      if (last_status != StOk) $fatal(1, "second prune of an emptied leaf gave %s",
+                                      last_status.name());
+      expect_gone(30, family, addr, last, "emptied leaf after a prune with a free block");
+      expect_usage(prior, "removal of an emptied leaf by its prune");
+      chk_structure();
+
+      // A node with prefixes and a child, emptied in place by its prune
+      addr  = random_addr();
+      other = sibling_at(family, last - 2, addr);
+      run(OpRouteAdd, 31, family, length_at(family, last - 1, 2), other, random_fwd());
+      prior = usage();
+      run(OpRouteAdd, 31, family, length_at(family, last - 1, 0), addr, random_fwd());
+      run(OpRouteAdd, 31, family, length_at(family, last - 1, 3), addr, random_fwd());
+      run(OpRouteAdd, 31, family, length_at(family, last, 2), addr, random_fwd());
+      run(OpRouteAdd, 31, family, family_width(family), addr, random_fwd());
+      expect_form(31, family, addr, last - 1, 1'b0, "node with prefixes and a child");
+      repeat (2 * RetireDelay) @(posedge clk);
+      fallbacks_before = fallbacks;
+      pool_park(last - 2);
+      run(OpRoutePrune, 31, family, length_at(family, last - 1, 0), addr);
+      pool_unpark(last - 2);
+      if (fallbacks != fallbacks_before + 1) $fatal(1, "the prune met no refusal");
+      if (last_status != StOk) $fatal(1, "prune of a whole node gave %s", last_status.name());
+      expect_form(31, family, addr, last - 1, 1'b0, "node emptied by its prune");
+      expect_gone(31, family, addr, last, "child of a node emptied by its prune");
+      after = usage();
+      for (int pool = int'(last) - 1; pool <= PoolResult; pool++) begin
+        if (after[pool] != prior[pool]) begin
+          $fatal(1, "prune of a whole node left pool %0d at %0d units, %0d before the adds", pool,
+                 after[pool], prior[pool]);
+        end
+      end
+      chk_around(31, family, length_at(family, last - 1, 2), other);
+      chk_around(31, family, family_width(family), addr);
+      chk_structure();
+      run(OpRoutePrune, 31, family, length_at(family, last - 1, 0), addr);
+      if (last_status != StOk) $fatal(1, "second prune of an emptied node gave %s",
+                                      last_status.name());
+      expect_gone(31, family, addr, last - 1, "emptied node after a prune with a free block");
+      chk_around(31, family, length_at(family, last - 1, 2), other);
+      chk_structure();
+    end
+  endtask
+
   `GBL_TB_TEST(default_route)
   `GBL_TB_TEST(add_delete)
   `GBL_TB_TEST(lengths)
@@ -3886,6 +4006,7 @@ module tb_route_engine;
   `GBL_TB_TEST(collapse)
   `GBL_TB_TEST(delete_in_place)
   `GBL_TB_TEST(remove_nodes)
+  `GBL_TB_TEST(prune_emptied)
   `GBL_TB_TEST(modify)
   `GBL_TB_TEST(exhaust)
   `GBL_TB_TEST(parity)
@@ -3981,6 +4102,7 @@ module tb_route_engine;
       "collapse": return 1_000;
       "delete_in_place": return 9_000;
       "remove_nodes": return 12_000;
+      "prune_emptied": return 5_000;
       "modify": return 13_000;
       "exhaust": return 24_000;
       "parity": return 2_000;
