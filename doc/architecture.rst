@@ -462,6 +462,23 @@ its old child array. A prune whose node keeps a prefix or a child needs a copy
 of its array without the detached children, and when no block is found it
 writes nothing and completes with no space.
 
+A prune whose length falls on a level boundary covers one whole node, so its
+walk ends at the parent and detaches that node from the parent's array. The
+walk reads the covered node as well, one level past its end, and leaves a bad
+word there to the reclaim walk rather than failing the command. When the
+parent keeps other prefixes or children and the node bank has no block for the
+parent's copy, the covered node is emptied in place instead, as a delete's
+fallback does. Its word is rewritten with an empty prefix part and no
+children, its result array is freed with the commit's mark, and the reclaim
+walk starts at that node and frees its children and its old child array. The
+parent's array stays where it was. For example, a prune of a /58 whose
+last-level leaf sits in a full array of 64 leaves, on a full last-level bank,
+rewrites just that leaf. A leaf that a delete has already emptied in place
+counts as a detached child, so its prune completes ok and writes the same
+empty word again. If the walk found the covered node's word with bad parity or
+holding a free record, nothing it names can be trusted, so the prune writes
+nothing and completes with no space.
+
 An array of full nodes in which no node has a child any more holds twice the
 memory it needs, so such an array goes back to leaves. When a delete or prune
 commit leaves its keeper without children, the back end starts the

@@ -233,6 +233,14 @@ last-level full-length prefixes, the
 fallback on a full node pool, prunes;
 pools back to their figure before the
 adds
+a prune of a whole node on a full node   route_engine prune_emptied
+pool: a leaf a delete emptied in place,
+then its prune, which completes ok and
+leaves the pools as they were; a node
+with prefixes and a child emptied in
+place by its prune, with what it held
+freed; each emptied node then removed
+by a prune once the pool has a block
 inline prefix parts: one to five         route_engine inline
 prefixes and back, a leaf gaining a
 child beside inline siblings,

@@ -50,7 +50,11 @@ layout runs each have their own document in `doc/`. Software uses
   delete_in_place`), and a delete or prune that empties its node removes it
   with every ancestor it leaves empty, by one copy of the keeper's child
   array, or writes the emptied node in place when the node bank has no block
-  for that copy (`route_engine small remove_nodes`). After a prune's commit
+  for that copy (`route_engine small remove_nodes`). A prune of a whole node
+  whose parent keeps other prefixes or children does the same on a full node
+  bank, and so does a prune of a leaf that a delete has emptied in place
+  (`route_engine small prune_emptied`, `top small route_prune_emptied_node`).
+  After a prune's commit
   the engine walks the detached subtrees and frees every block that hangs
   under words with good parity, and counts in `ROUTE_LEAK` only the units under
   a bad word (`route_engine small reclaim`, `route_engine small
@@ -356,17 +360,11 @@ describes the flow, the port delays and which tree each row was taken on.
   status. The same run with `+CH_ROUNDS=1` stops after the first round and
   shows the same 437 refusals in about 2.2 million clocks. The run is listed
   in `dv/known_failures.txt`.
-- A prune of a range that holds only a node which a delete emptied in place
-  completes with status no space instead of ok (`top small
-  route_prune_emptied_node`, seed 509, listed in `dv/known_failures.txt`).
-  The test fills the IPv6 last-level node bank (pool 9, 4,095 of 4,095
-  units), deletes a /60 in a 64-leaf array, which completes ok and leaves its
-  leaf linked as the fallback intends, and then prunes that leaf's /58. The
-  prune is the first mismatch, at clock 849,425, and it changes nothing
-  (pool usage still equals the reachable count). The interface specification
-  says such a prune completes ok, and the architecture's route engine
-  section says a prune that leaves its node empty on a full node bank is
-  written in place without a block. We have not looked into the RTL.
+- On a full node bank, a prune whose length falls on a level boundary empties
+  its node in place only when the walk read that node's word with good
+  parity and without a free record. Otherwise it still completes with no
+  space and changes nothing, because what the word names can't be freed once
+  the word is rewritten. No test reaches this case.
 - The whole top misses 3.0 ns at the slow corner by 119 ps by ideal-clock
   timing, while the layout estimate has it met with 21 ps to spare (`make
   synth` on f8c9d6c, and the same figures on cb36efc). The ten worst path groups all lie in the route unit's
