@@ -253,6 +253,14 @@ without an empty sibling; pools back to
 their figure before the adds and no
 empty node or childless full array
 under the VRF
+a prune of a whole node on a full node   route_engine prune_emptied
+pool: a leaf a delete emptied in place,
+then its prune, which completes ok and
+leaves the pools as they were; a node
+with prefixes and a child emptied in
+place by its prune, with what it held
+freed; each emptied node then removed
+by a prune once the pool has a block
 inline prefix parts: one to five         route_engine inline
 prefixes and back, a leaf gaining a
 child beside inline siblings,

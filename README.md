@@ -55,7 +55,11 @@ layout runs each have their own document in `doc/`. Software uses
   and no child, removes the keeper as well when nothing else is left under
   it, and copies an array of full nodes as leaves when no node that stays has
   a child (`route_engine small remove_siblings`, `top small
-  route_delete_drops_siblings`). After a prune's commit
+  route_delete_drops_siblings`).
+  A prune of a whole node whose parent keeps other prefixes or children does
+  the same on a full node bank, and so does a prune of a leaf that a delete
+  has emptied in place (`route_engine small prune_emptied`, `top small
+  route_prune_emptied_node`). After a prune's commit
   the engine walks the detached subtrees and frees every block that hangs
   under words with good parity, and counts in `ROUTE_LEAK` only the units under
   a bad word (`route_engine small reclaim`, `route_engine small
@@ -359,17 +363,11 @@ describes the flow, the port delays and which tree each row was taken on.
   churn (`route_churn_full`), as the sizing document gives.
   The smaller banks leave less room for a load of another shape than the
   generated one, and only the generated loads have been measured.
-- A prune of a range that holds only a node which a delete emptied in place
-  completes with status no space instead of ok (`top small
-  route_prune_emptied_node`, seed 509, listed in `dv/known_failures.txt`).
-  The test fills the IPv6 last-level node bank (pool 9, 4,095 of 4,095
-  units), deletes a /60 in a 64-leaf array, which completes ok and leaves its
-  leaf linked as the fallback intends, and then prunes that leaf's /58. The
-  prune is the first mismatch, at clock 849,425, and it changes nothing
-  (pool usage still equals the reachable count). The interface specification
-  says such a prune completes ok, and the architecture's route engine
-  section says a prune that leaves its node empty on a full node bank is
-  written in place without a block. We have not looked into the RTL.
+- On a full node bank, a prune whose length falls on a level boundary empties
+  its node in place only when the walk read that node's word with good
+  parity and without a free record. Otherwise it still completes with no
+  space and changes nothing, because what the word names can't be freed once
+  the word is rewritten. No test reaches this case.
 - The whole top meets 3.0 ns at the slow corner, but its worst path is short
   of the 150 ps aim after two attempts: +86 ps by ideal-clock timing and
   +33 ps by the layout estimate (`make synth` on 23da3bc). It runs from the ECMP
