@@ -82,8 +82,10 @@ module gbl_cmd_cpl
     assign pend_push      = push_i && push_pending_i && (push_engine_i == gbl_engine_e'(eng));
     assign fill_slot[eng] = pend_slot_q[eng][pend_rd_q[eng]];
 
-    always_ff @(posedge clk_i) begin
-      if (pend_push) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pend_slot_q[eng] <= '0;
+      end else if (pend_push) begin
         pend_slot_q[eng][pend_wr_q[eng]] <= wr_ptr_q;
       end
     end
@@ -162,8 +164,11 @@ module gbl_cmd_cpl
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (entry_push) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        entry_status_q[entry] <= StOk;
+        entry_mark_q[entry]   <= '0;
+      end else if (entry_push) begin
         entry_status_q[entry] <= push_hdr_i.status;
         entry_mark_q[entry]   <= push_mark_i;
       end else if (entry_filled) begin

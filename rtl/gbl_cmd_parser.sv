@@ -207,9 +207,15 @@ module gbl_cmd_parser
     end
   end
 
-  // Queue storage, not reset
-  always_ff @(posedge clk_i) begin
-    if (hdr_write) begin
+  // Queue storage. The header and status are reset, because the dispatcher
+  // decodes the head's opcode into its engine choice even while the queue is
+  // empty. The payload is not reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int entry = 0; entry < Depth; entry++) begin
+        entry_hdr_q[entry] <= '0;
+      end
+    end else if (hdr_write) begin
       entry_hdr_q[wr_ptr_q] <= beat_hdr;
     end
   end
@@ -220,8 +226,12 @@ module gbl_cmd_parser
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (commit) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int entry = 0; entry < Depth; entry++) begin
+        entry_status_q[entry] <= StOk;
+      end
+    end else if (commit) begin
       entry_status_q[wr_ptr_q] <= commit_status;
     end
   end
