@@ -261,8 +261,10 @@ module gbl_regs
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (aw_accept) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_index_q <= '0;
+    end else if (aw_accept) begin
       aw_index_q <= s_axil_awaddr_i[AxilAddrWidth-1:2];
     end
   end
@@ -279,6 +281,13 @@ module gbl_regs
   always_ff @(posedge clk_i) begin
     if (w_accept) begin
       w_data_q <= s_axil_wdata_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_strb_q <= '0;
+    end else if (w_accept) begin
       w_strb_q <= s_axil_wstrb_i;
     end
   end
@@ -324,8 +333,10 @@ module gbl_regs
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (ar_accept) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_index_q <= '0;
+    end else if (ar_accept) begin
       ar_index_q <= s_axil_araddr_i[AxilAddrWidth-1:2];
     end
   end
