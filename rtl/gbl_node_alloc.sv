@@ -236,8 +236,12 @@ module gbl_node_alloc
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (alloc_accept) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int entry = 0; entry < OrderDepth; entry++) begin
+        order_queue_q[entry] <= '0;
+      end
+    end else if (alloc_accept) begin
       order_queue_q[order_wr_q] <= '{bad_pool: !alloc_pool_ok, pool: alloc_req_i.pool};
     end
   end
@@ -354,8 +358,14 @@ module gbl_node_alloc
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (limbo_push) begin
+  // Reset whole, because the pool, keep and mark fields steer the pools'
+  // free handshakes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int entry = 0; entry < LimboDepth; entry++) begin
+        limbo_q[entry] <= '0;
+      end
+    end else if (limbo_push) begin
       limbo_q[limbo_wr_q] <= '{
           pool: free_i.pool,
           base: free_i.base,
