@@ -897,6 +897,13 @@ the time. The node allocator builds its free lists only after
 list record. The key and command ports stay not ready until both have
 finished, while the register port works from the first cycle.
 
+Every register that holds control state is reset: valids, states, counters,
+pointers and flags, and the fields of a queue entry that steer a handshake or
+a write, such as the pool and drain mark of a limbo entry or the header of a
+queued command. Table words, wide data and pipeline payloads that move only
+under a reset valid are not reset. The route engine does not follow this rule
+yet, and the known issues list its registers.
+
 RAM wrapper and tables of many tiles
 ------------------------------------
 
