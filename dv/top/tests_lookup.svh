@@ -329,6 +329,11 @@ endtask
 // Model, image and keys
 // ---------------------------------------------------------------------------
 
+// The trie by route commands, or by raw writes of an image for the parity
+// tests, which need to know where every word is; groups and buckets by raw
+// writes; next hops and seeds by their commands
+bit lk_use_image;
+
 function automatic void lk_setup();
   lk_model = new();
   // +LK_STRICT also checks the fields the specification leaves open
@@ -343,11 +348,6 @@ function automatic void lk_setup();
   lk_key_id = 0;
   if (!$value$plusargs("CASES=%s", lk_cases)) lk_cases = "dv/tests/cases";
 endfunction
-
-// The trie by route commands, or by raw writes of an image for the parity
-// tests, which need to know where every word is; groups and buckets by raw
-// writes; next hops and seeds by their commands
-bit lk_use_image;
 
 typedef struct {
   int unsigned vrf;
