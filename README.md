@@ -165,7 +165,7 @@ side is proved without a depth limit.
 | --- | --- | --- | --- |
 | lookup rate, IPv4 and IPv6, output always ready | 312 M/s | 0.9375 per clock = 312.2 M/s at 333 MHz | `make test` (`top small rate`) |
 | latency, both families | at most 56 clocks | 56 clocks (55 before the result memory's request moved a clock ahead of its access, 54 before the next-hop table's) | `make test` (`top small rate`, `top large lookup_latency`) |
-| failover after a liveness fall | within 16 clocks | 3 to 4 clocks (4 in the last CI run) | `make test` (`top small lookup_failover`) |
+| failover after a liveness fall | within 16 clocks | 3 to 4 clocks (3 in the last CI run) | `make test` (`top small lookup_failover`) |
 | route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 114.6 (small) and 120.1 (large) clocks per update, inline writing on, with a removal's survey of its keeper's array (106.1 and 110.3 on the tree before it) | `make test` (`route_engine small rate`, `route_engine large rate`) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
 | worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +86 ps by ideal-clock timing and +33 ps by the layout estimate (23da3bc), met but short of the aim, on the ECMP selector's lookup bucket request into the scrubber's request valid flop, with every route unit path at +213 ps or more; +61 and +17 ps on 1dc2f72, on the route engine's free into a node pool's free slot base, before that base moved a clock after its take; -119 and +21 ps on f8c9d6c (and the same on cb36efc), on a node pool's operation order into its list counts through unbuffered fan-outs, after the trie's child add was shortened and its tile-row carry taken apart, which put the trie walk's worst path at +383 ps; the best run is on the tree just before (385a740), +70 and +17 ps, on the trie walk's row enables of the level-5 bank; before that -18 and +23 ps on the level-4 bank's row enables, after the node pools' list count and listed flag were registered a clock ahead; before that -119 and +10 ps on the per-zone list counts (c832ab9), -6 and +6 ps with zones by address bits (476ca6d), -152 and +35 ps before that, and +59 and +12 ps before exact sizes | `make synth` |
@@ -593,25 +593,26 @@ describes the flow, the port delays and which tree each row was taken on.
   | `rtl/gbl_route_reconvert.sv` | the parent entry `parent_word_q` and `parent_row_q`, which set the rows the job reads and the row its commit writes |
 - Verilator 5.052 misjudges some assertions on nets declared inside generate
   blocks, so several checkers assert on ports and flops only.
-- CI exceeds its CPU budget. A run of `.ci/run` in a fresh clone with an
-  empty HOME on 8 cores, on commit 6c900ba, with the machine otherwise quiet,
-  took 22.2 minutes of wall time, within the 30, but 158.0 CPU-minutes
-  against the 110 (test stage 129.7, formal 11.3, mutants 27.4): 434 tests
-  passed with none failed, the coverage check included (98.0 % of lines,
-  97.3 % of branches, 24 of 24 cover points); all twelve formal tasks passed;
-  and all 30 mutant rows passed (26 killed, 3 proved, 1 waived). The two
-  top-level testbenches' builds with coverage take about 15 CPU-minutes
-  each, and the node allocator's bench runs about four times as long per
-  test as before its zone checks and coverage (about 19 CPU-minutes for 36
-  tests); neither has been trimmed yet. Profiles of top-level runs spend most
-  of their time evaluating the design a clock at a time, and the tests that
-  load routes spend most of their clocks on route adds through the command
-  port. Compiling the tests' sequences at -O0 saved 152 of 874 CPU-seconds of
-  the small top's build but made five of its runs take 1.6 to 1.9 times as
-  long, so the runner keeps -O1 for every generated file. A mutant row of
-  the trie walk built with the test stage's flags took 15 CPU-seconds, with
-  17 of its 19 objects from the compiler cache. No whole `.ci/run` has been
-  measured since these changes.
+- CI exceeds its CPU budget after two rounds of cuts. The last run of
+  `.ci/run`, in a fresh clone with an empty HOME on 8 cores, on commit
+  8f467ea, took 25.4 minutes of wall time, within the 30, and 143.8
+  CPU-minutes against the 110: test stage 109.4 (builds 47.4, runs 61.6),
+  formal 13.6 beside it, mutants 20.1, lint and elab 0.8. Other work shared
+  the machine during the run (load average 7 to 13), which inflates CPU
+  times somewhat. The run had 454 passed and none failed, the coverage check
+  included (98.2 % of lines, 97.5 % of branches, 29 of 29 cover points), one
+  known failure since fixed; all 28 formal tasks passed; and all 30 mutant
+  rows passed (26 killed, 3 proved, 1 waived). The run on 6c900ba took
+  158.0 CPU-minutes. The cuts since then are one assertion a clock for the
+  allocator pool checker's list heads, and mutant builds that reuse the test
+  stage's compiled objects through the compiler cache (mutants from 27.4 to
+  20.1 CPU-minutes, with more rows at the top level). Compiling the tests'
+  sequences at -O0 saved 152 of 874 CPU-seconds of the small top's build but
+  made five of its runs 1.6 to 1.9 times as long, so the runner keeps -O1.
+  The two top-level builds with coverage take 14.4 and 15.1 CPU-minutes,
+  and profiles of top-level runs spend most of their time evaluating the
+  design a clock at a time, mostly on route adds through the command port.
+  No test was dropped or shortened to meet the budget.
 - The allocator bench's `small random.1` run (`+BUSY=2`) draws its background
   lookup load from another random stream since the bench's helpers moved into
   a class, so it makes 1,857 allocations where it made 1,851. It passes.
