@@ -83,7 +83,11 @@ module gbl_scrubber
   logic                             req_granted;
   logic                             req_hold;
   logic                             req_due;
-  logic         [ TableIdWidth-1:0] table_ask;
+  logic                             pace_open;
+  logic                             due_if_held;
+  logic                             due_if_granted;
+  logic         [IntervalWidth-1:0] elapsed_held;
+  logic         [ TableIdWidth-1:0] table_after_grant;
   logic         [IntervalWidth-1:0] elapsed_q;
   logic         [IntervalWidth-1:0] elapsed_d;
   logic         [ MntAddrWidth-1:0] row_last;
@@ -133,19 +137,23 @@ module gbl_scrubber
   // Pacing
   // A request is raised for the clock in which scrub_interval_i clocks have passed since the
   // last grant, compared with the interval of that moment.
-  always_comb begin
-    elapsed_d = elapsed_q;
-    if (req_granted) begin
-      elapsed_d = IntervalWidth'(1);
-    end else if (elapsed_q != '1) begin
-      elapsed_d = elapsed_q + 1'b1;
-    end
-  end
+  assign elapsed_held = (elapsed_q != '1) ? elapsed_q + 1'b1 : elapsed_q;
+  assign elapsed_d = req_granted ? IntervalWidth'(1) : elapsed_held;
+
+  // The compare is made twice from registered state, once as if granted and once as if not,
+  // and the grant only picks one. The grant arrives late from the lookup request through the
+  // port arbiter, and letting it into the carry chain set the block's worst path.
+  assign table_after_grant = (row_q == row_last) ? table_next : table_q;
+  assign pace_open = init_done_i && (scrub_interval_i != '0);
+
+  assign due_if_held = pace_open &&
+      ({1'b0, elapsed_held} + (IntervalWidth + 1)'(EarlyChoice[table_q]) >=
+       {1'b0, scrub_interval_i});
+  assign due_if_granted = pace_open && (scrub_interval_i <= (EarlyChoice[table_after_grant] ?
+      IntervalWidth'(2) : IntervalWidth'(1)));
 
   assign req_hold = req_valid_q && !req_granted;
-  assign table_ask = (req_granted && (row_q == row_last)) ? table_next : table_q;
-  assign req_due = init_done_i && (scrub_interval_i != '0) &&
-      ({1'b0, elapsed_d} + (IntervalWidth + 1)'(EarlyChoice[table_ask]) >= {1'b0, scrub_interval_i});
+  assign req_due = req_granted ? due_if_granted : due_if_held;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
