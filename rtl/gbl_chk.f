@@ -33,3 +33,4 @@ rtl/chk/gbl_group_bucket_keep_chk.sv
 rtl/chk/gbl_group_engine_bound_chk.sv
 rtl/chk/gbl_route_commit_chk.sv
 rtl/chk/gbl_route_bound_chk.sv
+rtl/chk/gbl_scrubber_chk.sv
