@@ -122,6 +122,9 @@ completion backpressure, fence           top cpl_backpressure, fence,
                                          cmd_dispatch fence, overlap
 scrubber finds a bad word                top scrub_parity, lookup_random_scrub,
                                          init_scrub all
+scrubber pacing from the last grant,     init_scrub all; gbl_scrubber_chk
+a clock sooner to a table chosen early,  a_request_paced, a_one_request,
+one table asked at a time                a_grant_requested
 reset in mid-traffic, first cycle after  top reset_traffic, reset_first_cycle,
 reset                                    admit reset, key_hash reset
 initialization alone on every table,     top init_alone (both builds),
