@@ -10,10 +10,10 @@ unit's register and the wire (``syn/gbl.sdc``). The first slack is the
 synthesis tool's estimate of the layout and the second is ideal-clock timing
 of the netlist. Figures from ``make synth-units``, large build. The trie walk
 was taken on f8c9d6c and gave the same on cb36efc. The result merge, the ECMP selector, the next-hop table,
-the port arbiter, the scrubber, the long-prefix unit and the group engine were
+the port arbiter, the long-prefix unit and the group engine were
 taken on an earlier tree, after the result memory's early request and the host
 table's response registers, the key unit after the RAM wrapper's group
-registers, the route unit on 23da3bc, and the rest on earlier trees. The RAM wrapper's group address registers now hold only the
+registers, the route unit on 23da3bc, the scrubber on 5735db1, and the rest on earlier trees. The RAM wrapper's group address registers now hold only the
 row bits of one tile in every table asked a clock early, which the figures of
 the units other than the trie walk predate.
 
@@ -49,6 +49,16 @@ at 150 ps or more.
 =========  ========  ===========  ===============  ==================================================
 Tree       Cells     Estimate ps  Ideal clock ps   Worst path
 =========  ========  ===========  ===============  ==================================================
+5735db1    616,863   +129         +69              the route engine's survey state into the trie
+                                                   walk's level-5 early row enables (the estimate's
+                                                   worst is the reclaim's free into a node pool's
+                                                   free slot flag); every scrubber endpoint at
+                                                   +478 ps or more
+99e49e3    616,864   +13          +88              the group engine's region state into its record
+                                                   macros (the estimate's worst is the group engine's
+                                                   bucket overlay flag through the scrubber's grant
+                                                   and pacing carry chain into its request valid
+                                                   flop)
 23da3bc    611,775   +33          +86              ECMP selector's lookup bucket request, through the
                                                    scrubber's arbitration and a carry chain, into the
                                                    scrubber's request valid flop (the estimate's worst
@@ -63,8 +73,19 @@ Tree       Cells     Estimate ps  Ideal clock ps   Worst path
 The reconversion's busy flag selected every port, request and free that the
 route engine shares with it, and was decoded from its state with fan-outs of
 about 50. It is now a flop of its own, moved with the state into and out of
-idle and asserted equal to the decode, and its path is off the list. The
-scrubber path is still short of the 150 ps aim and has not been worked on.
+idle and asserted equal to the decode, and its path is off the list.
+
+The scrubber's request valid flop was then the estimate's worst endpoint. A
+grant from any table's port arbiter, which follows the lookup request in the
+same clock, chose the elapsed count and the next table and then went through
+the 17-bit pacing compare. We now make the compare twice from registered
+state, once for a clock with a grant and once for a clock without, and the
+grant only picks the result. After a grant one clock has passed, so that
+compare is against a constant and needs no adder. The behaviour is unchanged,
+and the scrubber's checker holds the request valid flop to a pacing model
+written the old way. The whole top is still short of the 150 ps aim, now on
+paths that were not among the worst before (``make synth`` on 5735db1), and
+those have not been worked on.
 
 Layout
 ------

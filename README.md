@@ -168,7 +168,7 @@ side is proved without a depth limit.
 | failover after a liveness fall | within 16 clocks | 3 to 4 clocks (3 in the last CI run) | `make test` (`top small lookup_failover`) |
 | route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 114.6 (small) and 120.1 (large) clocks per update, inline writing on, with a removal's survey of its keeper's array (106.1 and 110.3 on the tree before it) | `make test` (`route_engine small rate`, `route_engine large rate`) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
-| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +86 ps by ideal-clock timing and +33 ps by the layout estimate (23da3bc), met but short of the aim, on the ECMP selector's lookup bucket request into the scrubber's request valid flop, with every route unit path at +213 ps or more; +61 and +17 ps on 1dc2f72, on the route engine's free into a node pool's free slot base, before that base moved a clock after its take; -119 and +21 ps on f8c9d6c (and the same on cb36efc), on a node pool's operation order into its list counts through unbuffered fan-outs, after the trie's child add was shortened and its tile-row carry taken apart, which put the trie walk's worst path at +383 ps; the best run is on the tree just before (385a740), +70 and +17 ps, on the trie walk's row enables of the level-5 bank; before that -18 and +23 ps on the level-4 bank's row enables, after the node pools' list count and listed flag were registered a clock ahead; before that -119 and +10 ps on the per-zone list counts (c832ab9), -6 and +6 ps with zones by address bits (476ca6d), -152 and +35 ps before that, and +59 and +12 ps before exact sizes | `make synth` |
+| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +69 ps by ideal-clock timing and +129 ps by the layout estimate (5735db1), met but short of the aim, on the route engine's survey state into the trie walk's level-5 early row enables, and by the estimate on the reclaim's free into a node pool's free slot flag, after the scrubber's pacing compares moved ahead of its grant, which put every scrubber endpoint at +478 ps or more; +88 and +13 ps on the tree before (99e49e3), on the group engine's region state into its record macros, and by the estimate on the group engine's bucket overlay flag through the scrubber's grant and pacing carry chain into its request valid flop; +86 and +33 ps on 23da3bc, on the ECMP selector's lookup bucket request into the same flop, with every route unit path at +213 ps or more; +61 and +17 ps on 1dc2f72, on the route engine's free into a node pool's free slot base, before that base moved a clock after its take; -119 and +21 ps on f8c9d6c (and the same on cb36efc), on a node pool's operation order into its list counts through unbuffered fan-outs, after the trie's child add was shortened and its tile-row carry taken apart, which put the trie walk's worst path at +383 ps; the best run is on the tree just before (385a740), +70 and +17 ps, on the trie walk's row enables of the level-5 bank; before that -18 and +23 ps on the level-4 bank's row enables, after the node pools' list count and listed flag were registered a clock ahead; before that -119 and +10 ps on the per-zone list counts (c832ab9), -6 and +6 ps with zones by address bits (476ca6d), -152 and +35 ps before that, and +59 and +12 ps before exact sizes | `make synth` |
 | worst setup slack of each unit alone, large build, slow corner | at least 0 at 3.0 ns | see the table below | `make synth-units` |
 | unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | every unit top laid out meets every figure: the large build's next-hop table (64 RAM macros) and the host table on the tree with the RAM wrapper's group registers, the group engine at the small build's sizes and the trie walk and route unit at the formal build's on the tree before it, and the other 11 unit tops on earlier trees, not laid out again (see Layout); the trie's level-4 stage with its bank misses setup at WC by 3,272 ps after the clock tree at best, in two attempts (see the known issues) | `make pnr`, the rows of single units by `make pnr-rows` |
 | small build's synthesized top in one top-level test, from unknown register values | passes, control outputs known | `top small lookup_one_group` passes, control outputs known in every clock out of reset | `make pnr` |
@@ -203,7 +203,7 @@ and the tree each row was taken on.
 | `gbl_nexthop` | 7,683 | +1,225 | +825 | context valid input to a group's row enable register (before the group registers loaded in every clock: 8,499 cells, +1,204 and +875) |
 | `gbl_cmd_dispatch` | 28,533 | +503 | +996 | slot word to the raw request output |
 | `gbl_regs` | 5,009 | +1,028 | +1,121 | write strobe to a counter |
-| `gbl_scrubber` | 10,557 | +875 | +999 | a read in flight to the parity report, with the host table's late words (before: 10,390 cells, +996 and +1,164) |
+| `gbl_scrubber` | 10,546 | +875 | +1,166 | a read in flight to the parity report, on 5735db1, with the pacing compares made ahead of the grant (before: 10,557 cells, +875 and +999, and 10,390 cells, +996 and +1,164 before the host table's late words) |
 | `gbl_mem_init` | 8,110 | +1,939 | +1,899 | grant input to a row counter |
 | `gbl_port_arbiter` | 892 | +1,215 | +1,195 | lookup request input to the RAM write enable |
 | `gbl_long_prefix` | 86,513 | +169 | +636 | engine's way word to its walk's path register, after the host ways' response registers (before: 81,973 cells, +194 and +212) |
@@ -369,12 +369,20 @@ describes the flow, the port delays and which tree each row was taken on.
   space and changes nothing, because what the word names can't be freed once
   the word is rewritten. No test reaches this case.
 - The whole top meets 3.0 ns at the slow corner, but its worst path is short
-  of the 150 ps aim after two attempts: +86 ps by ideal-clock timing and
-  +33 ps by the layout estimate (`make synth` on 23da3bc). It runs from the ECMP
-  selector's lookup bucket request through the scrubber's arbitration and a
-  carry chain into the scrubber's request valid flop, and the estimate's
-  worst ends in the same flop. That path has not been pipelined. Every route
-  unit path is at +213 ps or more. The first attempt (1dc2f72), with the node
+  of the 150 ps aim after three attempts: +69 ps by ideal-clock timing and
+  +129 ps by the layout estimate (`make synth` on 5735db1). The ideal-clock
+  worst runs from the route engine's survey state into the trie walk's
+  level-5 early row enables, a path that was not among the 5,000 worst
+  endpoints on the tree before, and the estimate's worst from the reclaim's
+  free into a node pool's free slot flag. The third attempt took the
+  scrubber's grant out of its pacing carry chain. On the tree before it
+  (99e49e3) the top gave +88 and +13 ps, the estimate's worst running from
+  the group engine's bucket overlay flag through the scrubber's grant and
+  that chain into its request valid flop, and on 23da3bc +86 and +33 ps from
+  the ECMP selector's lookup bucket request into the same flop. Every
+  scrubber endpoint is now at +478 ps or more by ideal-clock timing, and
+  neither new worst path has been worked on. On 23da3bc every route unit
+  path was at +213 ps or more. The first attempt (1dc2f72), with the node
   pools' lists in their own unit, gave +61 and +17 ps on the route engine's
   free into a node pool's free slot base, where synthesis had merged the
   slot's base adds with the load of the free, and +78 ps on the reconversion's
