@@ -71,20 +71,20 @@ module gbl_scrubber_chk
     );
 
   // Requests and grants
+  function automatic logic [TableCount-1:0] requested_tables();
+    logic [TableCount-1:0] valid;
+    for (int tbl = 0; tbl < TableCount; tbl++) valid[tbl] = scrub_mnt_req_o[tbl].valid;
+    return valid;
+  endfunction
+
   a_one_request :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(scrub_mnt_req_o_valid()))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(requested_tables()))
   else $error("scrub requests to more than one table");
 
   a_grant_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (scrub_mnt_gnt_i != '0) && !req_blocked |-> req_valid_q)
   else $error("scrub grant without a request");
-
-  function automatic logic [TableCount-1:0] scrub_mnt_req_o_valid();
-    logic [TableCount-1:0] valid;
-    for (int tbl = 0; tbl < TableCount; tbl++) valid[tbl] = scrub_mnt_req_o[tbl].valid;
-    return valid;
-  endfunction
 
 endmodule
 
