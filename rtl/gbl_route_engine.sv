@@ -202,6 +202,7 @@ module gbl_route_engine
       .InlineWrite(InlineWrite)
   ) u_plan (
       .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
       .load_i          (plan_load),
       .count_i         (plan_count),
       .order_i         (plan_order),

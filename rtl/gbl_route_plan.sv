@@ -21,6 +21,7 @@ module gbl_route_plan
     parameter bit InlineWrite = InlineLeaves
 ) (
     input  logic                                             clk_i,
+    input  logic                                             rst_ni,
     input  logic                                             load_i,
     input  logic                                             count_i,
     input  logic                                             order_i,
@@ -333,8 +334,11 @@ module gbl_route_plan
   assign replan = load_i || lift;
   assign keeper_limit = lift ? commit_level_q : (lifted_q ? limit_q : walk_end_i);
 
-  always_ff @(posedge clk_i) begin
-    if (load_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lifted_q <= 1'b0;
+      limit_q  <= '0;
+    end else if (load_i) begin
       lifted_q <= 1'b0;
       limit_q  <= walk_end_i;
     end else if (lift) begin
@@ -358,8 +362,60 @@ module gbl_route_plan
   // Plan
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk_i) begin
-    if (replan) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_q        <= StOk;
+      modify_q        <= 1'b0;
+      prune_q         <= 1'b0;
+      reserve_q       <= 1'b0;
+      remove_q        <= 1'b0;
+      whole_q         <= 1'b0;
+      whole_result_q  <= 1'b0;
+      fwd_q           <= '0;
+      target_q        <= '0;
+      last_q          <= '0;
+      full_q          <= 1'b0;
+      pos_q           <= '0;
+      chunk_q         <= '0;
+      walk_leaf_q     <= '0;
+      rj_valid_q      <= 1'b0;
+      rj_old_bits_q   <= '0;
+      rj_new_bits_q   <= '0;
+      rj_new_valid_q  <= 1'b0;
+      rj_old_base_q   <= '0;
+      rj_old_count_q  <= '0;
+      rj_level_q      <= '0;
+      rj_old_inline_q <= 1'b0;
+      gather_q        <= 1'b0;
+      cj_valid_q      <= 1'b0;
+      cj_level_q      <= '0;
+      cj_old_bits_q   <= '0;
+      cj_new_bits_q   <= '0;
+      cj_old_base_q   <= '0;
+      cj_old_leaf_q   <= 1'b0;
+      cj_new_leaf_q   <= 1'b0;
+      cj_new_valid_q  <= 1'b0;
+      cj_new_pos_q    <= '0;
+      e_child_q       <= '0;
+      e_internal_q    <= '0;
+      e_rb_new_q      <= 1'b0;
+      e_prefix_q      <= '0;
+      e_chain_q       <= 1'b0;
+      e_inline_q      <= 1'b0;
+      new_inline_q    <= 1'b0;
+      chain_mask_q    <= '0;
+      commit_level_q  <= '0;
+      commit_rj_q     <= 1'b0;
+      commit_cj_q     <= 1'b0;
+      commit_inline_q <= 1'b0;
+      inline_word_q   <= '0;
+      free_child_q    <= '0;
+      free_result_q   <= 1'b0;
+      surveyed_q      <= 1'b0;
+      leak_bits_q     <= '0;
+      mod_base_q      <= '0;
+      mod_below_q     <= '0;
+    end else if (replan) begin
       status_q        <= walk_status_i;
       modify_q        <= op_modify;
       prune_q         <= op_prune;
@@ -618,8 +674,17 @@ module gbl_route_plan
   // commit. The reclaim walk frees them and the node's old child array. A
   // whole-node prune that falls back detaches the children of the node it
   // empties instead, and its parent's array stays in place.
-  always_ff @(posedge clk_i) begin
-    if (load_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      detach_level_q    <= '0;
+      detach_base_q     <= '0;
+      detach_leaf_q     <= 1'b0;
+      detach_old_bits_q <= '0;
+      detach_bits_q     <= '0;
+      whole_base_q      <= '0;
+      whole_leaf_q      <= 1'b0;
+      whole_bits_q      <= '0;
+    end else if (load_i) begin
       detach_level_q <= walk_end_i;
       detach_base_q <= path_x.word.child_base;
       detach_leaf_q <= path_x.word.child_leaf;
@@ -638,7 +703,7 @@ module gbl_route_plan
     end
   end
 
-  // Commit word and location
+  // Commit word and location, not reset
   always_ff @(posedge clk_i) begin
     if (count_i) begin
       commit_word_q <= path_table[commit_level_q].word;
@@ -660,24 +725,40 @@ module gbl_route_plan
   // Counts, sizes and blocks to free
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk_i) begin
-    if (count_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rj_new_count_q <= '0;
+      cj_new_count_q <= '0;
+      for (int unsigned slot = 0; slot < FreeCount; slot++) begin
+        free_units_q[slot] <= '0;
+      end
+    end else if (count_i) begin
       rj_new_count_q <= gbl_route_count127(rj_new_bits_q);
       cj_new_count_q <= gbl_route_count64(cj_new_bits_q);
-      mod_entry_q    <= mod_base_q + ResultPtrWidth'(gbl_route_count127(mod_below_q));
       for (int unsigned level = 0; level < Levels; level++) begin
-        free_base_q[level] <= PoolAddrWidth'(path_table[level].word.child_base);
-        free_units_q[level] <= gbl_route_child_units(
-            path_table[level].child_count, path_table[level].word.child_leaf
-        );
+        free_units_q[level] <=
+            gbl_route_child_units(path_table[level].child_count, path_table[level].word.child_leaf);
       end
-      free_base_q[FreeResult]  <= PoolAddrWidth'(path_table[rj_level_q].word.result_base >> 1);
       free_units_q[FreeResult] <= gbl_route_result_units(path_table[rj_level_q].entry_count);
     end
   end
 
+  // Bases to free and the modified entry, not reset
   always_ff @(posedge clk_i) begin
-    if (order_i) begin
+    if (count_i) begin
+      mod_entry_q <= mod_base_q + ResultPtrWidth'(gbl_route_count127(mod_below_q));
+      for (int unsigned level = 0; level < Levels; level++) begin
+        free_base_q[level] <= PoolAddrWidth'(path_table[level].word.child_base);
+      end
+      free_base_q[FreeResult] <= PoolAddrWidth'(path_table[rj_level_q].word.result_base >> 1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rj_units_q <= '0;
+      cj_units_q <= '0;
+    end else if (order_i) begin
       rj_units_q <= gbl_route_result_units(rj_new_count_q);
       cj_units_q <= gbl_route_child_units(cj_new_count_q, cj_new_leaf_q);
     end
