@@ -175,8 +175,10 @@ module gbl_route_update
       && order_count_q == '0;
   assign plan_fallback_o = alloc_end && alloc_fail_q && plan_i.remove;
 
-  always_ff @(posedge clk_i) begin
-    if (state_q == UpdCount) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_q <= StOk;
+    end else if (state_q == UpdCount) begin
       status_q <= plan_i.status;
     end else if (alloc_end && alloc_fail_q && !plan_i.remove) begin
       // Status of a command that fails late
@@ -188,8 +190,10 @@ module gbl_route_update
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (state_q == UpdCount) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_mask_q <= '0;
+    end else if (state_q == UpdCount) begin
       free_mask_q <= plan_i.free_mask & ~reclaim_mask;
     end else if (state_q == UpdFree && free_valid_o && free_ready_i) begin
       free_mask_q[free_slot] <= 1'b0;
@@ -339,10 +343,17 @@ module gbl_route_update
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (alloc_valid_o && alloc_ready_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int entry = 0; entry < SlotTable; entry++) begin
+        order_fifo_q[entry] <= '0;
+      end
+    end else if (alloc_valid_o && alloc_ready_i) begin
       order_fifo_q[order_wr_q] <= alloc_slot;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (alloc_done_i) begin
       slot_base_q[done_slot] <= alloc_rsp_i.base;
     end
