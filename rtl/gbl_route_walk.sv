@@ -281,8 +281,17 @@ module gbl_route_walk
   ) : {(level_q == check_last) ? check_word.child_bitmap : ChildBits'(0),
        check_word.internal_bitmap};
 
-  always_ff @(posedge clk_i) begin
-    if (state_q == WalkCheck) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_child_base_q <= '0;
+      step_child_leaf_q <= 1'b0;
+      step_bad_q        <= 1'b0;
+      step_record_q     <= 1'b0;
+      step_descend_q    <= 1'b0;
+      step_index_q      <= '0;
+      path_o            <= '0;
+      inline_o          <= '0;
+    end else if (state_q == WalkCheck) begin
       step_child_base_q <= check_word.child_base;
       step_child_leaf_q <= check_word.child_leaf;
       step_bad_q <= check_bad;
@@ -384,8 +393,10 @@ module gbl_route_walk
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (cmd_valid_i && cmd_ready_o) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_q <= '0;
+    end else if (cmd_valid_i && cmd_ready_o) begin
       cmd_q <= cmd_i;
     end
   end
@@ -426,8 +437,19 @@ module gbl_route_walk
   end
 
   // Outputs held while the back end plans
-  always_ff @(posedge clk_i) begin
-    if (state_q == WalkDecode) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_o             <= '0;
+      fwd_o            <= '0;
+      target_o         <= '0;
+      full_o           <= 1'b0;
+      cover_entries_o  <= '0;
+      cover_children_o <= '0;
+      pos_o            <= '0;
+      chunk_o          <= '0;
+      last_o           <= '0;
+      walk_end_o       <= '0;
+    end else if (state_q == WalkDecode) begin
       op_o <= cmd_q.hdr.opcode;
       fwd_o <= cmd_fwd;
       target_o <= target;
