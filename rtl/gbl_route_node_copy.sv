@@ -200,10 +200,17 @@ module gbl_route_node_copy
   assign walk_rdata_o = mnt_rsp_i.rdata[RowWidth-1:0];
   assign fifo_push = rsp_copy;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fifo_sel_q <= '0;
+    end else if (fifo_push) begin
+      fifo_sel_q[fifo_wr_q] <= tag_c2.sel;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (fifo_push) begin
       fifo_data_q[fifo_wr_q] <= mnt_rsp_i.rdata[RowWidth-1:0];
-      fifo_sel_q[fifo_wr_q]  <= tag_c2.sel;
     end
   end
 
@@ -278,8 +285,12 @@ module gbl_route_node_copy
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (queue_push) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned entry = 0; entry < QueueDepth; entry++) begin
+        queue_q[entry] <= '0;
+      end
+    end else if (queue_push) begin
       queue_q[queue_wr_q] <= queue_push_entry;
     end
   end
@@ -424,8 +435,10 @@ module gbl_route_node_copy
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (job_valid_i && !active_q) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q <= '0;
+    end else if (job_valid_i && !active_q) begin
       job_q <= job_i;
     end
   end
