@@ -325,8 +325,10 @@ module gbl_route_result_copy
   // Gather into an inline leaf
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk_i) begin
-    if (job_valid_i && !active_q) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gather_q <= '0;
+    end else if (job_valid_i && !active_q) begin
       gather_q           <= '0;
       gather_q.is_inline <= 1'b1;
     end else if (cs_step && cs_emit && job_q.gather) begin
@@ -369,8 +371,11 @@ module gbl_route_result_copy
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (job_valid_i && !active_q) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q      <= '0;
+      rd_words_q <= '0;
+    end else if (job_valid_i && !active_q) begin
       job_q <= job_i;
       rd_words_q <= job_i.old_inline ? '0 : EntryCountWidth'(({1'b0, job_i.old_count} + 1'b1) >> 1);
     end
@@ -402,10 +407,17 @@ module gbl_route_result_copy
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lo_bad_q <= 1'b0;
+    end else if (cs_step && cs_emit && !out_index_q[0]) begin
+      lo_bad_q <= emit_bad;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (cs_step && cs_emit && !out_index_q[0]) begin
       lo_entry_q <= emit_entry;
-      lo_bad_q   <= emit_bad;
     end
   end
 
