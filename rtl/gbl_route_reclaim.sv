@@ -313,8 +313,12 @@ module gbl_route_reclaim
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (req_taken) tag_fifo_q[tag_wr_q] <= '{row: req_q.addr, sel: req_sel_q};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_fifo_q <= '0;
+    end else if (req_taken) begin
+      tag_fifo_q[tag_wr_q] <= '{row: req_q.addr, sel: req_sel_q};
+    end
   end
 
   assign rsp_valid = mnt_rsp_i[level_q].rvalid;
@@ -328,10 +332,17 @@ module gbl_route_reclaim
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_tag_q <= '0;
+    end else if (rsp_valid) begin
+      rdata_tag_q <= tag_fifo_q[tag_rd_q];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (rsp_valid) begin
-      rdata_q     <= rsp_data;
-      rdata_tag_q <= tag_fifo_q[tag_rd_q];
+      rdata_q <= rsp_data;
     end
   end
 
@@ -369,8 +380,12 @@ module gbl_route_reclaim
     dec_word.row = rdata_tag_q.row;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (rdata_valid_q) word_fifo_q[word_wr_q] <= dec_word;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_fifo_q <= '0;
+    end else if (rdata_valid_q) begin
+      word_fifo_q[word_wr_q] <= dec_word;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -421,8 +436,10 @@ module gbl_route_reclaim
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (act_go && head_result && !head_untrusted) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '0;
+    end else if (act_go && head_result && !head_untrusted) begin
       free_q.pool       <= PoolIdWidth'(PoolResult);
       free_q.base       <= PoolAddrWidth'(head.result_base);
       free_q.unit_count <= head.result_units;
@@ -451,8 +468,10 @@ module gbl_route_reclaim
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (act_go) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leak_units_q <= '0;
+    end else if (act_go) begin
       leak_units_q <= held_units(PoolIdWidth'(PoolResult), head.result_units);
     end else if (end_go) begin
       leak_units_q <= held_units(array_pool, array_units);
