@@ -122,8 +122,11 @@ module gbl_route_reconvert
   // ---------------------------------------------------------------------------
 
   // The walk's parent entry is taken as the walk is handed over
-  always_ff @(posedge clk_i) begin
-    if (load_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parent_word_q <= '0;
+      parent_row_q  <= '0;
+    end else if (load_i) begin
       parent_word_q <= load_parent_i.word;
       parent_row_q  <= load_parent_i.row;
     end
