@@ -110,8 +110,13 @@ module gbl_route_survey
   assign empty_bits_o = empty_q;
   assign child_seen_o = child_seen_q;
 
-  always_ff @(posedge clk_i) begin
-    if (state_q == SurIdle && start_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_q <= '0;
+      base_q  <= '0;
+      leaf_q  <= 1'b0;
+      kept_q  <= '0;
+    end else if (state_q == SurIdle && start_i) begin
       level_q <= level_i;
       base_q  <= base_i;
       leaf_q  <= leaf_i;
@@ -174,11 +179,19 @@ module gbl_route_survey
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (rsp_valid) begin
-      rdata_q     <= mnt_rsp_i[level_q].rdata[RowWidth-1:0];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_pos_q <= '0;
+      rdata_sel_q <= 1'b0;
+    end else if (rsp_valid) begin
       rdata_pos_q <= ret_pos;
       rdata_sel_q <= leaf_q && ret_sel;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_valid) begin
+      rdata_q <= mnt_rsp_i[level_q].rdata[RowWidth-1:0];
     end
   end
 
