@@ -945,8 +945,17 @@ Every register that holds control state is reset: valids, states, counters,
 pointers and flags, and the fields of a queue entry that steer a handshake or
 a write, such as the pool and drain mark of a limbo entry or the header of a
 queued command. Table words, wide data and pipeline payloads that move only
-under a reset valid are not reset. The route engine does not follow this rule
-yet, and the known issues list its registers.
+under a reset valid are not reset.
+
+In the route engine the reset covers the plan, the walk's command, path and
+held outputs, the jobs of the copy units, the allocation order FIFO, the
+survey's array and the reclaim walk's read tags, decoded words and free
+request. A few wide registers are reset whole because they share a struct or
+an array entry with control fields: the walk's path and command, the copy
+jobs and the node copy's write queue. The words read back from the banks and
+the result memory, the copy units' write addresses and data, the commit word
+and its location, and the bases of blocks to free or just allocated move only
+under reset valids, so they are not reset.
 
 RAM wrapper and tables of many tiles
 ------------------------------------

@@ -576,21 +576,11 @@ describes the flow, the port delays and which tree each row was taken on.
   Verilator's, where the same line gives 41 backup results. With the second
   simulator's seeds 2, 3 and 4 the run gave 41, 30 and 27 and passed. The
   test's stimulus has not been widened, so the run stays failing there.
-- Control state in the route engine is not yet reset. The registers below
-  hold unknown values until the first command, job or read loads them. No
-  check has failed on them in either simulator, but this departs from the
-  rule that control state is reset. The route plan has no reset at all, so
-  its data registers are unreset too.
-
-  | file | control registers without reset |
-  | --- | --- |
-  | `rtl/gbl_route_plan.sv` | status and flags (`status_q`, `modify_q`, `prune_q`, `reserve_q`, `remove_q`, `gather_q`), job valids and levels (`rj_valid_q`, `rj_new_valid_q`, `rj_level_q`, `cj_valid_q`, `cj_new_valid_q`, `cj_level_q`), commit choice (`commit_level_q`, `commit_rj_q`, `commit_cj_q`, `commit_inline_q`), frees (`free_child_q`, `free_result_q`, `free_units_q`, `leak_bits_q`), `detach_level_q`, `detach_bits_q`, `rj_units_q`, `cj_units_q` |
-  | `rtl/gbl_route_update.sv` | `status_q`, `free_mask_q`, the allocation order FIFO `order_fifo_q` |
-  | `rtl/gbl_route_walk.sv` | `step_bad_q`, `step_descend_q`, the command `cmd_q`, and the outputs held for the plan (`op_o`, `target_o`, `full_o`, `cover_entries_o`, `cover_children_o`, `pos_o`, `chunk_o`, `last_o`, `walk_end_o`, `path_o`, `inline_o`) |
-  | `rtl/gbl_route_node_copy.sv` | the job `job_q`, the write queue `queue_q` (its `sel` and `half_only` fields), the FIFO's half selects `fifo_sel_q` |
-  | `rtl/gbl_route_result_copy.sv` | the job `job_q`, the read count `rd_words_q`, the gathered prefix part `gather_q` (with its count), `lo_bad_q` |
-  | `rtl/gbl_route_reclaim.sv` | the read tags `tag_fifo_q` and `rdata_tag_q`, the decoded word FIFO `word_fifo_q`, the free request `free_q` |
-  | `rtl/gbl_route_reconvert.sv` | the parent entry `parent_word_q` and `parent_row_q`, which set the rows the job reads and the row its commit writes |
+- The route engine's control registers took their reset after the last
+  synthesis of the route unit, so its timing and area figures predate it.
+  A few wide registers are reset whole with their control fields (see the
+  architecture document's section on protection, reset and registers), and
+  `make synth-units` has not been run since.
 - Verilator 5.052 misjudges some assertions on nets declared inside generate
   blocks, so several checkers assert on ports and flops only.
 - CI exceeds its CPU budget. A run of `.ci/run` in a fresh clone with an
