@@ -3577,6 +3577,120 @@ module tb_route_engine;
     end
   endtask
 
+  // Address with the child index below a node on a level set to the given
+  // value
+  function automatic addr_t chunk_set(bit family, int unsigned level, addr_t addr,
+                                      int unsigned value);
+    addr_t other;
+    int unsigned first;
+    other = addr;
+    first = (level == 0) ? 0 : length_at(family, level, 0);
+    for (int unsigned bit_index = 0; bit_index < Stride; bit_index++) begin
+      other[127-first-bit_index] = value[Stride-1-bit_index];
+    end
+    return other;
+  endfunction
+
+  // Cases from the review of the survey. A last-level node whose child bitmap
+  // holds full-length prefixes keeps its array full when a sibling is
+  // removed, and a keeper that the survey removes gives back its whole array,
+  // of two leaves or of a full array of full nodes emptied in place.
+  task automatic test_survey_review();
+    for (int family = 0; family < 2; family++) begin
+      int unsigned last;
+      int unsigned full_len;
+      int unsigned allocs_before;
+      addr_t       addr;
+      addr_t       other;
+      addr_t       keep;
+      pool_units_t prior;
+      last     = family_levels(family) - 1;
+      full_len = family_width(family);
+
+      // Full-length prefixes and inner ones in one last-level node, enough
+      // for an array part, so that the node and its array are full nodes
+      addr = random_addr() & prefix_mask(full_len);
+      addr[127-full_len+1] = 1'b0;
+      addr[127-full_len+2] = 1'b0;
+      other = sibling_at(family, last - 1, addr);
+      keep  = sibling_at(family, last - 2, addr);
+      run(OpRouteAdd, 40, family, length_at(family, last - 1, 1), keep, random_fwd());
+      for (int unsigned inner = 1; inner <= InlineSlots; inner++) begin
+        run(OpRouteAdd, 40, family, length_at(family, last, inner), addr, random_fwd());
+      end
+      run(OpRouteAdd, 40, family, full_len, addr | (128'd1 << (128 - full_len)), random_fwd());
+      run(OpRouteAdd, 40, family, full_len, addr | (128'd2 << (128 - full_len)), random_fwd());
+      expect_form(40, family, addr, last, 1'b0, "last-level node with full-length prefixes");
+      prior = usage();
+      run(OpRouteAdd, 40, family, length_at(family, last, 1), other, random_fwd());
+      expect_form(40, family, other, last, 1'b0, "sibling added to a full array");
+      run(OpRouteDelete, 40, family, length_at(family, last, 1), other);
+      expect_gone(40, family, other, last, "removed sibling of a full last-level node");
+      expect_form(40, family, addr, last, 1'b0, "last-level node kept as a full node");
+      expect_usage(prior, "removal beside a last-level node with full-length prefixes");
+      for (int unsigned low = 0; low < 8; low++) begin
+        check_addr(40, family, addr | (128'(low) << (128 - full_len)));
+      end
+      chk_around(40, family, full_len, addr | (128'd1 << (128 - full_len)));
+      chk_structure();
+
+      // Only full-length prefixes, more than an inline part holds, so the
+      // node's prefix part is empty and its child bitmap is not
+      addr = random_addr() & prefix_mask(full_len);
+      addr[127-full_len+1] = 1'b0;
+      addr[127-full_len+2] = 1'b0;
+      addr[127-full_len+3] = 1'b0;
+      other = sibling_at(family, last - 1, addr);
+      keep  = sibling_at(family, last - 2, addr);
+      run(OpRouteAdd, 41, family, length_at(family, last - 1, 1), keep, random_fwd());
+      for (int unsigned low = 0; low <= InlineSlots; low++) begin
+        run(OpRouteAdd, 41, family, full_len, addr | (128'(low) << (128 - full_len)),
+            random_fwd());
+      end
+      expect_form(41, family, addr, last, 1'b0, "last-level node of full-length prefixes");
+      prior = usage();
+      run(OpRouteAdd, 41, family, length_at(family, last, 1), other, random_fwd());
+      run(OpRouteDelete, 41, family, length_at(family, last, 1), other);
+      expect_gone(41, family, other, last, "removed sibling of a node of full-length prefixes");
+      expect_form(41, family, addr, last, 1'b0, "node of full-length prefixes kept full");
+      expect_usage(prior, "removal beside a node of full-length prefixes");
+      for (int unsigned low = 0; low < 8; low++) begin
+        check_addr(41, family, addr | (128'(low) << (128 - full_len)));
+      end
+      chk_structure();
+
+      // A keeper with no prefix over an array of every child, full nodes
+      // because one of them has a child, all but that one emptied in place.
+      // The removal of the last child's prefix removes the keeper and frees
+      // its whole array.
+      addr  = random_addr();
+      other = sibling_at(family, last - 3, addr);
+      run(OpRouteAdd, 42, family, length_at(family, last - 1, 1), other, random_fwd());
+      prior = usage();
+      run(OpRouteAdd, 42, family, length_at(family, last, 1), addr, random_fwd());
+      for (int unsigned index = 0; index < ChildBits; index++) begin
+        keep = chunk_set(family, last - 2, addr, index);
+        if (keep != addr) run(OpRouteAdd, 42, family, length_at(family, last - 1, 1), keep,
+                              random_fwd());
+      end
+      keep = chunk_set(family, last - 2, addr, 0);
+      if (keep == addr) keep = chunk_set(family, last - 2, addr, 1);
+      expect_form(42, family, keep, last - 1, 1'b0, "sibling in an array of full nodes");
+      for (int unsigned index = 0; index < ChildBits; index++) begin
+        keep = chunk_set(family, last - 2, addr, index);
+        if (keep != addr) empty_in_place(42, family, length_at(family, last - 1, 1), keep, last - 2);
+      end
+      allocs_before = node_allocs;
+      run(OpRouteDelete, 42, family, length_at(family, last, 1), addr);
+      expect_node_allocs(allocs_before, 1, "removal of a keeper over a full array");
+      expect_gone(42, family, addr, last - 2, "keeper over an array of emptied full nodes");
+      expect_usage(prior, "removal of a keeper over an array of emptied full nodes");
+      chk_around(42, family, length_at(family, last - 1, 1), other);
+      chk_structure();
+      chk_tidy(42, "removal of a keeper over an array of emptied full nodes");
+    end
+  endtask
+
   // Every lookup across back-to-back commits sees the old or the new match
   task automatic test_atomic();
     random_commands(600, 2, 1'b0);
@@ -4234,6 +4348,7 @@ module tb_route_engine;
   `GBL_TB_TEST(delete_in_place)
   `GBL_TB_TEST(remove_nodes)
   `GBL_TB_TEST(remove_siblings)
+  `GBL_TB_TEST(survey_review)
   `GBL_TB_TEST(prune_emptied)
   `GBL_TB_TEST(modify)
   `GBL_TB_TEST(exhaust)
@@ -4331,6 +4446,7 @@ module tb_route_engine;
       "delete_in_place": return 9_000;
       "remove_nodes": return 12_000;
       "remove_siblings": return 9_000;
+      "survey_review": return 313_000;
       "prune_emptied": return 5_000;
       "modify": return 13_000;
       "exhaust": return 24_000;
