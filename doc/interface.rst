@@ -986,8 +986,11 @@ latency and the clock to issue the next one. With ``N`` levels and ``C =
 child-array or result-array job ``(2C + 4) S + 4`` (every job of a phase runs
 on its own bank at once), a commit ``L + 2S + 4`` with the drain mark of the
 previous commit, and the next command's walk passes, ``4 N S``, whose reads go
-ahead of the copies. ``a`` is the longest time the allocator takes to answer
-one request and ``f`` the longest time it takes to accept one free.
+ahead of the copies. A removal also surveys its keeper's array before it asks
+for a block, and again for each keeper the survey removes, at most ``N - 1``
+arrays of ``C S + 8`` clocks each (one read a node, and the clocks to start the
+survey and to plan again). ``a`` is the longest time the allocator takes to
+answer one request and ``f`` the longest time it takes to accept one free.
 
 ==============================  =================================  ==============  ========
 Route command                   Bound                              large, small    formal
@@ -996,10 +999,11 @@ modify                          walk, job, commit, passes, 8       28,634       
 add                             walk, job, commit, passes, 12,     28,638 +        8,238 +
                                 ``2(N + 2)`` answers,              ``26a + 13f``   ``20a + 10f``
                                 ``N + 2`` frees
-delete, prune                   the add's, a reconversion          78,957 +        13,230 +
+delete, prune                   the add's, a reconversion          175,677 +       17,514 +
                                 ``8 + CS + job + 2L + 2S``, a      ``28a + 15f``   ``22a + 12f``
                                 second pass ``job + commit + 2``,
-                                two more answers and frees
+                                surveys ``(N - 1)(CS + 8)``, two
+                                more answers and frees
 ==============================  =================================  ==============  ========
 
 The allocation count covers a removal whose plan falls back to the in-place

@@ -70,7 +70,8 @@ module gbl_route_bound_fv
   localparam int unsigned ReconvertBase = 8 + ChildBits * Access + JobPart + 2 * DrainWait +
       2 * Access;
   localparam int unsigned SecondBase = JobPart + CommitPart + 2;
-  localparam int unsigned BoundDeleteBase = BoundAddBase + ReconvertBase + SecondBase;
+  localparam int unsigned SurveyBase = (Levels - 1) * (ChildBits * Access + 8);
+  localparam int unsigned BoundDeleteBase = BoundAddBase + ReconvertBase + SecondBase + SurveyBase;
 
   // Allocations and frees an add or a delete may wait for, with a plan
   // fallback counted twice

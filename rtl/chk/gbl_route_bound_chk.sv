@@ -28,10 +28,12 @@ module gbl_route_bound_chk
     localparam int unsigned CommitPart = DrainWait + 2 * Access + 4,
     // Walk passes of the next command, which read ahead of the copies
     localparam int unsigned FollowPart = 4 * Levels * Access,
+    // Surveys of a removal, one array a level up to the root's, one read a node
+    localparam int unsigned SurveyPart = (Levels - 1) * (ChildBits * Access + 8),
     localparam int unsigned BoundModify = WalkPart + 4 + CommitPart + JobPart + 4 + FollowPart,
     localparam int unsigned BoundAdd = WalkPart + 8 + JobPart + CommitPart + 4 + FollowPart,
     localparam int unsigned BoundDelete = BoundAdd + 8 + ChildBits * Access + JobPart +
-        2 * DrainWait + 2 * Access + JobPart + CommitPart + 2
+        2 * DrainWait + 2 * Access + JobPart + CommitPart + 2 + SurveyPart
 ) (
     input logic                    clk_i,
     input logic                    rst_ni,
