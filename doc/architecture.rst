@@ -410,9 +410,12 @@ was the keeper's last child, the keeper is rewritten with a zero child bitmap
 and child base, no array is built and the commit takes no block. The keeper
 keeps its own place and form in its parent's array, so a full node without
 children stays a full node. The commit unlinks the keeper's old child array,
-the one-node child arrays of every removed ancestor below it and the result
-array of the changed node, if it had one, and all of them are freed with the
-commit's mark.
+the child arrays of every removed ancestor below it and the result array of
+the changed node, if it had one, and all of them are freed with the commit's
+mark. Each array is freed at its own size, taken from the walk's word of its
+owner (one unit a leaf, two a full node, one node for each bit of the owner's
+child bitmap). A removed ancestor's array holds one node, except for a keeper
+that the survey below removes, whose array also holds its empty siblings.
 
 Before the copy asks for its block, the back end surveys the keeper's old
 array. The survey (``gbl_route_survey``) reads every node of it through the
@@ -422,15 +425,23 @@ one, is dropped from the copy, and its bit is cleared in the keeper's word
 with the path child's. If no node that stays has a child, an array of full
 nodes is copied as leaves and the keeper's word gets the leaf flag. So the
 keeper's one commit takes out the removed node, every empty sibling, and the
-half rows that childless full nodes no longer need. A word with bad parity or
-a free record counts as a node with a child, so it is copied as it is and the
-array stays full.
+half rows that childless full nodes no longer need. On the family's last
+level a node's child bitmap holds its full-length prefixes, and the survey
+counts a node whose child bitmap is not zero as a node with a child on every
+level, so such a node is never dropped and its array stays full. A word with
+bad parity or a free record counts as a node with a child, so it is copied as
+it is and the array stays full. The survey does not report such a word
+(``PERR_COUNT``, ``PERR_LOG`` and the parity interrupt are left alone) and the
+command completes ok. Lookups that read the word trap as before.
 
 When the survey finds that every other child of the keeper is empty and the
 keeper holds no prefix, the keeper is removed too. The walk is still held,
 because the back end lets it go only after the survey, so the plan is made
 again from it with the keeper searched above the old one, and the new
-keeper's array is surveyed in turn. Each such step moves up at least one
+keeper's array is surveyed in turn. The root entry is never removed this way.
+When its survey finds no other child left and it holds no default route, it
+is rewritten with a zero child bitmap and base and keeps no array. Each such
+step moves up at least one
 level, so a removal surveys at most ten arrays. A survey costs one read per
 node of the array (64 at most), and the next command's walk waits for it,
 because the walk is held until the plan is counted.
@@ -489,10 +500,15 @@ walk ends at the parent and detaches that node from the parent's array. The
 walk reads the covered node as well, one level past its end, and leaves a bad
 word there to the reclaim walk rather than failing the command. When the
 parent keeps other prefixes or children and the node bank has no block for the
-parent's copy, the covered node is emptied in place instead, as a delete's
-fallback does. Its word is rewritten with an empty prefix part and no
-children, its result array is freed with the commit's mark, and the reclaim
-walk starts at that node and frees its children and its old child array. The
+copy, the covered node is emptied in place instead, as a delete's fallback
+does. The survey runs first, so the copy is the one its plan needs, which is
+at the grandparent or higher when the survey removed the parent, and the
+fallback is taken only when that copy's bank has no block. Its word is
+rewritten with an empty prefix part and no children, and its result array is
+freed with the commit's mark. The reclaim walk is seeded from the covered
+word as the front-end walk read it, before the rewrite, so it frees the
+node's children and its old child array, and the result array's base also
+comes from that word. The
 parent's array stays where it was. For example, a prune of a /58 whose
 last-level leaf sits in a full array of 64 leaves, on a full last-level bank,
 rewrites just that leaf. A leaf that a delete has already emptied in place

@@ -450,7 +450,13 @@ once and frees the result arrays and child arrays it names. A word with bad
 parity, or one that holds an allocator free record, is reported as a parity
 error, and every block under it is left allocated and counted in
 ``ROUTE_LEAK``. So a prune is still how software recovers a range whose words
-have bad parity before adding its routes again. The next route command starts
+have bad parity before adding its routes again. There is one exception. A
+prune whose length falls on a level boundary, on a full node bank, while the
+covered node's word has bad parity or holds a free record, writes nothing and
+completes with no space, and lookups of the range keep trapping. Software
+must first free node memory of that level (by deleting or pruning other
+routes) and then repeat the prune. A removal's survey of a sibling word with
+bad parity does not report it, and the command completes ok. The next route command starts
 only when the allocator has taken every free of the prune, so the memory is
 there for that command. The wait is bounded under Concurrent access. A prune
 completes with not found only when it finds neither a prefix nor a child to
