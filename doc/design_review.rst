@@ -905,3 +905,128 @@ and read no RTL. We checked each finding against the RTL.
        against the exact row, and a test places child arrays across the first
        tile boundary. No assertion checks that only one tile row is enabled.
      - ``trie_walk tile_boundary``
+
+Review of the removal's survey
+------------------------------
+
+The survey of a removal's keeper array and the whole-node prune on a full
+node bank were written into the architecture and the interface, and that text
+was given with the requirements to a reviewer who had no part in it and read
+no RTL. We checked each finding against the RTL. The new cases run in
+``route_engine small survey_review`` and ``route_engine large
+survey_review``, whose expected lookups come from the bench's reference model
+and whose pool usage comes from the bench's allocator model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-74
+     - A last-level node holds full-length prefixes in its child bitmap, in
+       an array of full nodes. A sibling's removal makes the survey find no
+       node with a child, the array is copied as leaves, and the full-length
+       prefixes are lost.
+     - high
+     - Does not hold: the survey counts every node whose child bitmap is not
+       zero as a node with a child, on the last level too. The architecture
+       now says so.
+     - ``route_engine small survey_review`` and ``large survey_review``
+       (IPv4 and IPv6, a last-level node with inner and full-length prefixes
+       and one with full-length prefixes only, a sibling added and removed,
+       then eight addresses of the node looked up and the node checked to
+       be a full node). No top-level test was written.
+   * - DR-75
+     - A keeper that the survey removes holds empty siblings beside the path
+       child, and the commit frees its array as a one-node array, so the
+       siblings' units stay allocated and cannot be reached.
+     - medium-high
+     - Does not hold: each unlinked array is freed at the size given by its
+       owner's word as the walk read it (child count, times two for full
+       nodes). The architecture's sentence on one-node arrays is corrected.
+     - ``route_engine small survey_review`` and ``large survey_review`` (a
+       keeper over all 64 children as full nodes, 63 of them emptied in
+       place, removed with its last child, and the pools back to their
+       usage before the adds), ``route_engine small remove_siblings`` (two
+       leaves)
+   * - DR-76
+     - A removal surveys up to ten arrays of 64 nodes before it asks for a
+       block, and the delete and prune bound did not count those reads, so
+       the bound checker could fail on a correct design.
+     - medium
+     - Fixed. The row now adds ``(N - 1)(CS + 8)``, which gives 175,677 +
+       ``28a + 15f`` (large, small) and 17,514 + ``22a + 12f`` (formal).
+       The checker and the formal harness use the same term. The extra wait
+       that a survey puts on the next command's walk is not stated.
+     - the bound checker in every route engine run, 48 passed. The ten-level
+       chain under full lookup load was not written, and the formal harness
+       was not run on the new term.
+   * - DR-77
+     - The survey runs on every removal and holds the next command's walk,
+       so a stream of deletes from a 64-leaf array spends more bank time
+       per update than the rate target allows.
+     - medium
+     - Not fixed. The survey is not skipped when it cannot change the copy,
+       and the next walk does not run beside it. The README gives the rate
+       of the random mix with the survey. A removal-heavy stream was not
+       measured.
+     - ``route_engine small rate`` and ``large rate`` (random mix only), not
+       run again for this review
+   * - DR-78
+     - A level-boundary prune on a full node bank whose covered word has bad
+       parity completes with no space and writes nothing, while the interface
+       named a prune as the recovery for bad words.
+     - medium
+     - Holds in the RTL. The interface now states the case and that node
+       memory must be freed before the prune is repeated. The in-place
+       rewrite of the bad word is not built, and whether the walk logs the
+       row was not checked.
+     - none written
+   * - DR-79
+     - Whether a surveyed word with bad parity is logged and counted, and the
+       command's status, was not stated.
+     - low
+     - The survey has no parity report. The architecture and the interface
+       now say that it does not report the word and the command completes
+       ok.
+     - none written
+   * - DR-80
+     - The survey's keeper removal could be read as removing the root entry.
+     - low
+     - Does not hold: the plan never lifts the keeper from the root entry,
+       which is rewritten with a zero child bitmap and base. The
+       architecture now says so.
+     - none written for this case
+   * - DR-81
+     - The boundary prune's fallback and the survey could give two outcomes
+       when the survey removes the parent and the grandparent's bank has a
+       block.
+     - low
+     - Does not hold: the survey runs before the block is asked for, so the
+       fallback is taken only when the copy that the survey's plan needs
+       finds no block. The architecture now says so.
+     - none written
+   * - DR-82
+     - The reclaim walk after a boundary fallback starts at a word the commit
+       has just emptied, so it would free nothing.
+     - low
+     - Does not hold: the reclaim walk and the result-array free are seeded
+       from the covered word as the front-end walk held it. The architecture
+       now says so.
+     - none written for this case
+   * - DR-83
+     - Reset during a survey or a fallback write leaves route engine state
+       live, and a held request could be granted into a freshly initialized
+       table.
+     - high
+     - Holds in part. The survey's state, request valid, counters and
+       results are reset, and so is the back end's state, so no survey or
+       commit request is held across reset. The plan's registers, the new
+       ``surveyed_q``, ``lifted_q`` and ``limit_q`` among them, are not
+       reset, which stays in the README's known issues.
+     - none written (``route_engine small reset_mid`` resets during commands
+       but not at each survey state)

@@ -584,13 +584,23 @@ describes the flow, the port delays and which tree each row was taken on.
 
   | file | control registers without reset |
   | --- | --- |
-  | `rtl/gbl_route_plan.sv` | status and flags (`status_q`, `modify_q`, `prune_q`, `reserve_q`, `remove_q`, `gather_q`), job valids and levels (`rj_valid_q`, `rj_new_valid_q`, `rj_level_q`, `cj_valid_q`, `cj_new_valid_q`, `cj_level_q`), commit choice (`commit_level_q`, `commit_rj_q`, `commit_cj_q`, `commit_inline_q`), frees (`free_child_q`, `free_result_q`, `free_units_q`, `leak_bits_q`), `detach_level_q`, `detach_bits_q`, `rj_units_q`, `cj_units_q` |
+  | `rtl/gbl_route_plan.sv` | status and flags (`status_q`, `modify_q`, `prune_q`, `reserve_q`, `remove_q`, `gather_q`), job valids and levels (`rj_valid_q`, `rj_new_valid_q`, `rj_level_q`, `cj_valid_q`, `cj_new_valid_q`, `cj_level_q`), commit choice (`commit_level_q`, `commit_rj_q`, `commit_cj_q`, `commit_inline_q`), frees (`free_child_q`, `free_result_q`, `free_units_q`, `leak_bits_q`), `detach_level_q`, `detach_bits_q`, `rj_units_q`, `cj_units_q`, the survey's re-plan state (`surveyed_q`, `lifted_q`, `limit_q`) |
   | `rtl/gbl_route_update.sv` | `status_q`, `free_mask_q`, the allocation order FIFO `order_fifo_q` |
   | `rtl/gbl_route_walk.sv` | `step_bad_q`, `step_descend_q`, the command `cmd_q`, and the outputs held for the plan (`op_o`, `target_o`, `full_o`, `cover_entries_o`, `cover_children_o`, `pos_o`, `chunk_o`, `last_o`, `walk_end_o`, `path_o`, `inline_o`) |
   | `rtl/gbl_route_node_copy.sv` | the job `job_q`, the write queue `queue_q` (its `sel` and `half_only` fields), the FIFO's half selects `fifo_sel_q` |
   | `rtl/gbl_route_result_copy.sv` | the job `job_q`, the read count `rd_words_q`, the gathered prefix part `gather_q` (with its count), `lo_bad_q` |
   | `rtl/gbl_route_reclaim.sv` | the read tags `tag_fifo_q` and `rdata_tag_q`, the decoded word FIFO `word_fifo_q`, the free request `free_q` |
   | `rtl/gbl_route_reconvert.sv` | the parent entry `parent_word_q` and `parent_row_q`, which set the rows the job reads and the row its commit writes |
+- A removal surveys its keeper's array every time, even when the array can
+  hold no empty node and is not of full nodes, and the next command's walk
+  waits for the survey. The rate of a removal-heavy stream under full lookup
+  load has not been measured against the 500K updates per second target
+  (Design review findings, DR-77).
+- A prune on a level boundary, on a full node bank, whose covered node has
+  bad parity completes with no space and writes nothing, so software must
+  free node memory of that level before the prune can recover the range.
+  Rewriting the bad word in place is not built, and no test covers the case
+  (Design review findings, DR-78).
 - Verilator 5.052 misjudges some assertions on nets declared inside generate
   blocks, so several checkers assert on ports and flops only.
 - CI exceeds its CPU budget after two rounds of cuts. The last run of
