@@ -1824,6 +1824,57 @@ task automatic body_route_delete_drops_siblings();
   lk_require(RsnNone, 200, "dropped siblings");
 endtask
 
+// A sibling's removal beside a last-level full node whose child bitmap holds
+// two /32s, under lookups. The survey must keep the level-5 array full, so
+// the /32s stay found and the pools come back to their figure.
+task automatic body_route_survey_last_level();
+  ms_route_t routes  [$];
+  ms_route_t removed;
+  longint    baseline [PoolCount];
+  rt_loc_t   loc;
+  rt_setup();
+  routes.push_back(ch_route(9, FamilyV4, 8, 32'h0A00_0000, lk_fwd(FwdNexthop, 1)));
+  routes.push_back(ch_route(9, FamilyV4, 27, 32'h0A01_0200, lk_fwd(FwdNexthop, 2)));
+  routes.push_back(ch_route(9, FamilyV4, 28, 32'h0A01_0200, lk_fwd(FwdNexthop, 3)));
+  routes.push_back(ch_route(9, FamilyV4, 32, 32'h0A01_0201, lk_fwd(FwdNexthop, 4)));
+  routes.push_back(ch_route(9, FamilyV4, 32, 32'h0A01_0202, lk_fwd(FwdNexthop, 5)));
+  removed = ch_route(9, FamilyV4, 27, 32'h0A01_0240, lk_fwd(FwdNexthop, 6));
+  foreach (routes[i])
+    void'(rt_track_op(OpRouteAdd, routes[i].vrf, routes[i].family, routes[i].len, routes[i].addr,
+                      routes[i].fwd));
+  rt_run("last-level survey, routes added");
+  rt_find(9, FamilyV4, 32'h0A01_0200, 5, loc);
+  lk_check(loc.found && !loc.leaf, "last-level survey: 10.1.2.0/26 is not a full node");
+
+  rt_pool.delete();
+  foreach (routes[i]) rt_pool.push_back(ch_prefix(routes[i]));
+  rt_pool.push_back(ch_prefix(removed));
+  rt_track_on = 1'b1;
+  rt_stream_depth = 16;
+  rt_stream_start();
+  ch_extra_clear();
+  repeat (200) @(posedge clk_i);
+  ch_count("last-level survey, before the sibling");
+  for (int p = 0; p < int'(PoolCount); p++) baseline[p] = ch_reach_units[p];
+
+  void'(rt_track_op(OpRouteAdd, removed.vrf, removed.family, removed.len, removed.addr,
+                    removed.fwd));
+  rt_run("last-level survey, sibling added");
+  void'(rt_track_op(OpRouteDelete, removed.vrf, removed.family, removed.len, removed.addr));
+  rt_run("last-level survey, sibling deleted");
+  rt_find(9, FamilyV4, 32'h0A01_0240, 5, loc);
+  lk_check(!loc.found, "last-level survey: the sibling's node is still in the trie");
+  rt_find(9, FamilyV4, 32'h0A01_0200, 5, loc);
+  lk_check(loc.found && !loc.leaf, "last-level survey: 10.1.2.0/26 was copied as a leaf");
+  ch_expect_units("last-level survey, sibling deleted", baseline);
+
+  rt_stream_stop();
+  rt_track_on = 1'b0;
+  rt_sweep("last-level survey, every route at the end");
+  vsb_report("last-level survey");
+  lk_require(RsnNone, 200, "last-level survey");
+endtask
+
 // ---------------------------------------------------------------------------
 // Test list
 // ---------------------------------------------------------------------------
@@ -1839,3 +1890,4 @@ endtask
 `GBL_RT_TEST(route_delete_removes_nodes)
 `GBL_RT_TEST(route_reconvert_leaves)
 `GBL_RT_TEST(route_delete_drops_siblings)
+`GBL_RT_TEST(route_survey_last_level)
