@@ -939,7 +939,9 @@ and whose pool usage comes from the bench's allocator model.
        (IPv4 and IPv6, a last-level node with inner and full-length prefixes
        and one with full-length prefixes only, a sibling added and removed,
        then eight addresses of the node looked up and the node checked to
-       be a full node). No top-level test was written.
+       be a full node), ``top small route_survey_last_level`` (the
+       reviewer's IPv4 case under lookups checked against the reference
+       model, with the pools counted from reachable memory)
    * - DR-75
      - A keeper that the survey removes holds empty siblings beside the path
        child, and the commit frees its array as a one-node array, so the

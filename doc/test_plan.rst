@@ -253,7 +253,7 @@ without an empty sibling; pools back to
 their figure before the adds and no
 empty node or childless full array
 under the VRF
-a sibling's removal beside a last-level  route_engine survey_review
+a sibling's removal beside a last-level  route_engine survey_review,
 full node with full-length prefixes
 keeps that node full and its prefixes
 found; a keeper without a prefix over
@@ -261,7 +261,7 @@ all 64 children as full nodes, 63 of
 them emptied in place, removed with its
 last child and its whole array freed;
 pools back to their figure before the
-adds
+adds                                     top route_survey_last_level
 a prune of a whole node on a full node   route_engine prune_emptied
 pool: a leaf a delete emptied in place,
 then its prune, which completes ok and
