@@ -450,7 +450,13 @@ once and frees the result arrays and child arrays it names. A word with bad
 parity, or one that holds an allocator free record, is reported as a parity
 error, and every block under it is left allocated and counted in
 ``ROUTE_LEAK``. So a prune is still how software recovers a range whose words
-have bad parity before adding its routes again. The next route command starts
+have bad parity before adding its routes again. There is one exception. A
+prune whose length falls on a level boundary, on a full node bank, while the
+covered node's word has bad parity or holds a free record, writes nothing and
+completes with no space, and lookups of the range keep trapping. Software
+must first free node memory of that level (by deleting or pruning other
+routes) and then repeat the prune. A removal's survey of a sibling word with
+bad parity does not report it, and the command completes ok. The next route command starts
 only when the allocator has taken every free of the prune, so the memory is
 there for that command. The wait is bounded under Concurrent access. A prune
 completes with not found only when it finds neither a prefix nor a child to
@@ -986,8 +992,11 @@ latency and the clock to issue the next one. With ``N`` levels and ``C =
 child-array or result-array job ``(2C + 4) S + 4`` (every job of a phase runs
 on its own bank at once), a commit ``L + 2S + 4`` with the drain mark of the
 previous commit, and the next command's walk passes, ``4 N S``, whose reads go
-ahead of the copies. ``a`` is the longest time the allocator takes to answer
-one request and ``f`` the longest time it takes to accept one free.
+ahead of the copies. A removal also surveys its keeper's array before it asks
+for a block, and again for each keeper the survey removes, at most ``N - 1``
+arrays of ``C S + 8`` clocks each (one read a node, and the clocks to start the
+survey and to plan again). ``a`` is the longest time the allocator takes to
+answer one request and ``f`` the longest time it takes to accept one free.
 
 ==============================  =================================  ==============  ========
 Route command                   Bound                              large, small    formal
@@ -996,10 +1005,11 @@ modify                          walk, job, commit, passes, 8       28,634       
 add                             walk, job, commit, passes, 12,     28,638 +        8,238 +
                                 ``2(N + 2)`` answers,              ``26a + 13f``   ``20a + 10f``
                                 ``N + 2`` frees
-delete, prune                   the add's, a reconversion          78,957 +        13,230 +
+delete, prune                   the add's, a reconversion          175,677 +       17,514 +
                                 ``8 + CS + job + 2L + 2S``, a      ``28a + 15f``   ``22a + 12f``
                                 second pass ``job + commit + 2``,
-                                two more answers and frees
+                                surveys ``(N - 1)(CS + 8)``, two
+                                more answers and frees
 ==============================  =================================  ==============  ========
 
 The allocation count covers a removal whose plan falls back to the in-place

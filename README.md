@@ -589,6 +589,16 @@ describes the flow, the port delays and which tree each row was taken on.
   A few wide registers are reset whole with their control fields (see the
   architecture document's section on protection, reset and registers), and
   `make synth-units` has not been run since.
+- A removal surveys its keeper's array every time, even when the array can
+  hold no empty node and is not of full nodes, and the next command's walk
+  waits for the survey. The rate of a removal-heavy stream under full lookup
+  load has not been measured against the 500K updates per second target
+  (Design review findings, DR-77).
+- A prune on a level boundary, on a full node bank, whose covered node has
+  bad parity completes with no space and writes nothing, so software must
+  free node memory of that level before the prune can recover the range.
+  Rewriting the bad word in place is not built, and no test covers the case
+  (Design review findings, DR-78).
 - Verilator 5.052 misjudges some assertions on nets declared inside generate
   blocks, so several checkers assert on ports and flops only.
 - CI exceeds its CPU budget after two rounds of cuts. The last run of
