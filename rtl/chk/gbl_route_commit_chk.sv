@@ -306,8 +306,8 @@ bind gbl_top gbl_route_commit_chk u_route_commit_chk (
     .retire_count_i(admit_cmd_retire_count),
     .lk_valid_i    (admit_lk_valid_c1),
     .lk_key_i      (admit_lk_key_c1),
-    .res_valid_i   (merge_ovl_valid_c38),
-    .res_ctx_i     (merge_ovl_ctx_c38),
+    .res_valid_i   (merge_ovl_valid_c39),
+    .res_ctx_i     (merge_ovl_ctx_c39),
     .raw_req_i     (cmd_tbl_raw_req),
     .raw_gnt_i     (tbl_cmd_raw_gnt)
 );
