@@ -6,17 +6,26 @@ JOBS        ?= $(shell nproc)
 VERILATOR   ?= verilator
 SLANG       ?= slang
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top test-long measure alloc-replay coverage elab mutants mutant-proofs formal formal-commit formal-route-bound clean
+.PHONY: all lint lint-verilator lint-checkers lint-slang test test-unit test-top test-long measure alloc-replay coverage elab mutants mutant-proofs formal formal-commit formal-route-bound clean
 
 all: lint test elab
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-checkers
 
 lint-verilator:
 	@set -e; for build in $(LINT_BUILDS); do \
 	  echo "lint: verilator $$build"; \
 	  $(VERILATOR) --lint-only -Wall rtl/lint/gbl_waivers.vlt -f rtl/gbl_$$build.f \
 	    --top-module gbl_top; \
+	done
+
+# The bound checkers, with the design, for connections to signals that do not
+# exist; Verilator would otherwise create them as undriven wires
+lint-checkers:
+	@set -e; for build in $(LINT_BUILDS); do \
+	  echo "lint: verilator checkers $$build"; \
+	  $(VERILATOR) --lint-only -Wno-lint -Wno-style -Wwarn-IMPLICIT -Wwarn-PINNOTFOUND \
+	    -f rtl/gbl_$$build.f -f rtl/gbl_chk.f --top-module gbl_top; \
 	done
 
 lint-slang:
