@@ -132,7 +132,7 @@ so that the objects its change leaves alone come from the compiler cache.
 
 | target | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the large, small and formal builds; waivers with reasons in `rtl/lint/gbl_waivers.vlt` |
+| `make lint` | Verilator `-Wall` and slang on the large, small and formal builds, waivers with reasons in `rtl/lint/gbl_waivers.vlt`, and the bound checkers read with each build for connections to missing signals |
 | `make test` | unit and top-level tests, directed and random on fixed seeds, from a random initial state, with every bound checker, then the coverage check |
 | `make elab` | synthesis reads each shipped build whole and refuses latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs and bounded checks of the formal build (`formal/`) |
