@@ -603,21 +603,21 @@ describes the flow, the port delays and which tree each row was taken on.
   blocks, so several checkers assert on ports and flops only.
 - CI exceeds its CPU budget after two rounds of cuts. The last run of
   `.ci/run`, in a fresh clone with an empty HOME on 8 cores, on commit
-  8f467ea, took 25.4 minutes of wall time, within the 30, and 143.8
-  CPU-minutes against the 110: test stage 109.4 (builds 47.4, runs 61.6),
-  formal 13.6 beside it, mutants 20.1, lint and elab 0.8. Other work shared
-  the machine during the run (load average 7 to 13), which inflates CPU
-  times somewhat. The run had 454 passed and none failed, the coverage check
-  included (98.2 % of lines, 97.5 % of branches, 29 of 29 cover points), one
-  known failure since fixed; all 28 formal tasks passed; and all 30 mutant
-  rows passed (26 killed, 3 proved, 1 waived). The run on 6c900ba took
-  158.0 CPU-minutes. The cuts since then are one assertion a clock for the
+  2f58176, took 22.0 minutes of wall time, within the 30, and 139.7
+  CPU-minutes against the 110: test stage 119.5 (builds 47.7, runs 60.5),
+  formal 10.9 beside it, mutants 18.7, lint and elab 1.5. Other work shared
+  the machine during the run (load average 9 to 13), which inflates CPU
+  times somewhat. The run had 459 passed and none failed, the coverage check
+  included (98.2 % of lines, 97.5 % of branches, 29 of 29 cover points); all
+  28 formal tasks passed; and all 30 mutant rows passed (26 killed, 3
+  proved, 1 waived). The run on 8f467ea took 143.8 CPU-minutes and the one
+  on 6c900ba 158.0. The cuts since then are one assertion a clock for the
   allocator pool checker's list heads, and mutant builds that reuse the test
   stage's compiled objects through the compiler cache (mutants from 27.4 to
-  20.1 CPU-minutes, with more rows at the top level). Compiling the tests'
+  18.7 CPU-minutes, with more rows at the top level). Compiling the tests'
   sequences at -O0 saved 152 of 874 CPU-seconds of the small top's build but
   made five of its runs 1.6 to 1.9 times as long, so the runner keeps -O1.
-  The two top-level builds with coverage take 14.4 and 15.1 CPU-minutes,
+  The two top-level builds with coverage take 14.0 and 14.4 CPU-minutes,
   and profiles of top-level runs spend most of their time evaluating the
   design a clock at a time, mostly on route adds through the command port.
   No test was dropped or shortened to meet the budget.
