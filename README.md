@@ -574,9 +574,9 @@ describes the flow, the port delays and which tree each row was taken on.
   so macro timing is not at the slow corner.
 - The gate-level run covers one top-level test, `top small lookup_one_group`
   (`make pnr`), on the synthesized netlist without wire delays.
-- In the second simulator (`make test-sim2`, outside CI) the 195 top-level
-  runs of `dv/top/tests*.list` gave 194 passed and 1 failed on commit
-  992fc33, in 42 minutes on one core shared with other jobs. The failing run
+- In the second simulator (`make test-sim2`, outside CI) the 199 top-level
+  runs of `dv/top/tests*.list` gave 198 passed and 1 failed on commit
+  2f58176, in 41 minutes on one core shared with other jobs. The failing run
   is `small lookup_underlay`. Every result matched the reference model, but
   only 19 came from a backup port, where the test requires at least 20 to
   have exercised failover. Its list line has no `+SEED`, so its keys and
