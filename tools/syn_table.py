@@ -230,6 +230,9 @@ def main():
     if failed:
         print(f"No result for {len(failed)}: {' '.join(failed)}", file=sys.stderr)
         return 1
+    if missed:
+        print(f"Clock missed: {' '.join(missed)}", file=sys.stderr)
+        return 1
     return 0
 
 
