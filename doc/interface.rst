@@ -149,28 +149,30 @@ Trie layout
 Each level of the trie has its own table (node bank). A row of a bank holds one
 full node or two leaves. A full node is ``gbl_node_t`` in the low bits of the
 row, with the parity bit at the top of the row. A leaf sits in a half row with
-its parity bit at the top of that half. Half row 0 is the low half. The
+its parity bit at the top of that half. A half row is 83 bits in the large
+build and 80 in the small one. Half row 0 is the low half. The
 even-parity rule holds for each half of a leaf row and for the whole row, so a
 row of two good leaves also has good parity as a whole.
 
-The low bits of a full node (82 in the large build) are its prefix part, laid
-out exactly as a leaf, and its child part sits above them. A prefix part, of a
-node or of a leaf, takes one of two forms, told apart by its bit 0: the array
-form (``gbl_leaf_t``, an internal bitmap and a result base) and the inline form
-(``gbl_leaf_inline_t``, see Inline prefix parts). A leaf in the inline form is
-called an inline leaf.
+The low bits of a full node (82 in the large build, 79 in the small one) are
+its prefix part, laid out exactly as a leaf, and its child part sits above
+them. A prefix part, of a node or of a leaf, takes one of two forms, told
+apart by its bit 0: the array form (``gbl_leaf_t``, an internal bitmap and a
+result base) and the inline form (``gbl_leaf_inline_t``, see Inline prefix
+parts). A leaf in the inline form is called an inline leaf.
 
-=================  =====================  =========================================
-Field              Bits (large build)     Meaning
-=================  =====================  =========================================
-child_bitmap       164:101                children present, or full-length prefixes
-child_base         100:83                 first child, counted in half rows
-child_leaf         82                     children are leaves (1) or full nodes (0)
-internal_bitmap    81:19                  prefixes that end inside the node (array
-                                          form)
-result_base        18:0                   first result entry of the node (array
-                                          form)
-=================  =====================  =========================================
+=================  ===========  ===========  =========================================
+Field              Bits, large  Bits, small  Meaning
+=================  ===========  ===========  =========================================
+parity             165          159          even parity of the row
+child_bitmap       164:101      158:95       children present, or full-length prefixes
+child_base         100:83       94:80        first child, counted in half rows
+child_leaf         82           79           children are leaves (1) or full nodes (0)
+internal_bitmap    81:19        78:16        prefixes that end inside the node (array
+                                             form)
+result_base        18:0         15:0         first result entry of the node (array
+                                             form)
+=================  ===========  ===========  =========================================
 
 The key bits of a lookup are the address, left-padded with zeros to whole
 strides: IPv4 uses ``V4Pad`` zero bits and the 32 address bits (36 bits, six
@@ -275,24 +277,47 @@ Both group levels have a group table, a bucket memory and an activity memory.
 An overlay group's members are underlay groups, and an underlay group's members
 are next hops.
 
-=============  ======================  ========================================
-Group field    Bits (large build)      Meaning
-=============  ======================  ========================================
-valid          1                       entry in use
-resilient      1                       resilient (1) or plain (0)
-hash_sel       2                       0 CRC-32 bits 15:0, 1 CRC-32 bits 31:16,
-                                       2 CRC-16, 3 CRC-32 bits 15:0 XOR CRC-16
-log2_size      4                       log2 of the bucket count, 4 to 12
-bucket_base    17                      first bucket
-member_base    17                      first member-table row, for the engine
-member_limit   10                      members the region can hold
-=============  ======================  ========================================
+=============  ===========  ===========  ========================================
+Group field    Bits, large  Bits, small  Meaning
+=============  ===========  ===========  ========================================
+parity         52           43           even parity of the word
+valid          51           42           entry in use
+resilient      50           41           resilient (1) or plain (0)
+hash_sel       49:48        40:39        0 CRC-32 bits 15:0, 1 CRC-32 bits 31:16,
+                                         2 CRC-16, 3 CRC-32 bits 15:0 XOR CRC-16
+log2_size      47:44        38:35        log2 of the bucket count, 4 to 12
+bucket_base    43:27        34:21        first bucket
+member_base    26:10        20:7         first member-table row, for the engine
+member_limit   9:0          6:0          members the region can hold
+=============  ===========  ===========  ========================================
 
 The bucket of a lookup is ``bucket_base + (hash & (2^log2_size - 1))``. A
-bucket holds a primary and a backup member reference, each a valid bit, a
-member slot and a target (next hop or underlay group). Every lookup that reads
-a bucket also writes that bucket's activity entry with the current activity
-time (register ``TIME``).
+bucket (``gbl_bucket_t``) holds a primary and a backup member reference, each
+a valid bit, a member slot and a target (next hop or underlay group).
+
+==============  ===========  ===========  ========================================
+Bucket field    Bits, large  Bits, small  Meaning
+==============  ===========  ===========  ========================================
+parity          52           46           even parity of the word
+primary.valid   51           45           primary reference in use
+primary.slot    50:42        44:39        member slot of the primary
+primary.target  41:26        38:23        next hop or underlay group of the primary
+backup.valid    25           22           backup reference in use
+backup.slot     24:16        21:16        member slot of the backup
+backup.target   15:0         15:0         next hop or underlay group of the backup
+==============  ===========  ===========  ========================================
+
+Every lookup that reads a bucket also writes that bucket's activity entry
+(``gbl_activity_t``) with the current activity time (register ``TIME``). The
+entry has the same layout in every build.
+
+============  =====  ========================================================
+Field         Bits   Meaning
+============  =====  ========================================================
+parity        16     even parity of the word
+idle_mark     15     set by the aging scan, cleared by a lookup
+stamp         14:0   activity time of the bucket's last lookup
+============  =====  ========================================================
 
 An overlay bucket names the primary underlay group unless that group's down
 bit is set and the backup is valid, in which case it names the backup. An
@@ -326,7 +351,16 @@ addresses and ports are swapped.
 
 The CRC-32 equals Python's ``zlib.crc32(string, crc32_seed)`` and the CRC-16
 equals ``binascii.crc_hqx(string, crc16_seed)``, with the seeds of the key's
-VRF.
+VRF. A seed entry (``gbl_seed_t``) has the same layout in every build.
+
+============  =====  ========================================================
+Field         Bits   Meaning
+============  =====  ========================================================
+parity        49     even parity of the word
+symmetric     48     symmetric hash (1), see above
+crc16_seed    47:32  seed of the CRC-16
+crc32_seed    31:0   seed of the CRC-32
+============  =====  ========================================================
 
 Tables
 ------
@@ -465,9 +499,14 @@ emptied in place completes ok. IPv4
 lengths 0 to 32 and IPv6 lengths 0 to 64 go to the trie.
 IPv6 lengths 65 to 128 go to the long-prefix unit: 128 to the host table and 65
 to 127 to the ternary table. (The formal build's trie holds 16 address bits of
-either family, so there the long-prefix unit takes IPv6 lengths 17 to 128.) An IPv4 length above 32, a VRF at or above the
-build's VRF count, or a forwarding index of a reserved form completes with
-status range. Address bits beyond the length are ignored.
+either family, so there the long-prefix unit takes IPv6 lengths 17 to 128.)
+A prune of a length that goes to the trie leaves the host and ternary routes
+under it, and a long-prefix prune clears its exact route only. An IPv4 length
+above 32, a VRF at or above the build's VRF count, or a forwarding index of a
+reserved form completes with status range. A next-hop or group index at or
+above the build's count is installed, and its lookups trap with reason bad
+index. Address bits beyond the length are ignored. An IPv4 command uses
+address bits 31:0 and ignores bits 127:32, as a key does.
 
 The route engine builds every changed node and result array in free memory and
 commits with one write of an existing word, so a lookup sees the whole old path
@@ -481,8 +520,8 @@ A host route is placed in one of two 4-way sets, one in each host bank. The
 set index comes from ``h = zlib.crc32(s)`` over the 18-byte string ``s`` of the
 VRF as two bytes, most significant first, followed by the 16 address bytes
 (bit 127 first). Bank 0 uses set ``h mod S`` and bank 1 set ``(h >> 16) mod
-S``, with ``S`` the build's host sets. A new route goes to the emptier of its
-two sets (bank 0 on a tie), in its lowest free way. When both are full the
+S``, with ``S`` the build's host sets per bank. A new route goes to the
+emptier of its two sets (bank 0 on a tie), in its lowest free way. When both are full the
 unit moves resident routes to their other sets, writing each new copy before
 clearing the old one, so a lookup in flight always finds every resident route.
 If any of the eight residents has a free way in its other set, the lowest such
@@ -494,14 +533,37 @@ does the add complete with status no space. A /128
 route is reported with match source host wherever it is stored. A /65 to /127
 route takes the lowest free ternary entry. Among ternary entries of equal length
 that match, the lowest entry wins, and an entry whose length is outside 65 to
-128 never matches.
+128 never matches. A host way holds ``gbl_host_way_t`` and a ternary entry
+``gbl_ternary_t``, with the same layouts in every build.
+
+============  =======  ======================================================
+Host way      Bits     Meaning
+============  =======  ======================================================
+parity        157      even parity of the word
+valid         156      way in use
+vrf           155:146  VRF
+addr          145:18   IPv6 address
+fwd           17:0     forwarding index (``gbl_fwd_t``)
+============  =======  ======================================================
+
+============  =======  ======================================================
+Ternary       Bits     Meaning
+============  =======  ======================================================
+parity        165      even parity of the word
+valid         164      entry in use
+vrf           163:154  VRF
+len           153:146  prefix length
+addr          145:18   IPv6 address
+fwd           17:0     forwarding index (``gbl_fwd_t``)
+============  =======  ======================================================
 
 A long-prefix command reads the route's two host sets and every ternary entry.
 A bad word among them makes an add, delete or modify complete with status
 parity and change nothing, while a prune ignores parity and clears the
 matching word, which is how software removes a damaged entry. Its statuses
 rank range first, then parity, then exists, not found or no space. For an add
-or modify, a forwarding beat with any of bits 63 to 18 set is out of range.
+or modify, a forwarding beat with any of bits 63 to 18 set is out of range,
+while the trie's add and modify ignore those bits.
 
 Group commands
 ~~~~~~~~~~~~~~
@@ -511,6 +573,19 @@ table, starting at row ``member_base``. Member slot ``s`` is row ``member_base +
 s``. A row holds ``gbl_member_t``: valid, target (next hop for an underlay
 group, underlay group for an overlay group), weight, quota, count (the buckets
 whose primary is this member) and the member's backup choice.
+
+=============  ===========  ===========  ========================================
+Member field   Bits, large  Bits, small  Meaning
+=============  ===========  ===========  ========================================
+parity         69           66           even parity of the word
+valid          68           65           row in use
+target         67:52        64:49        next hop or underlay group
+weight         51:36        48:33        member weight
+quota          35:23        32:20        buckets due to the member
+count          22:10        19:7         buckets whose primary is this member
+alt_valid      9            6            backup choice valid
+alt_slot       8:0          5:0          backup choice's member slot
+=============  ===========  ===========  ========================================
 
 ==========  ============================================================
 Command     Effect and checks
@@ -523,7 +598,7 @@ create      Range if the group index, the log2 size, the bucket region,
             (no owner), clears every member row of the region, then
             writes the group entry.
 delete      Not found if the group is not valid. Writes the group entry
-            invalid. Both regions may be reused once it completes.
+            empty (all zero). Both regions may be reused once it completes.
 member add  Not found if the group is not valid. Range if the slot is at
             or above ``member_limit`` or the target is out of range.
             Exists if the slot is valid. Writes the member, sets every
@@ -537,7 +612,8 @@ remove      Not found if the group or the slot is not valid. Clears the
 weight      Not found if the group or the slot is not valid. Writes the
             weight and sets every quota. A bucket that has an owner
             keeps it, and each bucket without an owner gets a primary
-            by rule A and a backup by rule B.
+            by rule A and a backup by rule B. The target field is
+            ignored.
 swap        Not found if the group is not valid. Range if the group's
             member limit is zero, or if the new region or size is out of
             range or overlaps a valid group of the level, the swapped
@@ -759,9 +835,9 @@ A fenced command starts only after every earlier command has completed, which
 means that its completion packet has been transferred.
 
 A command that writes a table completes only after every lookup accepted before
-its last write has left the pipeline (its drain mark has passed). So once
-software sees the completion, no lookup can still read the state the command
-replaced, and a later command may reuse it.
+its last write to a table that lookups read has left the pipeline (its drain
+mark has passed). So once software sees the completion, no lookup can still
+read the state the command replaced, and a later command may reuse it.
 
 Framing errors
 ~~~~~~~~~~~~~~
@@ -856,16 +932,17 @@ the count, so the first step after the write comes ``TIME_TICK`` clocks later.
 Parity errors
 -------------
 
-A lookup that reads a word with bad parity traps with reason parity. The
-scrubber reads every word of every table, one read every ``SCRUB_INTERVAL``
-clocks, in cycles that lookups leave free. Every parity report, from a lookup
-or the scrubber, increments ``PERR_COUNT``, sets interrupt bit 2 and, if
-``PERR_LOG`` is not yet valid, records its table and row. A lookup makes at
-most one report per stage, so a lookup that finds both of its next-hop words
-bad reports copy A only. The trie walk makes at most one report a clock. When lookups at
-several levels find bad words in the same clock, the lowest level is reported
-and the others trap without a report. A raw read returns the word as stored, parity bit
-included, and reports nothing.
+A lookup that reads a word with bad parity traps with reason parity. An IPv6
+lookup reads its two host sets and every ternary entry, used or not, and an
+IPv4 lookup reads neither. The scrubber reads every word of every table, one
+read every ``SCRUB_INTERVAL`` clocks, in cycles that lookups leave free. Every
+parity report, from a lookup or the scrubber, increments ``PERR_COUNT``, sets
+interrupt bit 2 and, if ``PERR_LOG`` is not yet valid, records its table and
+row. A lookup makes at most one report per stage, so a lookup that finds both
+of its next-hop words bad reports copy A only. The trie walk makes at most one
+report a clock. When lookups at several levels find bad words in the same
+clock, the lowest level is reported and the others trap without a report. A raw
+read returns the word as stored, parity bit included, and reports nothing.
 
 A route command that rebuilds a result array writes every new result word that
 takes an entry from a word with bad parity with bad parity too, so a lookup of
@@ -1069,8 +1146,9 @@ ports                          256        64        4
 stride                         6          6         2
 IPv4 / IPv6 trie address bits  32 / 64    32 / 64   16 / 16
 levels                         11         11        8
-node rows, all levels          329,728    32,896    232
+node rows, all levels          329,728    36,992    232
 result words (2 entries each)  71,680     6,144     64
+host sets per bank             4,096      512       2
 next hops                      65,536     8,192     16
 underlay groups / buckets      4,096 /    512 /     4 / 16
                                131,072    16,384

@@ -173,7 +173,7 @@ side is proved without a depth limit.
 | unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | every unit top laid out meets every figure: the large build's next-hop table (64 RAM macros) and the host table on the tree with the RAM wrapper's group registers, the group engine at the small build's sizes and the trie walk and route unit at the formal build's on the tree before it, and the other 11 unit tops on earlier trees, not laid out again (see Layout); the trie's level-4 stage with its bank misses setup at WC by 3,272 ps after the clock tree at best, in two attempts (see the known issues) | `make pnr`, the rows of single units by `make pnr-rows` |
 | small build's synthesized top in one top-level test, from unknown register values | passes, control outputs known | `top small lookup_one_group` passes, control outputs known in every clock out of reset | `make pnr` |
 | member remove in a 4,096-bucket group of 512 members under full lookup load | within the specification's bound (427,008 clocks) | 136,385 clocks | `make test-long` (`top large group_remove_bound`) |
-| initialization after reset | none set | 2,124 clocks (large), 2,112 (small): the 2,048 rows at one a clock (2,050 clocks in `init_scrub small all`), then the allocator's build of its free lists, whose writes take every other clock on the node banks that choose a clock early; 4,138 and 4,131 while initialization too took every other clock there, 2,089 and 2,083 before any table chose early | `make test` (every top-level log) |
+| initialization after reset | none set | 2,219 clocks (large), 2,143 (small): the 2,048 rows at one a clock (2,050 clocks in `init_scrub small all`), then the allocator's build of its free lists, whose writes take every other clock on the node banks that choose a clock early; 4,138 and 4,131 while initialization too took every other clock there, 2,089 and 2,083 before any table chose early | `make test` (every top-level log) |
 | line and branch coverage of `rtl/` with the listed exclusions, checkers' cover points | 90 %, 90 %, every point | 99.3 % of lines, 97.6 % of branches, 17 of 17 points, on commit 61c9c51 | `make test` |
 | bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 88.1 in use with all 262,144 placed, on commit 385a740 with the node pools in zones of a quarter each and again at the new depths on commit 8fe52f1; the banks and result memory provide 218.2 bits per IPv4 prefix at the depths set from it (174.5 per stated IPv4 and IPv6 prefix, see the sizing document); 122.2 in use before the inline prefix parts and the exact-size allocator; the small build's 16K load places all 16,384 at 91.3 in use | `make measure` (`top large measure_bits`, `top small measure_bits`) |
 | stated load of the small build (16K IPv4, 4K IPv6, 2K host), random order, then a lookup of every route | all placed and found | 22,528 of 22,528 placed, every lookup matching the model, at the depths set from it, fullest pool 78 % (level 4, 9,532 of 12,288 half rows), result memory 56 % (3,460 of 6,144 words), on commit 94a00ee | `make measure` (`top small measure_capacity`) |
@@ -463,10 +463,10 @@ describes the flow, the port delays and which tree each row was taken on.
   simulation only (`top group_remove_bound`). The grant waits are proved once
   initialization has finished, and each command bound holds for a command
   that finds no earlier command pending. The allocator property is checked on one pool at a time to depth
-  32, on the formal build's level-1 node pool cut to 16 half rows (with
+  40, on the formal build's level-1 node pool cut to 16 half rows (with
   records of two units) and on its result pool cut to 8 words. Its reach
   tasks show that this depth holds an allocation, its free, the free's drain
-  and the reuse of the same units (steps 27 and 29). The drain is the limbo
+  and the reuse of the same units (steps 35 and 37). The drain is the limbo
   FIFO's rule written into the harness, so the FIFO itself is checked only in
   simulation by the allocator's bound checkers. The property has no proof
   without a depth limit: k-induction to depth 20 on the result pool ends
