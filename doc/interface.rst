@@ -502,8 +502,11 @@ to 127 to the ternary table. (The formal build's trie holds 16 address bits of
 either family, so there the long-prefix unit takes IPv6 lengths 17 to 128.)
 A prune of a length that goes to the trie leaves the host and ternary routes
 under it, and a long-prefix prune clears its exact route only. An IPv4 length
-above 32, a VRF at or above the build's VRF count, or a forwarding index of a
-reserved form completes with status range. A next-hop or group index at or
+above 32, a VRF at or above the build's VRF count, or, for a route that goes
+to the trie, a special index with any of bits 14:8 set (a reserved form)
+completes with status range. The long-prefix unit does not check the reserved
+bits and installs such an index, which its lookups take as bit 15 says, so
+software must not send one. A next-hop or group index at or
 above the build's count is installed, and its lookups trap with reason bad
 index. Address bits beyond the length are ignored. An IPv4 command uses
 address bits 31:0 and ignores bits 127:32, as a key does.
