@@ -646,7 +646,7 @@ against the RTL.
      - Initialization is never held out and gets its grant in the choosing
        clock, so its row counter steps in time: one row per clock on every
        table again, 2,050 clocks for 2,048 rows in the unit bench. The top's
-       ``STATUS`` bit rises after 2,112 clocks (small) and 2,124 (large), the
+       ``STATUS`` bit rises after 2,143 clocks (small) and 2,219 (large), the
        rest being the allocator's free-list build, whose writes still take
        every other clock on the early-choice node banks. The engine, raw access and the scrubber are not granted
        on a table while initialization asks for it, asserted by the arbiter's
