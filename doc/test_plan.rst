@@ -223,6 +223,17 @@ reset during a reconversion              route_engine reconvert_reset
 a drain mark held across 32,768          route_engine mark_wrap
 admissions
 500K route updates per second            top route_update_rate; route_engine rate
+500K route updates per second in one     top route_rate_dense, route_rate_full_node
+node with a large result array under
+full lookup load, in both builds: 64
+host routes under a /26, /27 and /28
+with twelve of them deleted and added
+back, and a last-level node holding all
+127 of its prefixes under a mix of
+deletes, modifies and adds; every
+result the old or the new state, none
+lost, at most 666 clocks per update
+on average
 the next walk during the current         route_engine overlap, walk_hazard, random
 command's copies; a commit on a row the
 walk has read

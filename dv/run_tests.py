@@ -303,7 +303,9 @@ def main():
                 ("top", "small", "lookup_failover"), ("top", "small", "route_update_rate"),
                 ("top", "large", "route_update_rate"), ("top", "large", "group_remove_bound"),
                 ("top", "small", "group_raw_progress"), ("top", "small", "long_capacity"),
-                ("top", "large", "long_capacity"))
+                ("top", "large", "long_capacity"), ("top", "small", "route_rate_dense"),
+                ("top", "large", "route_rate_dense"), ("top", "small", "route_rate_full_node"),
+                ("top", "large", "route_rate_full_node"))
     for key in reported:
         if key not in ran:
             continue

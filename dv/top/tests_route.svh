@@ -61,6 +61,11 @@ task automatic rt_setup();
   lk_setup();
   lk_model_groups();
   lk_load("next hops and groups");
+  rt_follow_model();
+endtask
+
+// The route lists and the versioned check follow the loaded model from here
+function automatic void rt_follow_model();
   lk_model.journal_on = 1'b1;
   vsb_model = lk_model;
   vsb_settle();
@@ -75,7 +80,7 @@ task automatic rt_setup();
   rt_track_on = 1'b0;
   rt_track_q.delete();
   for (int p = 0; p < int'(PoolCount); p++) rt_pool_units[p] = gbl_pool_units(p) - 1;
-endtask
+endfunction
 
 function automatic gbl_key_t rt_key(int unsigned vrf, bit family, bit [127:0] dst);
   return gbl_ref_stim::key(vrf, family, dst, KeyIdWidth'(rt_key_id++));
