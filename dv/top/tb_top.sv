@@ -164,6 +164,7 @@ module tb_top;
   `include "dv/top/tests_measure.svh"
   `include "dv/top/tests_churn.svh"
   `include "dv/top/tests_delete.svh"
+  `include "dv/top/tests_node_rate.svh"
 `ifdef GBL_TB_ONLY
   `include "tb_only.svh"
 `endif
