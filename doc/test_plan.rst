@@ -223,6 +223,20 @@ reset during a reconversion              route_engine reconvert_reset
 a drain mark held across 32,768          route_engine mark_wrap
 admissions
 500K route updates per second            top route_update_rate; route_engine rate
+500K route updates per second under      top route_rate_child_copy (both builds)
+full lookup load when each add below
+one of 64 leaves copies their array as
+full nodes and its delete surveys the
+new node's array and copies the 64 back
+as leaves, a dozen pairs; every result
+old or new, none lost
+500K route updates per second under      top route_rate_survey (both builds)
+full lookup load when each delete
+empties a node of 64 full nodes,
+surveys all 64 and copies the other 63,
+and its add copies them back with the
+new node, a dozen pairs; every result
+old or new, none lost
 the next walk during the current         route_engine overlap, walk_hazard, random
 command's copies; a commit on a row the
 walk has read
