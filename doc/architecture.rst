@@ -142,7 +142,9 @@ boundaries fall at /2, /8, /14, /20 and /26.
 Most nodes have no children, so a childless node is stored as a leaf of half a
 row. A node's child array is either all full nodes or all leaves, marked by a
 flag in the node, and child pointers count half rows. A result word holds two
-entries, and result pointers count entries.
+entries, and result pointers count entries. The result memory holds its words
+eight to a row, as Result memory rows below describes. Result words sit eight to a row
+of the result memory (see Result memory rows below).
 
 The low half of a full node, its prefix part, is laid out exactly like a
 leaf, and the child bitmap, child base and leaf flag sit above it. The prefix
@@ -341,7 +343,7 @@ entry bits, and keeps the inline entries of the last word. The back end turns
 the walk into at most one result-array job, one child-array rebuild and a
 chain of new single nodes. It asks the allocator for all their blocks at once,
 then streams every job on its own bank at the same time, with pipelined reads
-and one access per free cycle.
+and one access per free cycle, which on the result memory moves a whole row.
 
 When the builds are written and the previous commit's drain mark has passed,
 one write of an existing word commits the change. That word is the changed
@@ -1121,6 +1123,84 @@ bank's maintenance, in a clock that a lookup with good parity would have taken
 too. The bucket and activity tables are asked only after a good group word, so
 a trapped lookup stamps no bucket as active. The child bit still sits on the
 request's path.
+
+Result memory rows
+~~~~~~~~~~~~~~~~~~
+
+A route update in a node whose prefixes sit in a result array rebuilds that
+whole array copy-on-write. Under full lookup load the result memory gives
+maintenance one cycle in 16, so with one word an access a 64-word array took
+64 reads and 64 writes, over 2,000 clocks, far past the 666 clocks an update
+that 500K updates per second allow. The result memory is therefore laid out
+in rows of ``ResultLanes`` words (eight in the large and small builds, one in
+the formal build), and the array job moves a whole row in one access.
+
+Word ``w`` is lane ``w mod 8`` of row ``w / 8``. Each lane is its own column
+of macros with its own enable and write enable, so a write takes any set of a
+row's lanes and leaves the others as they were. Arrays keep their word
+addresses and their exact sizes, so two arrays and a free record can share a
+row, and a write of one never needs a read of the others. Every word keeps
+its own parity bit at its top.
+
+A lookup reads the row of its word. The merge stage keeps the word address
+that it asked for and selects the lane in the clock that uses the word, after
+the wrapper's select between groups, and then checks the word's parity as
+before. The request and the read latency do not change.
+
+A maintenance request carries a lane mask beside its address.
+
+* With a zero mask it is a word access, as on every other table. The arbiter
+  sends the row of the address, enables the write of the word's lane alone
+  with the data on every lane, and returns the word of that lane on the
+  requester's response. Raw access, the scrubber and the allocator's records
+  use word accesses, so their addresses, data and timing are as before.
+* With a mask that is not zero it is a row access. The address is the word
+  address of the row's lane 0. A write takes the marked lanes from a row-wide
+  data bus beside the request, and a read returns the whole row on a row-wide
+  response bus in the clock in which the word response would come, marked by
+  the requester's own response valid. Only the route engine's result-array
+  job makes row accesses, and only on the result memory.
+* A fill from initialization names a row, as on every table, and writes every
+  lane of it in every tile row.
+
+The route engine and the allocator share the result memory's engine
+requester. The row-wide data and response do not pass through that share.
+The arbiter takes the row data from the engine whenever the request it sees
+has a mask that is not zero, which only the engine's requests can have, and
+the engine takes the response row in a clock in which the share hands it a
+response valid for its own read.
+
+The result-array job reads the old array row by row, from the row of its
+first word to the row of its last, and ignores the lanes outside the array.
+It keeps up to two rows in a FIFO and walks the old and new entry bits
+together as before, one entry a clock, taking each old entry from its lane of
+the head row. The new words are packed into a row register, and the register
+is written with the mask of the words it holds when it reaches lane 7 or the
+array ends. So an array of ``n`` words takes at most ``ceil(n / 8) + 1`` row
+reads and as many row writes, 18 accesses for the largest array of 64 words,
+where it took 128. A gather reads the same way. A modify of one entry still
+rewrites its word in place by a word access under the table lock, because a
+word holds two entries.
+
+A row read may return words of other arrays, of free records or of an array
+that another command of the engine is still building, and the job uses none
+of them. A masked write never changes a lane outside its mask, so a record
+that the allocator writes into another lane of the same row, in any clock, is
+kept. A lookup that reads a row during a row write of the same row reads it
+either before or after that write, as with a word.
+
+In the large build the result memory's 71,680 words take 8,960 rows, five
+tile rows of eight macros (40 macros, against 35 for one word a row). The
+small build's 6,144 words take 768 rows of one tile row of eight macros,
+against three macros before. Its pool is kept at the size that its measured
+use sets, so the macros' other 1,280 rows are not used. A lookup reads eight
+macros where it read one.
+
+The node banks keep one row an access. A child-array copy, a removal's survey
+and a reconversion still take one access for each row or node that they read
+or write, up to 64 for a full array, so an update that copies, surveys or
+reconverts a large child array under full lookup load can still take more
+than 666 clocks. This is listed in the known issues.
 
 Layout of one trie level
 ~~~~~~~~~~~~~~~~~~~~~~~~

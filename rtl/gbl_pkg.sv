@@ -163,6 +163,14 @@ package gbl_pkg;
   localparam int unsigned ResultEntryWidth = $bits(gbl_result_entry_t);
   localparam int unsigned ResultWordWidth = 2 * ResultEntryWidth + 1;
 
+  // Result memory rows: ResultLanes words side by side, each lane its own
+  // write enable, word w in lane w mod ResultLanes
+  localparam int unsigned ResultLaneBits = (ResultLanes > 1) ? $clog2(ResultLanes) : 1;
+  localparam int unsigned ResultRows = (ResultWords + ResultLanes - 1) / ResultLanes;
+  localparam int unsigned ResultRowWidth = ResultLanes * ResultWordWidth;
+
+  typedef logic [ResultRowWidth-1:0] gbl_result_row_t;
+
   // ---------------------------------------------------------------------------
   // Group, bucket, activity, next-hop and seed words
   // ---------------------------------------------------------------------------
@@ -300,11 +308,14 @@ package gbl_pkg;
   localparam int unsigned MntScrub = 3;
 
   // A fill writes the row at addr in every 2,048-row tile of the table, and
-  // only initialization may set it
+  // only initialization may set it. A lane mask that is not zero makes a row
+  // access of the result memory, whose data and response are row-wide buses
+  // beside the request, and only the route engine's array job sets it.
   typedef struct packed {
     logic                    valid;
     logic                    we;
     logic                    fill;
+    logic [ ResultLanes-1:0] lanes;
     logic [MntAddrWidth-1:0] addr;
     logic [MntDataWidth-1:0] wdata;
   } gbl_mnt_req_t;

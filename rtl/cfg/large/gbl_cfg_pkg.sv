@@ -20,6 +20,7 @@ package gbl_cfg_pkg;
   localparam int unsigned NodePtrWidth = 18;
   localparam int unsigned ResultWords = 71680;
   localparam int unsigned ResultPtrWidth = 19;
+  localparam int unsigned ResultLanes = 8;
 
   // Long-prefix unit
   localparam int unsigned HostSets = 4096;
