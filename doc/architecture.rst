@@ -1128,19 +1128,22 @@ Result memory rows
 ~~~~~~~~~~~~~~~~~~
 
 A route update in a node whose prefixes sit in a result array rebuilds that
-whole array copy-on-write. Under full lookup load the result memory gives
-maintenance one cycle in 16, so with one word an access a 64-word array took
-64 reads and 64 writes, over 2,000 clocks, far past the 666 clocks an update
-that 500K updates per second allow. The result memory is therefore laid out
-in rows of ``ResultLanes`` words (eight in the large and small builds, one in
-the formal build), and the array job moves a whole row in one access.
+whole array copy-on-write. The largest array is that of a full last-level
+node, 63 internal and 64 full-length prefixes in 64 words. Under full lookup
+load the result memory gives maintenance one cycle in 16, so with one word an
+access such an array took 64 reads and 64 writes, over 2,000 clocks, where
+500K updates per second allow 666. The result memory is therefore laid out in
+rows of ``ResultLanes`` words, and the array job moves a whole row in one
+access. The large and small builds have eight lanes. The formal build keeps
+one word a row, so its proofs do not reach two arrays in one row.
 
-Word ``w`` is lane ``w mod 8`` of row ``w / 8``. Each lane is its own column
-of macros with its own enable and write enable, so a write takes any set of a
-row's lanes and leaves the others as they were. Arrays keep their word
-addresses and their exact sizes, so two arrays and a free record can share a
-row, and a write of one never needs a read of the others. Every word keeps
-its own parity bit at its top.
+Word ``w`` is lane ``w mod ResultLanes`` of row ``w / ResultLanes``. Each lane
+is its own column of macros with its own enable and write enable, so a write
+takes any set of a row's lanes and leaves the others as they were. Arrays
+start on a word and the result pool counts words, as before, so an array owns
+whole words. Two arrays and a free record can share a row, and a write of one
+never needs a read of the others. Every word keeps its own parity bit at its
+top.
 
 A lookup reads the row of its word. The merge stage keeps the word address
 that it asked for and selects the lane in the clock that uses the word, after
@@ -1153,54 +1156,74 @@ A maintenance request carries a lane mask beside its address.
   sends the row of the address, enables the write of the word's lane alone
   with the data on every lane, and returns the word of that lane on the
   requester's response. Raw access, the scrubber and the allocator's records
-  use word accesses, so their addresses, data and timing are as before.
+  use word accesses, so their addresses, data and timing are as before. So
+  does a modify in place, which rewrites one word under the table lock
+  because a word holds two entries.
 * With a mask that is not zero it is a row access. The address is the word
   address of the row's lane 0. A write takes the marked lanes from a row-wide
   data bus beside the request, and a read returns the whole row on a row-wide
-  response bus in the clock in which the word response would come, marked by
-  the requester's own response valid. Only the route engine's result-array
-  job makes row accesses, and only on the result memory.
+  response bus. Only the route engine's result-array job makes row accesses,
+  for the reads of a rebuild and of a gather and for the writes of a rebuild,
+  and only on the result memory.
 * A fill from initialization names a row, as on every table, and writes every
   lane of it in every tile row.
 
 The route engine and the allocator share the result memory's engine
 requester. The row-wide data and response do not pass through that share.
-The arbiter takes the row data from the engine whenever the request it sees
-has a mask that is not zero, which only the engine's requests can have, and
-the engine takes the response row in a clock in which the share hands it a
-response valid for its own read.
+The job keeps the row data of a write in its request register beside the
+address and mask, from the clock it raises the request until the grant, as it
+keeps a word's data, and the share passes a request on unchanged until its
+grant. The arbiter takes the row data from the engine whenever the request it
+sees has a mask that is not zero, which only the engine's requests can have.
+A read's row comes on the response bus in the clock in which the arbiter
+returns the read, which is the clock in which the share passes its response
+valid to the job, since the share adds no register. The engine has one array
+job at a time, so the row on the bus is always that job's.
 
-The result-array job reads the old array row by row, from the row of its
-first word to the row of its last, and ignores the lanes outside the array.
-It keeps up to two rows in a FIFO and walks the old and new entry bits
-together as before, one entry a clock, taking each old entry from its lane of
-the head row. The new words are packed into a row register, and the register
-is written with the mask of the words it holds when it reaches lane 7 or the
-array ends. So an array of ``n`` words takes at most ``ceil(n / 8) + 1`` row
-reads and as many row writes, 18 accesses for the largest array of 64 words,
-where it took 128. A gather reads the same way. A modify of one entry still
-rewrites its word in place by a word access under the table lock, because a
-word holds two entries.
+The job reads the old array row by row, from the row of its first word to the
+row of its last, and ignores the lanes outside the array. It keeps up to two
+rows in a FIFO and walks the old and new entry bits together as before, one
+entry a clock, taking each old entry from its lane of the head row. It checks
+the parity of each word of the array as it takes the word, and a bad word is
+handled as before: a rebuild carries its surviving entries into new words
+with inverted parity, and a gather that meets it makes the command write
+nothing and complete with status parity. The new words are packed into a row
+register. When the register reaches the last lane or the array ends, its
+words and mask move into the request register, and packing goes on once that
+register is free. The job ends when its last write has been granted, and
+only then can the commit be written. So an array of ``n`` words takes at most
+``ceil(n / ResultLanes) + 1`` row reads and as many row writes. The largest
+array takes at most 9 row reads and 9 row writes, 18 accesses where it took
+128, and with the allocator's record accesses for its new block and the free
+of its old one an update stays near 25 of the engine's free cycles on the
+result memory. The engine shares those cycles round-robin with raw access and
+the scrubber, which its interval register paces.
 
 A row read may return words of other arrays, of free records or of an array
-that another command of the engine is still building, and the job uses none
-of them. A masked write never changes a lane outside its mask, so a record
-that the allocator writes into another lane of the same row, in any clock, is
-kept. A lookup that reads a row during a row write of the same row reads it
-either before or after that write, as with a word.
+that the allocator is still handing out, and the job uses none of them and
+checks none of their parity. A masked write never changes a lane outside its
+mask, so a record that the allocator writes into another lane of the same
+row, in any clock, is kept. A lookup that reads a row during a row write of
+the same row reads it either before or after that write, as with a word, and
+the old array stays in place until the commit's drain mark has passed.
 
 In the large build the result memory's 71,680 words take 8,960 rows, five
 tile rows of eight macros (40 macros, against 35 for one word a row). The
-small build's 6,144 words take 768 rows of one tile row of eight macros,
-against three macros before. Its pool is kept at the size that its measured
-use sets, so the macros' other 1,280 rows are not used. A lookup reads eight
-macros where it read one.
+pool stays at 71,680 words, so 10,240 words of the fifth tile row are not
+used. The five extra macros hold 399,360 bits, 1.5 bits for each of the
+256K IPv4 prefixes, which the provisioned figures of the sizing document do
+not yet include. Memory in use does not change. The small build's 6,144
+words take 768 rows of one tile row of eight macros, against three macros
+before. Its pool is kept at the size that its measured use sets, so the
+macros' other 1,280 rows are not used. A lookup reads eight macros where it
+read one.
 
 The node banks keep one row an access. A child-array copy, a removal's survey
 and a reconversion still take one access for each row or node that they read
 or write, up to 64 for a full array, so an update that copies, surveys or
 reconverts a large child array under full lookup load can still take more
-than 666 clocks. This is listed in the known issues.
+than 666 clocks. An add of a new /20 under a /14 whose array is full is such
+an update. This is listed in the known issues.
 
 Layout of one trie level
 ~~~~~~~~~~~~~~~~~~~~~~~~
