@@ -89,26 +89,30 @@ module gbl_ecmp_select
   logic [GroupAddrWidth-1:0] group_arb_ram_addr;
   logic [    GroupWidth-1:0] group_arb_ram_wdata;
   logic [    GroupWidth-1:0] group_ram_rdata;
+  logic                      group_arb_ram_lanes;
+  logic [    GroupWidth-1:0] unused_group_row_rdata;
 
   gbl_port_arbiter #(
       .Depth(GroupCount),
       .Width(GroupWidth)
   ) u_group_arbiter (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .lk_req_i    (lk_group_req_c0),
-      .lk_we_i     (1'b0),
-      .lk_addr_i   (lk_group_addr_c0),
-      .lk_wdata_i  ('0),
-      .mnt_req_i   (group_mnt_req_i),
-      .mnt_gnt_o   (group_mnt_gnt_o),
-      .mnt_rsp_o   (group_mnt_rsp_o),
-      .sram_req_o  (group_arb_ram_req),
-      .sram_we_o   (group_arb_ram_we),
-      .sram_fill_o (group_arb_ram_fill),
-      .sram_addr_o (group_arb_ram_addr),
-      .sram_wdata_o(group_arb_ram_wdata),
-      .sram_rdata_i(group_ram_rdata)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .lk_req_i       (lk_group_req_c0),
+      .lk_we_i        (1'b0),
+      .lk_addr_i      (lk_group_addr_c0),
+      .lk_wdata_i     ('0),
+      .mnt_req_i      (group_mnt_req_i),
+      .mnt_gnt_o      (group_mnt_gnt_o),
+      .mnt_rsp_o      (group_mnt_rsp_o),
+      .mnt_row_rdata_o(unused_group_row_rdata),
+      .sram_req_o     (group_arb_ram_req),
+      .sram_we_o      (group_arb_ram_we),
+      .sram_fill_o    (group_arb_ram_fill),
+      .sram_addr_o    (group_arb_ram_addr),
+      .sram_lanes_o   (group_arb_ram_lanes),
+      .sram_wdata_o   (group_arb_ram_wdata),
+      .sram_rdata_i   (group_ram_rdata)
   );
 
   gbl_sram_sp #(
@@ -121,6 +125,7 @@ module gbl_ecmp_select
       .we_i   (group_arb_ram_we),
       .fill_i (group_arb_ram_fill),
       .addr_i (group_arb_ram_addr),
+      .lanes_i(group_arb_ram_lanes),
       .wdata_i(group_arb_ram_wdata),
       .rdata_o(group_ram_rdata)
   );
@@ -289,26 +294,30 @@ module gbl_ecmp_select
   logic [BucketAddrWidth-1:0] bucket_arb_ram_addr;
   logic [    BucketWidth-1:0] bucket_arb_ram_wdata;
   logic [    BucketWidth-1:0] bucket_ram_rdata;
+  logic                       bucket_arb_ram_lanes;
+  logic [    BucketWidth-1:0] unused_bucket_row_rdata;
 
   gbl_port_arbiter #(
       .Depth(BucketCount),
       .Width(BucketWidth)
   ) u_bucket_arbiter (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .lk_req_i    (lk_bucket_req_c3),
-      .lk_we_i     (1'b0),
-      .lk_addr_i   (lk_bucket_addr_c3),
-      .lk_wdata_i  ('0),
-      .mnt_req_i   (bucket_mnt_req_i),
-      .mnt_gnt_o   (bucket_mnt_gnt_o),
-      .mnt_rsp_o   (bucket_mnt_rsp_o),
-      .sram_req_o  (bucket_arb_ram_req),
-      .sram_we_o   (bucket_arb_ram_we),
-      .sram_fill_o (bucket_arb_ram_fill),
-      .sram_addr_o (bucket_arb_ram_addr),
-      .sram_wdata_o(bucket_arb_ram_wdata),
-      .sram_rdata_i(bucket_ram_rdata)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .lk_req_i       (lk_bucket_req_c3),
+      .lk_we_i        (1'b0),
+      .lk_addr_i      (lk_bucket_addr_c3),
+      .lk_wdata_i     ('0),
+      .mnt_req_i      (bucket_mnt_req_i),
+      .mnt_gnt_o      (bucket_mnt_gnt_o),
+      .mnt_rsp_o      (bucket_mnt_rsp_o),
+      .mnt_row_rdata_o(unused_bucket_row_rdata),
+      .sram_req_o     (bucket_arb_ram_req),
+      .sram_we_o      (bucket_arb_ram_we),
+      .sram_fill_o    (bucket_arb_ram_fill),
+      .sram_addr_o    (bucket_arb_ram_addr),
+      .sram_lanes_o   (bucket_arb_ram_lanes),
+      .sram_wdata_o   (bucket_arb_ram_wdata),
+      .sram_rdata_i   (bucket_ram_rdata)
   );
 
   gbl_sram_sp #(
@@ -321,6 +330,7 @@ module gbl_ecmp_select
       .we_i   (bucket_arb_ram_we),
       .fill_i (bucket_arb_ram_fill),
       .addr_i (bucket_arb_ram_addr),
+      .lanes_i(bucket_arb_ram_lanes),
       .wdata_i(bucket_arb_ram_wdata),
       .rdata_o(bucket_ram_rdata)
   );
@@ -332,26 +342,30 @@ module gbl_ecmp_select
   logic [BucketAddrWidth-1:0] activity_arb_ram_addr;
   logic [  ActivityWidth-1:0] activity_arb_ram_wdata;
   logic [  ActivityWidth-1:0] activity_ram_rdata;
+  logic                       activity_arb_ram_lanes;
+  logic [  ActivityWidth-1:0] unused_activity_row_rdata;
 
   gbl_port_arbiter #(
       .Depth(BucketCount),
       .Width(ActivityWidth)
   ) u_activity_arbiter (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .lk_req_i    (lk_bucket_req_c3),
-      .lk_we_i     (1'b1),
-      .lk_addr_i   (lk_bucket_addr_c3),
-      .lk_wdata_i  (lk_activity_wdata_c3),
-      .mnt_req_i   (activity_mnt_req_i),
-      .mnt_gnt_o   (activity_mnt_gnt_o),
-      .mnt_rsp_o   (activity_mnt_rsp_o),
-      .sram_req_o  (activity_arb_ram_req),
-      .sram_we_o   (activity_arb_ram_we),
-      .sram_fill_o (activity_arb_ram_fill),
-      .sram_addr_o (activity_arb_ram_addr),
-      .sram_wdata_o(activity_arb_ram_wdata),
-      .sram_rdata_i(activity_ram_rdata)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .lk_req_i       (lk_bucket_req_c3),
+      .lk_we_i        (1'b1),
+      .lk_addr_i      (lk_bucket_addr_c3),
+      .lk_wdata_i     (lk_activity_wdata_c3),
+      .mnt_req_i      (activity_mnt_req_i),
+      .mnt_gnt_o      (activity_mnt_gnt_o),
+      .mnt_rsp_o      (activity_mnt_rsp_o),
+      .mnt_row_rdata_o(unused_activity_row_rdata),
+      .sram_req_o     (activity_arb_ram_req),
+      .sram_we_o      (activity_arb_ram_we),
+      .sram_fill_o    (activity_arb_ram_fill),
+      .sram_addr_o    (activity_arb_ram_addr),
+      .sram_lanes_o   (activity_arb_ram_lanes),
+      .sram_wdata_o   (activity_arb_ram_wdata),
+      .sram_rdata_i   (activity_ram_rdata)
   );
 
   gbl_sram_sp #(
@@ -364,6 +378,7 @@ module gbl_ecmp_select
       .we_i   (activity_arb_ram_we),
       .fill_i (activity_arb_ram_fill),
       .addr_i (activity_arb_ram_addr),
+      .lanes_i(activity_arb_ram_lanes),
       .wdata_i(activity_arb_ram_wdata),
       .rdata_o(activity_ram_rdata)
   );

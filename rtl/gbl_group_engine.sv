@@ -442,6 +442,8 @@ module gbl_group_engine
     logic         [        RowBits-1:0] ram_addr;
     logic         [MemberWordWidth-1:0] ram_wdata;
     logic         [MemberWordWidth-1:0] ram_rdata;
+    logic                               ram_lanes;
+    logic         [MemberWordWidth-1:0] unused_row_rdata;
 
     always_comb begin
       table_req            = member_mnt_req_i[tbl];
@@ -466,21 +468,23 @@ module gbl_group_engine
         .Width       (MemberWordWidth),
         .RequestEarly(1'b1)
     ) u_arbiter (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .lk_req_i    (1'b0),
-        .lk_we_i     (1'b0),
-        .lk_addr_i   ('0),
-        .lk_wdata_i  ('0),
-        .mnt_req_i   (table_req),
-        .mnt_gnt_o   (table_gnt),
-        .mnt_rsp_o   (table_rsp),
-        .sram_req_o  (ram_req),
-        .sram_we_o   (ram_we),
-        .sram_fill_o (ram_fill),
-        .sram_addr_o (ram_addr),
-        .sram_wdata_o(ram_wdata),
-        .sram_rdata_i(ram_rdata)
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .lk_req_i       (1'b0),
+        .lk_we_i        (1'b0),
+        .lk_addr_i      ('0),
+        .lk_wdata_i     ('0),
+        .mnt_req_i      (table_req),
+        .mnt_gnt_o      (table_gnt),
+        .mnt_rsp_o      (table_rsp),
+        .mnt_row_rdata_o(unused_row_rdata),
+        .sram_req_o     (ram_req),
+        .sram_we_o      (ram_we),
+        .sram_fill_o    (ram_fill),
+        .sram_addr_o    (ram_addr),
+        .sram_lanes_o   (ram_lanes),
+        .sram_wdata_o   (ram_wdata),
+        .sram_rdata_i   (ram_rdata)
     );
 
     gbl_sram_sp #(
@@ -494,6 +498,7 @@ module gbl_group_engine
         .we_i   (ram_we),
         .fill_i (ram_fill),
         .addr_i (ram_addr),
+        .lanes_i(ram_lanes),
         .wdata_i(ram_wdata),
         .rdata_o(ram_rdata)
     );

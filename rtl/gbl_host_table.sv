@@ -48,6 +48,8 @@ module gbl_host_table
     logic                 arb_sram_fill;
     logic [ SetWidth-1:0] arb_sram_addr;
     logic [WordWidth-1:0] arb_sram_wdata;
+    logic                 arb_sram_lanes;
+    logic [WordWidth-1:0] unused_arb_row_rdata;
 
     gbl_port_arbiter #(
         .Depth           (HostSets),
@@ -55,21 +57,23 @@ module gbl_host_table
         .RequestEarly    (1'b1),
         .ResponseRegister(1'b1)
     ) u_arbiter (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .lk_req_i    (lk_req_early_i),
-        .lk_we_i     (1'b0),
-        .lk_addr_i   (lk_set_early_i[way/WaysPerBank]),
-        .lk_wdata_i  ('0),
-        .mnt_req_i   (mnt_req_i[way]),
-        .mnt_gnt_o   (mnt_gnt_o[way]),
-        .mnt_rsp_o   (mnt_rsp_o[way]),
-        .sram_req_o  (arb_sram_req),
-        .sram_we_o   (arb_sram_we),
-        .sram_fill_o (arb_sram_fill),
-        .sram_addr_o (arb_sram_addr),
-        .sram_wdata_o(arb_sram_wdata),
-        .sram_rdata_i(ram_rdata[way])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .lk_req_i       (lk_req_early_i),
+        .lk_we_i        (1'b0),
+        .lk_addr_i      (lk_set_early_i[way/WaysPerBank]),
+        .lk_wdata_i     ('0),
+        .mnt_req_i      (mnt_req_i[way]),
+        .mnt_gnt_o      (mnt_gnt_o[way]),
+        .mnt_rsp_o      (mnt_rsp_o[way]),
+        .mnt_row_rdata_o(unused_arb_row_rdata),
+        .sram_req_o     (arb_sram_req),
+        .sram_we_o      (arb_sram_we),
+        .sram_fill_o    (arb_sram_fill),
+        .sram_addr_o    (arb_sram_addr),
+        .sram_lanes_o   (arb_sram_lanes),
+        .sram_wdata_o   (arb_sram_wdata),
+        .sram_rdata_i   (ram_rdata[way])
     );
 
     gbl_sram_sp #(
@@ -83,6 +87,7 @@ module gbl_host_table
         .we_i   (arb_sram_we),
         .fill_i (arb_sram_fill),
         .addr_i (arb_sram_addr),
+        .lanes_i(arb_sram_lanes),
         .wdata_i(arb_sram_wdata),
         .rdata_o(ram_rdata[way])
     );

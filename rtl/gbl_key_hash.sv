@@ -169,6 +169,8 @@ module gbl_key_hash
   logic [ SeedAddrBits-1:0] arb_sram_addr;
   logic [SeedWordWidth-1:0] arb_sram_wdata;
   logic [SeedWordWidth-1:0] sram_arb_rdata;
+  logic                     arb_sram_lanes;
+  logic [SeedWordWidth-1:0] unused_arb_row_rdata;
 
   // Rows at or above VrfCount do not exist, so those keys leave the port free
   assign key_arb_req_c1  = lk_valid_i && (32'(lk_key_i.vrf) < VrfCount);
@@ -178,21 +180,23 @@ module gbl_key_hash
       .Depth(VrfCount),
       .Width(SeedWordWidth)
   ) u_seed_arbiter (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .lk_req_i    (key_arb_req_c1),
-      .lk_we_i     (1'b0),
-      .lk_addr_i   (key_arb_addr_c1),
-      .lk_wdata_i  ('0),
-      .mnt_req_i   (seed_mnt_req_i),
-      .mnt_gnt_o   (seed_mnt_gnt_o),
-      .mnt_rsp_o   (seed_mnt_rsp_o),
-      .sram_req_o  (arb_sram_req),
-      .sram_we_o   (arb_sram_we),
-      .sram_fill_o (arb_sram_fill),
-      .sram_addr_o (arb_sram_addr),
-      .sram_wdata_o(arb_sram_wdata),
-      .sram_rdata_i(sram_arb_rdata)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .lk_req_i       (key_arb_req_c1),
+      .lk_we_i        (1'b0),
+      .lk_addr_i      (key_arb_addr_c1),
+      .lk_wdata_i     ('0),
+      .mnt_req_i      (seed_mnt_req_i),
+      .mnt_gnt_o      (seed_mnt_gnt_o),
+      .mnt_rsp_o      (seed_mnt_rsp_o),
+      .mnt_row_rdata_o(unused_arb_row_rdata),
+      .sram_req_o     (arb_sram_req),
+      .sram_we_o      (arb_sram_we),
+      .sram_fill_o    (arb_sram_fill),
+      .sram_addr_o    (arb_sram_addr),
+      .sram_lanes_o   (arb_sram_lanes),
+      .sram_wdata_o   (arb_sram_wdata),
+      .sram_rdata_i   (sram_arb_rdata)
   );
 
   gbl_sram_sp #(
@@ -205,6 +209,7 @@ module gbl_key_hash
       .we_i   (arb_sram_we),
       .fill_i (arb_sram_fill),
       .addr_i (arb_sram_addr),
+      .lanes_i(arb_sram_lanes),
       .wdata_i(arb_sram_wdata),
       .rdata_o(sram_arb_rdata)
   );

@@ -99,6 +99,8 @@ module gbl_nexthop
   logic [Copies-1:0][NexthopAddrWidth-1:0] nh_arb_ram_addr;
   logic [Copies-1:0][    NexthopWidth-1:0] nh_arb_ram_wdata;
   logic [Copies-1:0][    NexthopWidth-1:0] nh_ram_rdata;
+  logic [Copies-1:0]                       nh_arb_ram_lanes;
+  logic [Copies-1:0][    NexthopWidth-1:0] unused_nh_row_rdata;
 
   for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
     gbl_port_arbiter #(
@@ -106,21 +108,23 @@ module gbl_nexthop
         .Width       (NexthopWidth),
         .RequestEarly(1'b1)
     ) u_arbiter (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .lk_req_i    (lk_nh_req_c0[copy]),
-        .lk_we_i     (1'b0),
-        .lk_addr_i   (lk_nh_addr_c0[copy]),
-        .lk_wdata_i  ('0),
-        .mnt_req_i   (nh_mnt_req_i[copy]),
-        .mnt_gnt_o   (nh_mnt_gnt_o[copy]),
-        .mnt_rsp_o   (nh_mnt_rsp_o[copy]),
-        .sram_req_o  (nh_arb_ram_req[copy]),
-        .sram_we_o   (nh_arb_ram_we[copy]),
-        .sram_fill_o (nh_arb_ram_fill[copy]),
-        .sram_addr_o (nh_arb_ram_addr[copy]),
-        .sram_wdata_o(nh_arb_ram_wdata[copy]),
-        .sram_rdata_i(nh_ram_rdata[copy])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .lk_req_i       (lk_nh_req_c0[copy]),
+        .lk_we_i        (1'b0),
+        .lk_addr_i      (lk_nh_addr_c0[copy]),
+        .lk_wdata_i     ('0),
+        .mnt_req_i      (nh_mnt_req_i[copy]),
+        .mnt_gnt_o      (nh_mnt_gnt_o[copy]),
+        .mnt_rsp_o      (nh_mnt_rsp_o[copy]),
+        .mnt_row_rdata_o(unused_nh_row_rdata[copy]),
+        .sram_req_o     (nh_arb_ram_req[copy]),
+        .sram_we_o      (nh_arb_ram_we[copy]),
+        .sram_fill_o    (nh_arb_ram_fill[copy]),
+        .sram_addr_o    (nh_arb_ram_addr[copy]),
+        .sram_lanes_o   (nh_arb_ram_lanes[copy]),
+        .sram_wdata_o   (nh_arb_ram_wdata[copy]),
+        .sram_rdata_i   (nh_ram_rdata[copy])
     );
 
     gbl_sram_sp #(
@@ -134,6 +138,7 @@ module gbl_nexthop
         .we_i   (nh_arb_ram_we[copy]),
         .fill_i (nh_arb_ram_fill[copy]),
         .addr_i (nh_arb_ram_addr[copy]),
+        .lanes_i(nh_arb_ram_lanes[copy]),
         .wdata_i(nh_arb_ram_wdata[copy]),
         .rdata_o(nh_ram_rdata[copy])
     );

@@ -11,6 +11,15 @@
 // choosing cycle, so its row counter steps in time to be chosen in the next.
 // With ResponseRegister the maintenance response leaves one more register, so
 // a read returns its word a cycle later.
+//
+// With Lanes above one the table is a RAM of rows of Lanes words, word w in
+// lane w mod Lanes. A lookup or a maintenance word access goes to the row of
+// its word address with its own lane alone marked, and a word read returns the
+// word of that lane. A maintenance request with lanes set is a row access, made
+// only by the engine: its address names lane 0 of the row, a write takes the
+// marked lanes from mnt_row_wdata_i, and a read returns the whole row on
+// mnt_row_rdata_o beside the engine's response. A fill names a row and writes
+// every lane.
 module gbl_port_arbiter
   import gbl_pkg::*;
 #(
@@ -18,28 +27,47 @@ module gbl_port_arbiter
     parameter int unsigned Width = 32,
     parameter bit RequestEarly = 1'b0,
     parameter bit ResponseRegister = 1'b0,
-    localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
+    parameter int unsigned Lanes = 1,
+    localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned SramWidth = Lanes * Width,
+    localparam int unsigned Rows = (Depth + Lanes - 1) / Lanes,
+    localparam int unsigned RowAddrBits = (Rows > 1) ? $clog2(Rows) : 1
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        lk_req_i,
-    input  logic                        lk_we_i,
-    input  logic         [AddrBits-1:0] lk_addr_i,
-    input  logic         [   Width-1:0] lk_wdata_i,
-    input  gbl_mnt_req_t [ MntReqs-1:0] mnt_req_i,
-    output logic         [ MntReqs-1:0] mnt_gnt_o,
-    output gbl_mnt_rsp_t [ MntReqs-1:0] mnt_rsp_o,
-    output logic                        sram_req_o,
-    output logic                        sram_we_o,
-    output logic                        sram_fill_o,
-    output logic         [AddrBits-1:0] sram_addr_o,
-    output logic         [   Width-1:0] sram_wdata_o,
-    input  logic         [   Width-1:0] sram_rdata_i
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           lk_req_i,
+    input  logic                           lk_we_i,
+    input  logic         [   AddrBits-1:0] lk_addr_i,
+    input  logic         [      Width-1:0] lk_wdata_i,
+    input  gbl_mnt_req_t [    MntReqs-1:0] mnt_req_i,
+    output logic         [    MntReqs-1:0] mnt_gnt_o,
+    output gbl_mnt_rsp_t [    MntReqs-1:0] mnt_rsp_o,
+    input  logic         [  SramWidth-1:0] mnt_row_wdata_i = '0,
+    output logic         [  SramWidth-1:0] mnt_row_rdata_o,
+    output logic                           sram_req_o,
+    output logic                           sram_we_o,
+    output logic                           sram_fill_o,
+    output logic         [RowAddrBits-1:0] sram_addr_o,
+    output logic         [      Lanes-1:0] sram_lanes_o,
+    output logic         [  SramWidth-1:0] sram_wdata_o,
+    input  logic         [  SramWidth-1:0] sram_rdata_i
 );
 
   localparam int unsigned ReqIdxWidth = $clog2(MntReqs);
 
   localparam int unsigned ReadStages = SramReadLatency + (RequestEarly ? 1 : 0);
+
+  // Lane bits at the bottom of a word address
+  localparam int unsigned LaneShift = (Lanes > 1) ? $clog2(Lanes) : 0;
+  localparam int unsigned LaneBits = (Lanes > 1) ? LaneShift : 1;
+
+  if ((Lanes == 0) || ((1 << LaneShift) != Lanes)) begin : g_lane_count
+    $error("the lanes of a row must be a power of two");
+  end
+
+  if (Lanes > $bits(mnt_req_i[MntEngine].lanes)) begin : g_lane_mask
+    $error("a request's lane mask is narrower than the row");
+  end
 
   logic [    MntReqs-1:0]              req_valid;
   logic [    MntReqs-1:0]              grant;
@@ -103,20 +131,54 @@ module gbl_port_arbiter
     mnt_gnt_o[MntInit] = grant[MntInit];
   end
 
+  // Row, lanes and data of each request ahead of the grant's mux. Only the
+  // engine's lanes are honoured, and only initialization fills.
+  function automatic logic [RowAddrBits-1:0] word_row(input logic [MntAddrWidth-1:0] addr);
+    return RowAddrBits'(addr >> LaneShift);
+  endfunction
+
+  function automatic logic [Lanes-1:0] word_lane(input logic [MntAddrWidth-1:0] addr);
+    return Lanes'(1) << (addr & MntAddrWidth'(Lanes - 1));
+  endfunction
+
+  logic                                engine_row;
+  logic                                row_write;
+  logic [MntReqs-1:0][RowAddrBits-1:0] req_row;
+  logic [MntReqs-1:0][      Lanes-1:0] req_lanes;
+
+  assign engine_row = mnt_req_i[MntEngine].lanes[Lanes-1:0] != '0;
+  assign row_write  = grant[MntEngine] && engine_row;
+
+  always_comb begin
+    for (int req = 0; req < MntReqs; req++) begin
+      req_row[req]   = word_row(mnt_req_i[req].addr);
+      req_lanes[req] = word_lane(mnt_req_i[req].addr);
+    end
+    if (mnt_req_i[MntInit].fill) begin
+      req_row[MntInit]   = mnt_req_i[MntInit].addr[RowAddrBits-1:0];
+      req_lanes[MntInit] = '1;
+    end
+    if (engine_row) begin
+      req_lanes[MntEngine] = mnt_req_i[MntEngine].lanes[Lanes-1:0];
+    end
+  end
+
   // Port mux
   always_comb begin
     if (lk_req_i) begin
       sram_req_o   = 1'b1;
       sram_we_o    = lk_we_i;
       sram_fill_o  = 1'b0;
-      sram_addr_o  = lk_addr_i;
-      sram_wdata_o = lk_wdata_i;
+      sram_addr_o  = word_row(MntAddrWidth'(lk_addr_i));
+      sram_lanes_o = word_lane(MntAddrWidth'(lk_addr_i));
+      sram_wdata_o = {Lanes{lk_wdata_i}};
     end else begin
       sram_req_o   = grant != '0;
       sram_we_o    = mnt_req_i[grant_idx].we;
       sram_fill_o  = grant[MntInit] && mnt_req_i[MntInit].fill;
-      sram_addr_o  = mnt_req_i[grant_idx].addr[AddrBits-1:0];
-      sram_wdata_o = mnt_req_i[grant_idx].wdata[Width-1:0];
+      sram_addr_o  = req_row[grant_idx];
+      sram_lanes_o = req_lanes[grant_idx];
+      sram_wdata_o = row_write ? mnt_row_wdata_i : {Lanes{mnt_req_i[grant_idx].wdata[Width-1:0]}};
     end
   end
 
@@ -132,9 +194,14 @@ module gbl_port_arbiter
     end
   end
 
+  // Response row, through one more register with ResponseRegister
+  logic [  MntReqs-1:0] rsp_valid;
+  logic [SramWidth-1:0] rsp_row;
+  logic [    Width-1:0] rsp_word;
+
   if (ResponseRegister) begin : g_rsp_reg
-    logic [MntReqs-1:0] rsp_valid_q;
-    logic [  Width-1:0] rsp_data_q;
+    logic [  MntReqs-1:0] rsp_valid_q;
+    logic [SramWidth-1:0] rsp_data_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -152,15 +219,62 @@ module gbl_port_arbiter
       end
     end
 
-    for (genvar req = 0; req < MntReqs; req++) begin : g_rsp
-      assign mnt_rsp_o[req].rvalid = rsp_valid_q[req];
-      assign mnt_rsp_o[req].rdata  = MntDataWidth'(rsp_data_q);
-    end
+    assign rsp_valid = rsp_valid_q;
+    assign rsp_row   = rsp_data_q;
   end else begin : g_rsp_direct
-    for (genvar req = 0; req < MntReqs; req++) begin : g_rsp
-      assign mnt_rsp_o[req].rvalid = read_grant_q[ReadStages-1][req];
-      assign mnt_rsp_o[req].rdata  = MntDataWidth'(sram_rdata_i);
-    end
+    assign rsp_valid = read_grant_q[ReadStages-1];
+    assign rsp_row   = sram_rdata_i;
   end
+
+  // Word of a read's own lane, selected in the clock of the response
+  if (Lanes > 1) begin : g_read_lane
+    logic [ReadStages-1:0][LaneBits-1:0] read_lane_q;
+    logic [  LaneBits-1:0]               rsp_lane;
+    logic [     Lanes-1:0][   Width-1:0] rsp_words;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_lane_q <= '0;
+      end else begin
+        if ((grant != '0) && !mnt_req_i[grant_idx].we) begin
+          read_lane_q[0] <= mnt_req_i[grant_idx].addr[LaneBits-1:0];
+        end
+        for (int stage = 1; stage < ReadStages; stage++) begin
+          if (read_grant_q[stage-1] != '0) begin
+            read_lane_q[stage] <= read_lane_q[stage-1];
+          end
+        end
+      end
+    end
+
+    if (ResponseRegister) begin : g_lane_reg
+      logic [LaneBits-1:0] rsp_lane_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          rsp_lane_q <= '0;
+        end else if (read_grant_q[ReadStages-1] != '0) begin
+          rsp_lane_q <= read_lane_q[ReadStages-1];
+        end
+      end
+
+      assign rsp_lane = rsp_lane_q;
+    end else begin : g_lane_direct
+      assign rsp_lane = read_lane_q[ReadStages-1];
+    end
+
+    assign rsp_words = rsp_row;
+    assign rsp_word  = rsp_words[rsp_lane];
+  end else begin : g_one_lane
+    assign rsp_word = rsp_row;
+  end
+
+  for (genvar req = 0; req < MntReqs; req++) begin : g_rsp
+    assign mnt_rsp_o[req].rvalid = rsp_valid[req];
+    assign mnt_rsp_o[req].rdata  = MntDataWidth'(rsp_word);
+  end
+
+  // Every read's whole row, which the engine takes for its row reads
+  assign mnt_row_rdata_o = rsp_row;
 
 endmodule

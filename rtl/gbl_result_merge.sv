@@ -71,6 +71,8 @@ module gbl_result_merge
   logic [   WordAddrBits-1:0] arb_sram_addr;
   logic [ResultWordWidth-1:0] arb_sram_wdata;
   logic [ResultWordWidth-1:0] sram_arb_rdata;
+  logic                       arb_sram_lanes;
+  logic [ResultWordWidth-1:0] unused_arb_row_rdata;
 
   // The trie's entry is needed only when nothing ranked above it applies. An
   // inline hit reads nothing, so a bad word it does not use can't trap it.
@@ -84,21 +86,23 @@ module gbl_result_merge
       .Width       (ResultWordWidth),
       .RequestEarly(1'b1)
   ) u_result_arbiter (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .lk_req_i    (walk_arb_req_c35),
-      .lk_we_i     (1'b0),
-      .lk_addr_i   (walk_arb_addr_c35),
-      .lk_wdata_i  ('0),
-      .mnt_req_i   (result_mnt_req_i),
-      .mnt_gnt_o   (result_mnt_gnt_o),
-      .mnt_rsp_o   (result_mnt_rsp_o),
-      .sram_req_o  (arb_sram_req),
-      .sram_we_o   (arb_sram_we),
-      .sram_fill_o (arb_sram_fill),
-      .sram_addr_o (arb_sram_addr),
-      .sram_wdata_o(arb_sram_wdata),
-      .sram_rdata_i(sram_arb_rdata)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .lk_req_i       (walk_arb_req_c35),
+      .lk_we_i        (1'b0),
+      .lk_addr_i      (walk_arb_addr_c35),
+      .lk_wdata_i     ('0),
+      .mnt_req_i      (result_mnt_req_i),
+      .mnt_gnt_o      (result_mnt_gnt_o),
+      .mnt_rsp_o      (result_mnt_rsp_o),
+      .mnt_row_rdata_o(unused_arb_row_rdata),
+      .sram_req_o     (arb_sram_req),
+      .sram_we_o      (arb_sram_we),
+      .sram_fill_o    (arb_sram_fill),
+      .sram_addr_o    (arb_sram_addr),
+      .sram_lanes_o   (arb_sram_lanes),
+      .sram_wdata_o   (arb_sram_wdata),
+      .sram_rdata_i   (sram_arb_rdata)
   );
 
   gbl_sram_sp #(
@@ -112,6 +116,7 @@ module gbl_result_merge
       .we_i   (arb_sram_we),
       .fill_i (arb_sram_fill),
       .addr_i (arb_sram_addr),
+      .lanes_i(arb_sram_lanes),
       .wdata_i(arb_sram_wdata),
       .rdata_o(sram_arb_rdata)
   );

@@ -14,7 +14,10 @@
 // registered, and the carry's own register selects between them in the access
 // clock. No reset on the array: every word is
 // written by the initialization engine before first use. A fill write puts
-// wdata_i into row addr_i of every 2,048-row tile in one clock.
+// wdata_i into row addr_i of every 2,048-row tile in one clock. With Lanes above
+// one a row holds Lanes words side by side, each lane its own column of macros,
+// and a write or fill writes only the lanes that lanes_i marks. A read always
+// reads the whole row.
 module gbl_sram_sp
   import gbl_pkg::*;
 #(
@@ -22,6 +25,7 @@ module gbl_sram_sp
     parameter int unsigned Width = 32,
     parameter bit RequestEarly = 1'b0,
     parameter bit TileCarry = 1'b0,
+    parameter int unsigned Lanes = 1,
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                clk_i,
@@ -32,6 +36,7 @@ module gbl_sram_sp
     input  logic [AddrBits-1:0] addr_i,
     input  logic [AddrBits-1:0] tile_addr_i = '0,
     input  logic                tile_carry_i = 1'b0,
+    input  logic [   Lanes-1:0] lanes_i = '1,
     input  logic [   Width-1:0] wdata_i,
     output logic [   Width-1:0] rdata_o
 );
@@ -55,9 +60,14 @@ module gbl_sram_sp
   localparam int unsigned GroupRows = (TileRows < SramGroupRows) ? TileRows : SramGroupRows;
   localparam int unsigned Groups = (TileRows + GroupRows - 1) / GroupRows;
   localparam int unsigned GroupBits = (Groups > 1) ? $clog2(Groups) : 1;
+  localparam int unsigned LaneWidth = Width / Lanes;
 
   if (SramReadLatency != 2) begin : g_latency
     $error("the wrapper's pipeline is built for a read latency of two clocks");
+  end
+
+  if ((Lanes == 0) || (LaneWidth * Lanes != Width)) begin : g_lane_width
+    $error("a row must hold a whole number of lanes");
   end
 
   // Tile row of an address, and the enable of each tile row
@@ -91,6 +101,18 @@ module gbl_sram_sp
     assign row_carry          = 1'b0;
   end
 
+  // Lanes of the access: the marked lanes of a write, every lane of a read
+  logic [Lanes-1:0] lane_en;
+
+  if (Lanes > 1) begin : g_lane_mask
+    assign lane_en = lanes_i | {Lanes{!we_i}};
+  end else begin : g_lane_whole
+    logic unused_lanes;
+
+    assign unused_lanes = ^lanes_i;
+    assign lane_en      = 1'b1;
+  end
+
   // ---------------------------------------------------------------------------
   // Access clock: each group's request
   // ---------------------------------------------------------------------------
@@ -98,6 +120,7 @@ module gbl_sram_sp
   logic [Groups-1:0][GroupRows-1:0] group_row_en;
   logic [Groups-1:0]                group_we;
   logic [Groups-1:0]                group_fill;
+  logic [Groups-1:0][    Lanes-1:0] group_lane_en;
   logic [Groups-1:0][ AddrBits-1:0] group_addr;
   logic [Groups-1:0][    Width-1:0] group_wdata;
 
@@ -169,6 +192,22 @@ module gbl_sram_sp
         assign group_row_en[group] = row_en_q;
       end
 
+      if (Lanes > 1) begin : g_lanes
+        (* keep *) logic [Lanes-1:0] lane_en_q;
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            lane_en_q <= '0;
+          end else begin
+            lane_en_q <= lane_en;
+          end
+        end
+
+        assign group_lane_en[group] = lane_en_q;
+      end else begin : g_one_lane
+        assign group_lane_en[group] = lane_en;
+      end
+
       assign group_we[group]    = we_q;
       assign group_fill[group]  = fill_q;
       assign group_addr[group]  = AddrBits'(addr_q);
@@ -184,10 +223,11 @@ module gbl_sram_sp
         assign group_row_en[group][row] = (group * GroupRows + row < TileRows) &&
             row_en[(group*GroupRows+row)%TileRows];
       end
-      assign group_we[group]    = we_i;
-      assign group_fill[group]  = fill_i;
-      assign group_addr[group]  = addr_i;
-      assign group_wdata[group] = wdata_i;
+      assign group_we[group]      = we_i;
+      assign group_fill[group]    = fill_i;
+      assign group_lane_en[group] = lane_en;
+      assign group_addr[group]    = addr_i;
+      assign group_wdata[group]   = wdata_i;
     end
   end
 
@@ -195,7 +235,7 @@ module gbl_sram_sp
   // array writes from group 0's copy alone
   logic unused_group_copies;
 
-  assign unused_group_copies = ^{group_fill, group_wdata, group_addr};
+  assign unused_group_copies = ^{group_fill, group_lane_en, group_wdata, group_addr};
 
   // ---------------------------------------------------------------------------
   // Clock after the access: tile words
@@ -204,33 +244,37 @@ module gbl_sram_sp
   logic [Groups-1:0][GroupRows-1:0][Width-1:0] tile_rdata_c1;
 
   if (UseMacro) begin : g_macro
-    localparam int unsigned TileCols = (Width + MacroWidth - 1) / MacroWidth;
-    localparam int unsigned PadWidth = TileCols * MacroWidth;
+    // Each lane is its own column of macros, enabled on a write only when marked
+    localparam int unsigned LaneCols = (LaneWidth + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned PadWidth = LaneCols * MacroWidth;
 
     for (genvar group = 0; group < Groups; group++) begin : g_group
-      logic [PadWidth-1:0] pad_wdata;
-
-      assign pad_wdata = PadWidth'(group_wdata[group]);
-
       for (genvar row = 0; row < GroupRows; row++) begin : g_row
-        logic [PadWidth-1:0] pad_rdata;
-
         if (group * GroupRows + row < TileRows) begin : g_tile
-          for (genvar col = 0; col < TileCols; col++) begin : g_col
-            fakeram7_2048x39 u_macro (
-                .clk    (clk_i),
-                .ce_in  (group_row_en[group][row]),
-                .we_in  (group_we[group]),
-                .addr_in(TileAddrBits'(group_addr[group])),
-                .wd_in  (pad_wdata[col*MacroWidth+:MacroWidth]),
-                .rd_out (pad_rdata[col*MacroWidth+:MacroWidth])
-            );
+          for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+            logic [PadWidth-1:0] pad_wdata;
+            logic [PadWidth-1:0] pad_rdata;
+            logic                lane_ce;
+
+            assign pad_wdata = PadWidth'(group_wdata[group][lane*LaneWidth+:LaneWidth]);
+            assign lane_ce   = group_row_en[group][row] && group_lane_en[group][lane];
+
+            for (genvar col = 0; col < LaneCols; col++) begin : g_col
+              fakeram7_2048x39 u_macro (
+                  .clk    (clk_i),
+                  .ce_in  (lane_ce),
+                  .we_in  (group_we[group]),
+                  .addr_in(TileAddrBits'(group_addr[group])),
+                  .wd_in  (pad_wdata[col*MacroWidth+:MacroWidth]),
+                  .rd_out (pad_rdata[col*MacroWidth+:MacroWidth])
+              );
+            end
+
+            assign tile_rdata_c1[group][row][lane*LaneWidth+:LaneWidth] = pad_rdata[LaneWidth-1:0];
           end
         end else begin : g_none
-          assign pad_rdata = '0;
+          assign tile_rdata_c1[group][row] = '0;
         end
-
-        assign tile_rdata_c1[group][row] = pad_rdata[Width-1:0];
       end
     end
   end else begin : g_flop
@@ -241,22 +285,37 @@ module gbl_sram_sp
 
     assign access_req = group_row_en != '0;
 
+    // A write leaves the lanes outside its mask as they were
+    logic [Width-1:0] write_mask;
+
+    function automatic logic [Width-1:0] lane_write(input logic [Width-1:0] old_row,
+                                                    input logic [Width-1:0] new_row,
+                                                    input logic [Width-1:0] mask);
+      return (old_row & ~mask) | (new_row & mask);
+    endfunction
+
+    for (genvar lane = 0; lane < Lanes; lane++) begin : g_write_mask
+      assign write_mask[lane*LaneWidth+:LaneWidth] = {LaneWidth{group_lane_en[0][lane]}};
+    end
+
     if (TileRows > 1) begin : g_fill
       always_ff @(posedge clk_i) begin
         if (access_req && group_we[0] && group_fill[0]) begin
           for (int row = 0; row < TileRows; row++) begin
             if (32'({RowBits'(row), group_addr[0][TileAddrBits-1:0]}) < Depth) begin
-              mem[{RowBits'(row), group_addr[0][TileAddrBits-1:0]}] <= group_wdata[0];
+              mem[{RowBits'(row), group_addr[0][TileAddrBits-1:0]}] <=
+                  lane_write(mem[{RowBits'(row), group_addr[0][TileAddrBits-1:0]}], group_wdata[0],
+                             write_mask);
             end
           end
         end else if (access_req && group_we[0]) begin
-          mem[group_addr[0]] <= group_wdata[0];
+          mem[group_addr[0]] <= lane_write(mem[group_addr[0]], group_wdata[0], write_mask);
         end
       end
     end else begin : g_single
       always_ff @(posedge clk_i) begin
         if (access_req && group_we[0]) begin
-          mem[group_addr[0]] <= group_wdata[0];
+          mem[group_addr[0]] <= lane_write(mem[group_addr[0]], group_wdata[0], write_mask);
         end
       end
     end

@@ -88,26 +88,30 @@ module gbl_ternary_table
   logic [ IdxWidth-1:0] arb_array_addr;
   logic [WordWidth-1:0] arb_array_wdata;
   logic [WordWidth-1:0] array_arb_rdata;
+  logic                 unused_arb_array_lanes;
+  logic [WordWidth-1:0] unused_arb_row_rdata;
 
   gbl_port_arbiter #(
       .Depth(TernaryEntries),
       .Width(WordWidth)
   ) u_arbiter (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .lk_req_i    (1'b0),
-      .lk_we_i     (1'b0),
-      .lk_addr_i   ('0),
-      .lk_wdata_i  ('0),
-      .mnt_req_i   (mnt_req_i),
-      .mnt_gnt_o   (mnt_gnt_o),
-      .mnt_rsp_o   (mnt_rsp_o),
-      .sram_req_o  (arb_array_req),
-      .sram_we_o   (arb_array_we),
-      .sram_fill_o (unused_arb_array_fill),
-      .sram_addr_o (arb_array_addr),
-      .sram_wdata_o(arb_array_wdata),
-      .sram_rdata_i(array_arb_rdata)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .lk_req_i       (1'b0),
+      .lk_we_i        (1'b0),
+      .lk_addr_i      ('0),
+      .lk_wdata_i     ('0),
+      .mnt_req_i      (mnt_req_i),
+      .mnt_gnt_o      (mnt_gnt_o),
+      .mnt_rsp_o      (mnt_rsp_o),
+      .mnt_row_rdata_o(unused_arb_row_rdata),
+      .sram_req_o     (arb_array_req),
+      .sram_we_o      (arb_array_we),
+      .sram_fill_o    (unused_arb_array_fill),
+      .sram_addr_o    (arb_array_addr),
+      .sram_lanes_o   (unused_arb_array_lanes),
+      .sram_wdata_o   (arb_array_wdata),
+      .sram_rdata_i   (array_arb_rdata)
   );
 
   // The entries are not reset; like every table they are written by

@@ -85,27 +85,31 @@ module gbl_trie_stage
   logic                sram_tile_carry;
   logic [RowWidth-1:0] sram_wdata;
   logic [RowWidth-1:0] sram_rdata;
+  logic                sram_lanes;
+  logic [RowWidth-1:0] unused_arb_row_rdata;
 
   gbl_port_arbiter #(
       .Depth       (Rows),
       .Width       (RowWidth),
       .RequestEarly(RequestEarly)
   ) u_arbiter (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .lk_req_i    (bank_req_i),
-      .lk_we_i     (1'b0),
-      .lk_addr_i   (bank_tile_row_i),
-      .lk_wdata_i  ('0),
-      .mnt_req_i   (mnt_req_i),
-      .mnt_gnt_o   (mnt_gnt_o),
-      .mnt_rsp_o   (mnt_rsp_o),
-      .sram_req_o  (sram_req),
-      .sram_we_o   (sram_we),
-      .sram_fill_o (sram_fill),
-      .sram_addr_o (sram_tile_addr),
-      .sram_wdata_o(sram_wdata),
-      .sram_rdata_i(sram_rdata)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .lk_req_i       (bank_req_i),
+      .lk_we_i        (1'b0),
+      .lk_addr_i      (bank_tile_row_i),
+      .lk_wdata_i     ('0),
+      .mnt_req_i      (mnt_req_i),
+      .mnt_gnt_o      (mnt_gnt_o),
+      .mnt_rsp_o      (mnt_rsp_o),
+      .mnt_row_rdata_o(unused_arb_row_rdata),
+      .sram_req_o     (sram_req),
+      .sram_we_o      (sram_we),
+      .sram_fill_o    (sram_fill),
+      .sram_addr_o    (sram_tile_addr),
+      .sram_lanes_o   (sram_lanes),
+      .sram_wdata_o   (sram_wdata),
+      .sram_rdata_i   (sram_rdata)
   );
 
   // The arbiter passes the lookup's row without the previous level's carry,
@@ -128,6 +132,7 @@ module gbl_trie_stage
       .addr_i      (sram_addr),
       .tile_addr_i (sram_tile_addr),
       .tile_carry_i(sram_tile_carry),
+      .lanes_i     (sram_lanes),
       .wdata_i     (sram_wdata),
       .rdata_o     (sram_rdata)
   );

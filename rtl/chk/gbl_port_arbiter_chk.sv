@@ -1,28 +1,36 @@
 // Assertions for gbl_port_arbiter
 module gbl_port_arbiter_chk
   import gbl_pkg::*;
+  import gbl_cfg_pkg::*;
 #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 32,
     parameter bit RequestEarly = 1'b0,
     parameter bit ResponseRegister = 1'b0,
-    localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
+    parameter int unsigned Lanes = 1,
+    localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned SramWidth = Lanes * Width,
+    localparam int unsigned Rows = (Depth + Lanes - 1) / Lanes,
+    localparam int unsigned RowAddrBits = (Rows > 1) ? $clog2(Rows) : 1
 ) (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic                        lk_req_i,
-    input logic                        lk_we_i,
-    input logic         [AddrBits-1:0] lk_addr_i,
-    input logic         [   Width-1:0] lk_wdata_i,
-    input gbl_mnt_req_t [ MntReqs-1:0] mnt_req_i,
-    input logic         [ MntReqs-1:0] mnt_gnt_o,
-    input gbl_mnt_rsp_t [ MntReqs-1:0] mnt_rsp_o,
-    input logic                        sram_req_o,
-    input logic                        sram_we_o,
-    input logic                        sram_fill_o,
-    input logic         [AddrBits-1:0] sram_addr_o,
-    input logic         [   Width-1:0] sram_wdata_o,
-    input logic         [   Width-1:0] sram_rdata_i
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           lk_req_i,
+    input logic                           lk_we_i,
+    input logic         [   AddrBits-1:0] lk_addr_i,
+    input logic         [      Width-1:0] lk_wdata_i,
+    input gbl_mnt_req_t [    MntReqs-1:0] mnt_req_i,
+    input logic         [    MntReqs-1:0] mnt_gnt_o,
+    input gbl_mnt_rsp_t [    MntReqs-1:0] mnt_rsp_o,
+    input logic         [  SramWidth-1:0] mnt_row_wdata_i,
+    input logic         [  SramWidth-1:0] mnt_row_rdata_o,
+    input logic                           sram_req_o,
+    input logic                           sram_we_o,
+    input logic                           sram_fill_o,
+    input logic         [RowAddrBits-1:0] sram_addr_o,
+    input logic         [      Lanes-1:0] sram_lanes_o,
+    input logic         [  SramWidth-1:0] sram_wdata_o,
+    input logic         [  SramWidth-1:0] sram_rdata_i
 );
 
   // A waiting requester sees each of the other round-robin requesters win once at most
@@ -33,25 +41,35 @@ module gbl_port_arbiter_chk
   localparam int unsigned TileRows = 2048;
   localparam int unsigned FillRows = (Depth < TileRows) ? Depth : TileRows;
 
-  logic [ MntReqs-1:0] read_grant;
-  logic [ MntReqs-1:0] read_grant_c1;
-  logic [ MntReqs-1:0] read_grant_c2;
-  logic [ MntReqs-1:0] read_grant_c3;
-  logic [   Width-1:0] sram_rdata_c3;
-  logic                shared_grant;
+  // Lane bits at the bottom of a word address, and the mask bits of a request
+  localparam int unsigned LaneShift = (Lanes > 1) ? $clog2(Lanes) : 0;
+  localparam int unsigned LaneBits = (Lanes > 1) ? LaneShift : 1;
+  localparam int unsigned MaskLanes = ResultLanes;
+
+  logic [    MntReqs-1:0] read_grant;
+  logic [    MntReqs-1:0] read_grant_c1;
+  logic [    MntReqs-1:0] read_grant_c2;
+  logic [    MntReqs-1:0] read_grant_c3;
+  logic [   LaneBits-1:0] read_lane_c1;
+  logic [   LaneBits-1:0] read_lane_c2;
+  logic [   LaneBits-1:0] read_lane_c3;
+  logic [  SramWidth-1:0] sram_rdata_c3;
+  logic                   shared_grant;
 
   // Access-cycle views: with RequestEarly the lookup and the port carry the
   // next cycle's access, so their registered copies are checked against the grant
-  logic                lk_req_a;
-  logic                lk_we_a;
-  logic [AddrBits-1:0] lk_addr_a;
-  logic [   Width-1:0] lk_wdata_a;
-  logic                sram_req_a;
-  logic                sram_we_a;
-  logic                sram_fill_a;
-  logic [AddrBits-1:0] sram_addr_a;
-  logic [   Width-1:0] sram_wdata_a;
-  logic                init_gnt_a;
+  logic                   lk_req_a;
+  logic                   lk_we_a;
+  logic [   AddrBits-1:0] lk_addr_a;
+  logic [      Width-1:0] lk_wdata_a;
+  logic [  SramWidth-1:0] row_wdata_a;
+  logic                   sram_req_a;
+  logic                   sram_we_a;
+  logic                   sram_fill_a;
+  logic [RowAddrBits-1:0] sram_addr_a;
+  logic [      Lanes-1:0] sram_lanes_a;
+  logic [  SramWidth-1:0] sram_wdata_a;
+  logic                   init_gnt_a;
 
   if (RequestEarly) begin : g_early
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -60,10 +78,12 @@ module gbl_port_arbiter_chk
         lk_we_a      <= 1'b0;
         lk_addr_a    <= '0;
         lk_wdata_a   <= '0;
+        row_wdata_a  <= '0;
         sram_req_a   <= 1'b0;
         sram_we_a    <= 1'b0;
         sram_fill_a  <= 1'b0;
         sram_addr_a  <= '0;
+        sram_lanes_a <= '0;
         sram_wdata_a <= '0;
         init_gnt_a   <= 1'b0;
       end else begin
@@ -71,10 +91,12 @@ module gbl_port_arbiter_chk
         lk_we_a      <= lk_we_i;
         lk_addr_a    <= lk_addr_i;
         lk_wdata_a   <= lk_wdata_i;
+        row_wdata_a  <= mnt_row_wdata_i;
         sram_req_a   <= sram_req_o;
         sram_we_a    <= sram_we_o;
         sram_fill_a  <= sram_fill_o;
         sram_addr_a  <= sram_addr_o;
+        sram_lanes_a <= sram_lanes_o;
         sram_wdata_a <= sram_wdata_o;
         init_gnt_a   <= mnt_gnt_o[MntInit];
       end
@@ -84,13 +106,58 @@ module gbl_port_arbiter_chk
     assign lk_we_a      = lk_we_i;
     assign lk_addr_a    = lk_addr_i;
     assign lk_wdata_a   = lk_wdata_i;
+    assign row_wdata_a  = mnt_row_wdata_i;
     assign sram_req_a   = sram_req_o;
     assign sram_we_a    = sram_we_o;
     assign sram_fill_a  = sram_fill_o;
     assign sram_addr_a  = sram_addr_o;
+    assign sram_lanes_a = sram_lanes_o;
     assign sram_wdata_a = sram_wdata_o;
     assign init_gnt_a   = mnt_gnt_o[MntInit];
   end
+
+  // Row, lane and data of a word address, computed apart from the design's mux
+  function automatic logic [RowAddrBits-1:0] row_of(input logic [MntAddrWidth-1:0] addr);
+    return RowAddrBits'(addr >> LaneShift);
+  endfunction
+
+  function automatic logic [LaneBits-1:0] lane_of(input logic [MntAddrWidth-1:0] addr);
+    return LaneBits'(addr & MntAddrWidth'(Lanes - 1));
+  endfunction
+
+  function automatic logic [Lanes-1:0] lane_bit(input logic [MntAddrWidth-1:0] addr);
+    for (int lane = 0; lane < Lanes; lane++) lane_bit[lane] = 32'(lane_of(addr)) == lane;
+  endfunction
+
+  function automatic logic [SramWidth-1:0] every_lane(input logic [Width-1:0] word);
+    for (int lane = 0; lane < Lanes; lane++) every_lane[lane*Width+:Width] = word;
+  endfunction
+
+  function automatic logic [Width-1:0] lane_word(input logic [SramWidth-1:0] row,
+                                                 input logic [LaneBits-1:0] lane);
+    lane_word = '0;
+    for (int idx = 0; idx < Lanes; idx++) begin
+      if (32'(lane) == idx) lane_word = row[idx*Width+:Width];
+    end
+  endfunction
+
+  // A row access is a request with lanes set, honoured from the engine alone
+  function automatic logic row_access(input gbl_mnt_req_t req);
+    return req.lanes != '0;
+  endfunction
+
+  function automatic logic [Lanes-1:0] row_lanes(input gbl_mnt_req_t req);
+    return req.lanes[Lanes-1:0];
+  endfunction
+
+  // Lane of the maintenance read granted in this clock, zero when there is none
+  function automatic logic [LaneBits-1:0] granted_lane(input logic [MntReqs-1:0] gnt,
+                                                       input gbl_mnt_req_t [MntReqs-1:0] req);
+    granted_lane = '0;
+    for (int idx = 0; idx < MntReqs; idx++) begin
+      if (gnt[idx] && !req[idx].we) granted_lane = lane_of(req[idx].addr);
+    end
+  endfunction
 
   function automatic logic any_request(input gbl_mnt_req_t [MntReqs-1:0] req);
     logic found;
@@ -132,11 +199,17 @@ module gbl_port_arbiter_chk
       read_grant_c1 <= '0;
       read_grant_c2 <= '0;
       read_grant_c3 <= '0;
+      read_lane_c1  <= '0;
+      read_lane_c2  <= '0;
+      read_lane_c3  <= '0;
       sram_rdata_c3 <= '0;
     end else begin
       read_grant_c1 <= read_grant;
       read_grant_c2 <= read_grant_c1;
       read_grant_c3 <= read_grant_c2;
+      read_lane_c1  <= granted_lane(mnt_gnt_o, mnt_req_i);
+      read_lane_c2  <= read_lane_c1;
+      read_lane_c3  <= read_lane_c2;
       sram_rdata_c3 <= sram_rdata_i;
     end
   end
@@ -197,8 +270,10 @@ module gbl_port_arbiter_chk
 
   a_sram_lookup :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lk_req_a |-> (sram_we_a == lk_we_a) && !sram_fill_a && (sram_addr_a == lk_addr_a) &&
-      (sram_wdata_a == lk_wdata_a))
+      lk_req_a |-> (sram_we_a == lk_we_a) && !sram_fill_a &&
+      (sram_addr_a == row_of(MntAddrWidth'(lk_addr_a))) &&
+      (sram_lanes_a == lane_bit(MntAddrWidth'(lk_addr_a))) &&
+      (sram_wdata_a == every_lane(lk_wdata_a)))
   else $error("SRAM port does not carry the lookup access");
 
   // Fills
@@ -211,6 +286,13 @@ module gbl_port_arbiter_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mnt_req_i[MntInit].valid && mnt_req_i[MntInit].fill |-> mnt_req_i[MntInit].we)
   else $error("fill requested as a read");
+
+  // A fill names a row and writes every lane of it
+  a_fill_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mnt_gnt_o[MntInit] && mnt_req_i[MntInit].fill |->
+      (sram_addr_o == mnt_req_i[MntInit].addr[RowAddrBits-1:0]) && (sram_lanes_o == '1))
+  else $error("SRAM fill does not write every lane of its row");
 
   a_fill_first_tile :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -227,18 +309,66 @@ module gbl_port_arbiter_chk
     if (req == MntInit) begin : g_init_port
       a_sram_maintenance :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          mnt_gnt_o[req] |-> (sram_we_o == mnt_req_i[req].we) &&
-          (sram_addr_o == mnt_req_i[req].addr[AddrBits-1:0]) &&
-          (sram_wdata_o == mnt_req_i[req].wdata[Width-1:0]))
+          mnt_gnt_o[req] && !mnt_req_i[req].fill |-> (sram_we_o == mnt_req_i[req].we) &&
+          (sram_addr_o == row_of(mnt_req_i[req].addr)) &&
+          (sram_lanes_o == lane_bit(mnt_req_i[req].addr)) &&
+          (sram_wdata_o == every_lane(mnt_req_i[req].wdata[Width-1:0])))
       else $error("SRAM port does not carry the granted request %0d", req);
+
+      a_sram_fill_data :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          mnt_gnt_o[req] && mnt_req_i[req].fill |-> sram_we_o &&
+          (sram_wdata_o == every_lane(mnt_req_i[req].wdata[Width-1:0])))
+      else $error("SRAM port does not carry the granted fill");
+    end else if (req == MntEngine) begin : g_engine_port
+      a_sram_maintenance :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          mnt_gnt_o[req] && !row_access(mnt_req_i[req]) |-> (sram_we_a == mnt_req_i[req].we) &&
+          (sram_addr_a == row_of(mnt_req_i[req].addr)) &&
+          (sram_lanes_a == lane_bit(mnt_req_i[req].addr)) &&
+          (sram_wdata_a == every_lane(mnt_req_i[req].wdata[Width-1:0])))
+      else $error("SRAM port does not carry the granted request %0d", req);
+
+      // A row access writes the row bus's marked lanes
+      a_sram_row :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          mnt_gnt_o[req] && row_access(mnt_req_i[req]) |-> (sram_we_a == mnt_req_i[req].we) &&
+          (sram_addr_a == row_of(mnt_req_i[req].addr)) &&
+          (sram_lanes_a == row_lanes(mnt_req_i[req])) && (sram_wdata_a == row_wdata_a))
+      else $error("SRAM port does not carry the granted row access");
     end else begin : g_shared_port
       a_sram_maintenance :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           mnt_gnt_o[req] |-> (sram_we_a == mnt_req_i[req].we) &&
-          (sram_addr_a == mnt_req_i[req].addr[AddrBits-1:0]) &&
-          (sram_wdata_a == mnt_req_i[req].wdata[Width-1:0]))
+          (sram_addr_a == row_of(mnt_req_i[req].addr)) &&
+          (sram_lanes_a == lane_bit(mnt_req_i[req].addr)) &&
+          (sram_wdata_a == every_lane(mnt_req_i[req].wdata[Width-1:0])))
       else $error("SRAM port does not carry the granted request %0d", req);
     end
+
+    // Row accesses come from the engine alone, never with a fill, and name
+    // lanes of the table's row
+    if (req != MntEngine) begin : g_no_row
+      a_no_row :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          mnt_req_i[req].valid |-> !row_access(mnt_req_i[req]))
+      else $error("requester %0d asks for a row access", req);
+    end
+
+    a_row_no_fill :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        mnt_req_i[req].valid && mnt_req_i[req].fill |-> !row_access(mnt_req_i[req]))
+    else $error("requester %0d asks for a row access with a fill", req);
+
+    a_row_lanes :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        mnt_req_i[req].valid |-> (MaskLanes'(mnt_req_i[req].lanes) >> Lanes) == '0)
+    else $error("requester %0d marks a lane beyond the table's row", req);
+
+    a_row_first_lane :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        mnt_req_i[req].valid && row_access(mnt_req_i[req]) |-> lane_of(mnt_req_i[req].addr) == '0)
+    else $error("requester %0d row access does not name lane 0 of its row", req);
 
     if (req != MntInit) begin : g_no_fill
       a_no_fill :
@@ -273,8 +403,14 @@ module gbl_port_arbiter_chk
 
       a_read_data :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          mnt_rsp_o[req].rvalid |-> mnt_rsp_o[req].rdata == MntDataWidth'(sram_rdata_c3))
+          mnt_rsp_o[req].rvalid |->
+          mnt_rsp_o[req].rdata == MntDataWidth'(lane_word(sram_rdata_c3, read_lane_c3)))
       else $error("read response %0d does not carry the SRAM word", req);
+
+      a_read_row :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          mnt_rsp_o[req].rvalid |-> mnt_row_rdata_o == sram_rdata_c3)
+      else $error("read response %0d does not carry the SRAM row", req);
     end else begin : g_rsp_direct
       a_read_return :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -283,8 +419,14 @@ module gbl_port_arbiter_chk
 
       a_read_data :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          mnt_rsp_o[req].rvalid |-> mnt_rsp_o[req].rdata == MntDataWidth'(sram_rdata_i))
+          mnt_rsp_o[req].rvalid |->
+          mnt_rsp_o[req].rdata == MntDataWidth'(lane_word(sram_rdata_i, read_lane_c2)))
       else $error("read response %0d does not carry the SRAM word", req);
+
+      a_read_row :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          mnt_rsp_o[req].rvalid |-> mnt_row_rdata_o == sram_rdata_i)
+      else $error("read response %0d does not carry the SRAM row", req);
     end
 
     // Round-robin bound
@@ -305,6 +447,30 @@ module gbl_port_arbiter_chk
       assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(passed_q) <= PassLimit)
       else $error("requester %0d passed over more than %0d times", req, PassLimit);
     end
+  end
+
+  // A row write's data is held with its request until the grant, because the
+  // arbiter takes it in the choosing clock
+  a_row_data_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mnt_req_i[MntEngine].valid && mnt_req_i[MntEngine].we && row_access(mnt_req_i[MntEngine]) &&
+      !mnt_gnt_o[MntEngine] |=> !mnt_req_i[MntEngine].valid || $stable(mnt_row_wdata_i))
+  else $error("row write data changed while its request waited");
+
+  // A masked row write, a row read and a word read of the last lane
+  if (Lanes > 1) begin : g_lane_covers
+    c_row_write :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        mnt_gnt_o[MntEngine] && mnt_req_i[MntEngine].we && row_access(mnt_req_i[MntEngine]) &&
+        !$onehot(row_lanes(mnt_req_i[MntEngine])) && (row_lanes(mnt_req_i[MntEngine]) != '1));
+
+    c_row_read :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        mnt_gnt_o[MntEngine] && !mnt_req_i[MntEngine].we && row_access(mnt_req_i[MntEngine]));
+
+    c_lane_read :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        (read_grant_c2 != '0) && (read_lane_c2 == LaneBits'(Lanes - 1)));
   end
 
   // Grant wait under the reserved slot
@@ -370,5 +536,6 @@ bind gbl_port_arbiter gbl_port_arbiter_chk #(
     .Depth(Depth),
     .Width(Width),
     .RequestEarly(RequestEarly),
-    .ResponseRegister(ResponseRegister)
+    .ResponseRegister(ResponseRegister),
+    .Lanes(Lanes)
 ) u_chk (.*);

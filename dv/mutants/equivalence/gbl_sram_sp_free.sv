@@ -8,6 +8,7 @@ module gbl_sram_sp #(
     parameter int unsigned Width = 32,
     parameter bit RequestEarly = 1'b0,
     parameter bit TileCarry = 1'b0,
+    parameter int unsigned Lanes = 1,
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk_i,
@@ -18,6 +19,7 @@ module gbl_sram_sp #(
     (* keep *) input logic [AddrBits-1:0] addr_i,
     (* keep *) input logic [AddrBits-1:0] tile_addr_i = '0,
     (* keep *) input logic tile_carry_i = 1'b0,
+    (* keep *) input logic [Lanes-1:0] lanes_i = '1,
     (* keep *) input logic [Width-1:0] wdata_i,
     output logic [Width-1:0] rdata_o
 );

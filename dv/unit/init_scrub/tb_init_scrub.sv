@@ -79,16 +79,20 @@ module tb_init_scrub;
     end else begin : g_present
       localparam int unsigned Width = gbl_table_width(TableIdWidth'(tbl));
       localparam int unsigned AddrBits = (Rows > 1) ? $clog2(Rows) : 1;
-      // The tables that gbl_top asks a clock early
+      // The tables that gbl_top asks a clock early, and the result memory's rows
       localparam bit Early = gbl_request_early(TableIdWidth'(tbl));
+      localparam int unsigned Lanes = (tbl == TblResult) ? ResultLanes : 1;
+      localparam int unsigned RamRows = (Rows + Lanes - 1) / Lanes;
+      localparam int unsigned RamAddrBits = (RamRows > 1) ? $clog2(RamRows) : 1;
       gbl_mnt_req_t [MntReqs-1:0] req;
       logic [MntReqs-1:0] gnt;
       gbl_mnt_rsp_t [MntReqs-1:0] rsp;
       logic lk_req;
       logic [AddrBits-1:0] lk_addr;
       logic sram_req, sram_we, sram_fill;
-      logic [AddrBits-1:0] sram_addr;
-      logic [Width-1:0] sram_wdata, sram_rdata;
+      logic [RamAddrBits-1:0] sram_addr;
+      logic [Lanes-1:0] sram_lanes;
+      logic [Lanes*Width-1:0] sram_wdata, sram_rdata, row_rdata;
 
       assign req[MntInit] = init_req[tbl];
       assign req[MntEngine] = '0;
@@ -108,29 +112,33 @@ module tb_init_scrub;
           .Depth           (Rows),
           .Width           (Width),
           .RequestEarly    (Early),
-          .ResponseRegister(gbl_response_latency(TableIdWidth'(tbl)) > SramReadLatency)
+          .ResponseRegister(gbl_response_latency(TableIdWidth'(tbl)) > SramReadLatency),
+          .Lanes           (Lanes)
       ) u_arbiter (
-          .clk_i       (clk),
-          .rst_ni      (rst_n),
-          .lk_req_i    (lk_req),
-          .lk_we_i     (1'b0),
-          .lk_addr_i   (lk_addr),
-          .lk_wdata_i  ('0),
-          .mnt_req_i   (req),
-          .mnt_gnt_o   (gnt),
-          .mnt_rsp_o   (rsp),
-          .sram_req_o  (sram_req),
-          .sram_we_o   (sram_we),
-          .sram_fill_o (sram_fill),
-          .sram_addr_o (sram_addr),
-          .sram_wdata_o(sram_wdata),
-          .sram_rdata_i(sram_rdata)
+          .clk_i          (clk),
+          .rst_ni         (rst_n),
+          .lk_req_i       (lk_req),
+          .lk_we_i        (1'b0),
+          .lk_addr_i      (lk_addr),
+          .lk_wdata_i     ('0),
+          .mnt_req_i      (req),
+          .mnt_gnt_o      (gnt),
+          .mnt_rsp_o      (rsp),
+          .mnt_row_rdata_o(row_rdata),
+          .sram_req_o     (sram_req),
+          .sram_we_o      (sram_we),
+          .sram_fill_o    (sram_fill),
+          .sram_addr_o    (sram_addr),
+          .sram_lanes_o   (sram_lanes),
+          .sram_wdata_o   (sram_wdata),
+          .sram_rdata_i   (sram_rdata)
       );
 
       gbl_sram_sp #(
-          .Depth       (Rows),
-          .Width       (Width),
-          .RequestEarly(Early)
+          .Depth       (RamRows),
+          .Width       (Lanes * Width),
+          .RequestEarly(Early),
+          .Lanes       (Lanes)
       ) u_sram (
           .clk_i  (clk),
           .rst_ni (rst_n),
@@ -138,15 +146,394 @@ module tb_init_scrub;
           .we_i   (sram_we),
           .fill_i (sram_fill),
           .addr_i (sram_addr),
+          .lanes_i(sram_lanes),
           .wdata_i(sram_wdata),
           .rdata_o(sram_rdata)
       );
 
       always @(check_zero) begin
-        for (int row = 0; row < Rows; row++) begin
+        for (int row = 0; row < RamRows; row++) begin
           if (u_sram.g_flop.mem[row] != '0) nonzero_rows++;
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tables of rows of lanes, driven by the lanes test alone
+  // ---------------------------------------------------------------------------
+
+  // The first has five tile rows in two groups and is chosen early, as the
+  // large build's result memory. The second has one tile row, chooses in its
+  // access clock and answers through the response register.
+  localparam int unsigned LaneTables = 2;
+  localparam int unsigned LaneWidth = ResultWordWidth;
+  localparam int unsigned LaneTableWords[LaneTables] = '{ResultLanes * 8960, ResultLanes * 600};
+  localparam bit LaneTableEarly[LaneTables] = '{1'b1, 1'b0};
+  localparam bit LaneTableRegister[LaneTables] = '{1'b0, 1'b1};
+  localparam int unsigned TileRowCount = 2048;
+
+  typedef logic [LaneWidth-1:0] lane_word_t;
+  typedef logic [ResultLanes*LaneWidth-1:0] lane_row_t;
+
+  bit lane_go = 1'b0;
+  bit [LaneTables-1:0] lane_done = '0;
+  int unsigned lane_ops = 1500;
+
+  function automatic lane_word_t random_word();
+    return lane_word_t'({$urandom, $urandom});
+  endfunction
+
+  for (genvar inst = 0; inst < LaneTables; inst++) begin : g_lane_table
+    localparam int unsigned Words = LaneTableWords[inst];
+    localparam bit Early = LaneTableEarly[inst];
+    localparam int unsigned Rows = Words / ResultLanes;
+    localparam int unsigned AddrBits = $clog2(Words);
+    localparam int unsigned RowAddrBits = $clog2(Rows);
+    localparam int unsigned FillRows = (Rows < TileRowCount) ? Rows : TileRowCount;
+
+    gbl_mnt_req_t [MntReqs-1:0] req;
+    // Each requester's process drives its own element
+    gbl_mnt_req_t drive_req[MntReqs];
+    logic [MntReqs-1:0] gnt;
+    gbl_mnt_rsp_t [MntReqs-1:0] rsp;
+    lane_row_t row_wdata;
+    lane_row_t row_rdata;
+    logic lk_req = 1'b0;
+    logic [AddrBits-1:0] lk_addr = '0;
+    bit lane_lookups = 1'b0;
+    logic sram_req, sram_we, sram_fill;
+    logic [RowAddrBits-1:0] sram_addr;
+    logic [ResultLanes-1:0] sram_lanes;
+    lane_row_t sram_wdata, sram_rdata;
+
+    initial begin
+      for (int requester = 0; requester < MntReqs; requester++) drive_req[requester] = '0;
+      row_wdata = '0;
+    end
+
+    always_comb begin
+      for (int requester = 0; requester < MntReqs; requester++) begin
+        req[requester] = drive_req[requester];
+      end
+    end
+
+    gbl_port_arbiter #(
+        .Depth           (Words),
+        .Width           (LaneWidth),
+        .RequestEarly    (Early),
+        .ResponseRegister(LaneTableRegister[inst]),
+        .Lanes           (ResultLanes)
+    ) u_arbiter (
+        .clk_i          (clk),
+        .rst_ni         (rst_n),
+        .lk_req_i       (lk_req),
+        .lk_we_i        (1'b0),
+        .lk_addr_i      (lk_addr),
+        .lk_wdata_i     ('0),
+        .mnt_req_i      (req),
+        .mnt_gnt_o      (gnt),
+        .mnt_rsp_o      (rsp),
+        .mnt_row_wdata_i(row_wdata),
+        .mnt_row_rdata_o(row_rdata),
+        .sram_req_o     (sram_req),
+        .sram_we_o      (sram_we),
+        .sram_fill_o    (sram_fill),
+        .sram_addr_o    (sram_addr),
+        .sram_lanes_o   (sram_lanes),
+        .sram_wdata_o   (sram_wdata),
+        .sram_rdata_i   (sram_rdata)
+    );
+
+    gbl_sram_sp #(
+        .Depth       (Rows),
+        .Width       (ResultLanes * LaneWidth),
+        .RequestEarly(Early),
+        .Lanes       (ResultLanes)
+    ) u_sram (
+        .clk_i  (clk),
+        .rst_ni (rst_n),
+        .req_i  (sram_req),
+        .we_i   (sram_we),
+        .fill_i (sram_fill),
+        .addr_i (sram_addr),
+        .lanes_i(sram_lanes),
+        .wdata_i(sram_wdata),
+        .rdata_o(sram_rdata)
+    );
+
+    // Model of every word, by word address, kept from the granted requests
+    lane_word_t model[Words];
+    bit model_known[Words];
+
+    function automatic lane_row_t model_row(int unsigned row);
+      for (int lane = 0; lane < ResultLanes; lane++) begin
+        model_row[lane*LaneWidth+:LaneWidth] = model[row*ResultLanes+lane];
+      end
+    endfunction
+
+    function automatic bit row_known(int unsigned row);
+      row_known = 1'b1;
+      for (int lane = 0; lane < ResultLanes; lane++) row_known &= model_known[row*ResultLanes+lane];
+    endfunction
+
+    // Expected maintenance responses in order, and lookup words by clock
+    int unsigned rsp_req_q[$];
+    bit rsp_row_q[$];
+    lane_word_t rsp_word_q[$];
+    lane_row_t rsp_rowdata_q[$];
+    longint unsigned lk_due_q[$];
+    int unsigned lk_lane_q[$];
+    lane_word_t lk_word_q[$];
+    int unsigned count_word_write, count_row_write, count_fill;
+    int unsigned count_word_read, count_row_read, count_lookup;
+
+    gbl_mnt_req_t init_late;
+    bit init_late_valid = 1'b0;
+    bit lk_req_late = 1'b0;
+    logic [AddrBits-1:0] lk_addr_late;
+
+    // One access of the clock before the edge: the model changes with a
+    // write, and a read takes its expected word from the model
+    task automatic model_access(int unsigned requester, gbl_mnt_req_t access, lane_row_t data);
+      int unsigned row;
+      if (access.fill) begin
+        for (int unsigned tile_row = access.addr; tile_row < Rows; tile_row += TileRowCount) begin
+          for (int lane = 0; lane < ResultLanes; lane++) begin
+            model[tile_row*ResultLanes+lane] = access.wdata[LaneWidth-1:0];
+            model_known[tile_row*ResultLanes+lane] = 1'b1;
+          end
+        end
+        count_fill++;
+      end else if (access.lanes != '0) begin
+        row = access.addr / ResultLanes;
+        if (access.we) begin
+          for (int lane = 0; lane < ResultLanes; lane++) begin
+            if (access.lanes[lane]) begin
+              model[row*ResultLanes+lane] = data[lane*LaneWidth+:LaneWidth];
+              model_known[row*ResultLanes+lane] = 1'b1;
+            end
+          end
+          count_row_write++;
+        end else begin
+          if (!row_known(row)) $fatal(1, "lanes %0d: read of row %0d before its write", inst, row);
+          rsp_req_q.push_back(requester);
+          rsp_row_q.push_back(1'b1);
+          rsp_word_q.push_back(model[access.addr]);
+          rsp_rowdata_q.push_back(model_row(row));
+          count_row_read++;
+        end
+      end else if (access.we) begin
+        model[access.addr] = access.wdata[LaneWidth-1:0];
+        model_known[access.addr] = 1'b1;
+        count_word_write++;
+      end else begin
+        if (!model_known[access.addr]) begin
+          $fatal(1, "lanes %0d: read of word %0d before its write", inst, access.addr);
+        end
+        rsp_req_q.push_back(requester);
+        rsp_row_q.push_back(1'b0);
+        rsp_word_q.push_back(model[access.addr]);
+        rsp_rowdata_q.push_back('0);
+        count_word_read++;
+      end
+    endtask
+
+    // Sampled at the edge, so every value is the one of the clock before it
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        init_late_valid = 1'b0;
+        lk_req_late = 1'b0;
+      end else if (lane_go) begin
+        // Accesses of the clock before the edge
+        if (init_late_valid) model_access(MntInit, init_late, '0);
+        init_late_valid = 1'b0;
+        for (int requester = 0; requester < MntReqs; requester++) begin
+          if (!gnt[requester]) continue;
+          // Initialization's grant on a table chosen early comes a clock before its access
+          if (Early && requester == MntInit) begin
+            init_late = req[requester];
+            init_late_valid = 1'b1;
+          end else begin
+            model_access(requester, req[requester], row_wdata);
+          end
+        end
+        if (Early ? lk_req_late : lk_req) begin
+          int unsigned word;
+          word = Early ? lk_addr_late : lk_addr;
+          if (!model_known[word]) begin
+            $fatal(1, "lanes %0d: lookup of word %0d before its write", inst, word);
+          end
+          lk_due_q.push_back(cycle + SramReadLatency);
+          lk_lane_q.push_back(word % ResultLanes);
+          lk_word_q.push_back(model[word]);
+          count_lookup++;
+        end
+        lk_req_late = lk_req;
+        lk_addr_late = lk_addr;
+
+        // Responses of the clock before the edge
+        for (int requester = 0; requester < MntReqs; requester++) begin
+          if (!rsp[requester].rvalid) continue;
+          if (rsp_req_q.size() == 0) begin
+            $fatal(1, "lanes %0d: response %0d without a read", inst, requester);
+          end
+          if (rsp_req_q[0] != requester) begin
+            $fatal(1, "lanes %0d: response for requester %0d, expected %0d", inst, requester,
+                   rsp_req_q[0]);
+          end
+          if (rsp[requester].rdata != MntDataWidth'(rsp_word_q[0])) begin
+            $fatal(1, "lanes %0d: requester %0d read %h, expected %h", inst, requester,
+                   rsp[requester].rdata, rsp_word_q[0]);
+          end
+          if (rsp_row_q[0] && (row_rdata != rsp_rowdata_q[0])) begin
+            $fatal(1, "lanes %0d: row read %h, expected %h", inst, row_rdata, rsp_rowdata_q[0]);
+          end
+          void'(rsp_req_q.pop_front());
+          void'(rsp_row_q.pop_front());
+          void'(rsp_word_q.pop_front());
+          void'(rsp_rowdata_q.pop_front());
+        end
+        if (lk_due_q.size() != 0 && lk_due_q[0] == cycle) begin
+          if (sram_rdata[lk_lane_q[0]*LaneWidth+:LaneWidth] != lk_word_q[0]) begin
+            $fatal(1, "lanes %0d: lookup read %h in lane %0d, expected %h", inst,
+                   sram_rdata[lk_lane_q[0]*LaneWidth+:LaneWidth], lk_lane_q[0], lk_word_q[0]);
+          end
+          void'(lk_due_q.pop_front());
+          void'(lk_lane_q.pop_front());
+          void'(lk_word_q.pop_front());
+        end
+      end
+    end
+
+    // Lookups of word addresses in the rows that the requesters work on
+    int unsigned hot_rows[$];
+
+    function automatic int unsigned hot_word();
+      return hot_rows[$urandom_range(hot_rows.size() - 1, 0)] * ResultLanes +
+          $urandom_range(ResultLanes - 1, 0);
+    endfunction
+
+    always @(posedge clk) begin
+      if (lane_lookups && $urandom_range(99, 0) < 40) begin
+        lk_req  <= 1'b1;
+        lk_addr <= AddrBits'(hot_word());
+      end else begin
+        lk_req <= 1'b0;
+      end
+    end
+
+    // One request, held unchanged until its grant
+    task automatic request(int unsigned requester, gbl_mnt_req_t access, lane_row_t data);
+      drive_req[requester] <= access;
+      if (requester == MntEngine) row_wdata <= data;
+      do @(posedge clk); while (!gnt[requester]);
+      drive_req[requester] <= '0;
+    endtask
+
+    task automatic random_requests(int unsigned requester);
+      for (int op = 0; op < lane_ops; op++) begin
+        gbl_mnt_req_t access;
+        lane_row_t data;
+        int unsigned kind;
+        repeat ($urandom_range(3, 0)) @(posedge clk);
+        access = '0;
+        access.valid = 1'b1;
+        access.addr = MntAddrWidth'(hot_word());
+        data = '0;
+        // The engine makes row and word accesses, raw access word reads and
+        // writes, the scrubber word reads
+        kind = (requester == MntScrub) ? 0 : $urandom_range((requester == MntEngine) ? 3 : 1, 0);
+        case (kind)
+          1: begin
+            access.we = 1'b1;
+            access.wdata = MntDataWidth'(random_word());
+          end
+          2: begin
+            access.addr  = access.addr - access.addr % ResultLanes;
+            access.lanes = '1;
+          end
+          3: begin
+            access.addr = access.addr - access.addr % ResultLanes;
+            access.we = 1'b1;
+            // A few rows whole, the others with a random mask
+            access.lanes = ($urandom_range(3, 0) == 0) ? '1 : ResultLanes'($urandom);
+            if (access.lanes == '0) access.lanes = 1;
+            for (int lane = 0; lane < ResultLanes; lane++) begin
+              data[lane*LaneWidth+:LaneWidth] = random_word();
+            end
+          end
+          default: ;
+        endcase
+        request(requester, access, data);
+      end
+    endtask
+
+    task automatic run_lanes();
+      gbl_mnt_req_t access;
+      // Rows at the ends of every tile row and a few anywhere
+      hot_rows = {};
+      for (int tile_row = 0; tile_row < Rows; tile_row += TileRowCount) begin
+        hot_rows.push_back(tile_row);
+        hot_rows.push_back(tile_row + 1);
+        if (tile_row + TileRowCount - 1 < Rows) hot_rows.push_back(tile_row + TileRowCount - 1);
+      end
+      hot_rows.push_back(Rows - 1);
+      repeat (6) hot_rows.push_back($urandom_range(Rows - 1, 0));
+
+      // Fills of every row of the first tile, each with its own word
+      for (int row = 0; row < FillRows; row++) begin
+        access = '0;
+        access.valid = 1'b1;
+        access.we = 1'b1;
+        access.fill = 1'b1;
+        access.addr = MntAddrWidth'(row);
+        access.wdata = MntDataWidth'(random_word());
+        request(MntInit, access, '0);
+      end
+      // Initialization's word writes while it has the port alone
+      repeat (50) begin
+        access = '0;
+        access.valid = 1'b1;
+        access.we = 1'b1;
+        access.addr = MntAddrWidth'(hot_word());
+        access.wdata = MntDataWidth'(random_word());
+        request(MntInit, access, '0);
+      end
+      repeat (4) @(posedge clk);
+
+      // The three shared requesters at once beside lookups
+      lane_lookups = 1'b1;
+      fork
+        random_requests(MntEngine);
+        random_requests(MntRaw);
+        random_requests(MntScrub);
+      join
+      lane_lookups = 1'b0;
+      repeat (8) @(posedge clk);
+      if (rsp_req_q.size() != 0 || lk_due_q.size() != 0) begin
+        $fatal(1, "lanes %0d: %0d reads and %0d lookups not answered", inst, rsp_req_q.size(),
+               lk_due_q.size());
+      end
+
+      // The whole array against the model
+      for (int row = 0; row < Rows; row++) begin
+        if (g_lane_table[inst].u_sram.g_flop.mem[row] != model_row(row)) begin
+          $fatal(1, "lanes %0d: row %0d holds %h, expected %h", inst, row,
+                 g_lane_table[inst].u_sram.g_flop.mem[row],
+                 model_row(row));
+        end
+      end
+      $display("lanes %0d: %0d rows, %0d fills, %0d word and %0d row writes", inst, Rows,
+               count_fill, count_word_write, count_row_write);
+      $display("lanes %0d: %0d word and %0d row reads, %0d lookups, every row as the model",
+               inst, count_word_read, count_row_read, count_lookup);
+    endtask
+
+    initial begin
+      wait (lane_go);
+      run_lanes();
+      lane_done[inst] = 1'b1;
     end
   end
 
@@ -329,7 +716,15 @@ module tb_init_scrub;
     end
   endtask
 
+  // Word and row accesses of every requester on tables of lanes, against a
+  // model of the words
+  task automatic test_lanes();
+    lane_go = 1'b1;
+    wait (lane_done == '1);
+  endtask
+
   `GBL_TB_TEST(all)
+  `GBL_TB_TEST(lanes)
 `ifdef GBL_TB_ONLY
   `include "tb_only.svh"
 `endif
