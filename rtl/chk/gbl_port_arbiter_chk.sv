@@ -45,6 +45,7 @@ module gbl_port_arbiter_chk
   localparam int unsigned LaneShift = (Lanes > 1) ? $clog2(Lanes) : 0;
   localparam int unsigned LaneBits = (Lanes > 1) ? LaneShift : 1;
   localparam int unsigned MaskLanes = ResultLanes;
+  localparam logic [MaskLanes-1:0] TableLanes = MaskLanes'((64'(1) << Lanes) - 1);
 
   logic [    MntReqs-1:0] read_grant;
   logic [    MntReqs-1:0] read_grant_c1;
@@ -362,7 +363,7 @@ module gbl_port_arbiter_chk
 
     a_row_lanes :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        mnt_req_i[req].valid |-> (MaskLanes'(mnt_req_i[req].lanes) >> Lanes) == '0)
+        mnt_req_i[req].valid |-> (mnt_req_i[req].lanes & ~TableLanes) == '0)
     else $error("requester %0d marks a lane beyond the table's row", req);
 
     a_row_first_lane :
