@@ -3,29 +3,33 @@
 // In clock 35 we rank the walk, the long-prefix results and the earlier trap
 // state, and ask the result memory, a clock ahead of its access in clock 36,
 // only when the trie's match will be used and is in the array form. An inline
-// match carries its own forwarding index. In clock 38 the word is checked, its
-// entry is chosen and decoded, and the context leaves registered in clock 39.
+// match carries its own forwarding index. The memory returns the row of the
+// word, and in clock 38 the word is taken from its lane, checked, its entry is
+// chosen and decoded, and the context leaves registered in clock 39.
 module gbl_result_merge
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        walk_valid_i,
-    input  gbl_walk_res_t               walk_res_i,
-    input  gbl_lp_res_t                 lp_res_i,
-    input  gbl_lk_ctx_t                 ctx_i,
-    input  logic                        miss_trap_i,
-    input  logic          [        7:0] miss_code_i,
-    input  gbl_mnt_req_t  [MntReqs-1:0] result_mnt_req_i,
-    output logic          [MntReqs-1:0] result_mnt_gnt_o,
-    output gbl_mnt_rsp_t  [MntReqs-1:0] result_mnt_rsp_o,
-    output gbl_perr_t                   perr_o,
-    output logic                        ctx_valid_o,
-    output gbl_lk_ctx_t                 ctx_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          walk_valid_i,
+    input  gbl_walk_res_t                 walk_res_i,
+    input  gbl_lp_res_t                   lp_res_i,
+    input  gbl_lk_ctx_t                   ctx_i,
+    input  logic                          miss_trap_i,
+    input  logic            [        7:0] miss_code_i,
+    input  gbl_mnt_req_t    [MntReqs-1:0] result_mnt_req_i,
+    output logic            [MntReqs-1:0] result_mnt_gnt_o,
+    output gbl_mnt_rsp_t    [MntReqs-1:0] result_mnt_rsp_o,
+    input  gbl_result_row_t               result_row_wdata_i,
+    output gbl_result_row_t               result_row_rdata_o,
+    output gbl_perr_t                     perr_o,
+    output logic                          ctx_valid_o,
+    output gbl_lk_ctx_t                   ctx_o
 );
 
   localparam int unsigned WordAddrBits = (ResultWords > 1) ? $clog2(ResultWords) : 1;
+  localparam int unsigned RowAddrBits = (ResultRows > 1) ? $clog2(ResultRows) : 1;
   localparam logic [LenWidth-1:0] HostLen = LenWidth'(128);
 
   // Route outcome from a forwarding index
@@ -63,16 +67,15 @@ module gbl_result_merge
   // Result memory
   // ---------------------------------------------------------------------------
 
-  logic                       walk_arb_req_c35;
-  logic [   WordAddrBits-1:0] walk_arb_addr_c35;
-  logic                       arb_sram_req;
-  logic                       arb_sram_we;
-  logic                       arb_sram_fill;
-  logic [   WordAddrBits-1:0] arb_sram_addr;
-  logic [ResultWordWidth-1:0] arb_sram_wdata;
-  logic [ResultWordWidth-1:0] sram_arb_rdata;
-  logic                       arb_sram_lanes;
-  logic [ResultWordWidth-1:0] unused_arb_row_rdata;
+  logic                               walk_arb_req_c35;
+  logic            [WordAddrBits-1:0] walk_arb_addr_c35;
+  logic                               arb_sram_req;
+  logic                               arb_sram_we;
+  logic                               arb_sram_fill;
+  logic            [ RowAddrBits-1:0] arb_sram_addr;
+  logic            [ ResultLanes-1:0] arb_sram_lanes;
+  gbl_result_row_t                    arb_sram_wdata;
+  gbl_result_row_t                    sram_arb_rdata;
 
   // The trie's entry is needed only when nothing ranked above it applies. An
   // inline hit reads nothing, so a bad word it does not use can't trap it.
@@ -84,7 +87,8 @@ module gbl_result_merge
   gbl_port_arbiter #(
       .Depth       (ResultWords),
       .Width       (ResultWordWidth),
-      .RequestEarly(1'b1)
+      .RequestEarly(1'b1),
+      .Lanes       (ResultLanes)
   ) u_result_arbiter (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -95,7 +99,8 @@ module gbl_result_merge
       .mnt_req_i      (result_mnt_req_i),
       .mnt_gnt_o      (result_mnt_gnt_o),
       .mnt_rsp_o      (result_mnt_rsp_o),
-      .mnt_row_rdata_o(unused_arb_row_rdata),
+      .mnt_row_wdata_i(result_row_wdata_i),
+      .mnt_row_rdata_o(result_row_rdata_o),
       .sram_req_o     (arb_sram_req),
       .sram_we_o      (arb_sram_we),
       .sram_fill_o    (arb_sram_fill),
@@ -106,9 +111,10 @@ module gbl_result_merge
   );
 
   gbl_sram_sp #(
-      .Depth       (ResultWords),
-      .Width       (ResultWordWidth),
-      .RequestEarly(1'b1)
+      .Depth       (ResultRows),
+      .Width       (ResultRowWidth),
+      .RequestEarly(1'b1),
+      .Lanes       (ResultLanes)
   ) u_result_sram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -216,8 +222,21 @@ module gbl_result_merge
   assign read_trie_c38 = read_valid_c38 && read_trie_held_c38;
 
   // ---------------------------------------------------------------------------
-  // Clock 38: check, select and decode
+  // Clock 38: the word's lane, check, select and decode
   // ---------------------------------------------------------------------------
+
+  // The lane select follows the wrapper's select between groups, from the
+  // word address that the lookup carried beside its request
+  logic [ResultWordWidth-1:0] result_word_c38;
+
+  if (ResultLanes > 1) begin : g_lane_select
+    logic [ResultLanes-1:0][ResultWordWidth-1:0] row_words_c38;
+
+    assign row_words_c38   = sram_arb_rdata;
+    assign result_word_c38 = row_words_c38[read_word_c38[ResultLaneBits-1:0]];
+  end else begin : g_one_lane
+    assign result_word_c38 = sram_arb_rdata;
+  end
 
   gbl_fwd_t                       result_fwd_c38;
   logic                           result_perr_c38;
@@ -226,9 +245,9 @@ module gbl_result_merge
   logic        [WordAddrBits-1:0] perr_word_c39;
 
   // Entry 1 sits above entry 0, and the reserved bit above each index is not decoded
-  assign result_fwd_c38 = read_entry_c38 ? sram_arb_rdata[ResultEntryWidth+:FwdWidth] :
-      sram_arb_rdata[0+:FwdWidth];
-  assign result_perr_c38 = read_trie_c38 && (^sram_arb_rdata);
+  assign result_fwd_c38 = read_entry_c38 ? result_word_c38[ResultEntryWidth+:FwdWidth] :
+      result_word_c38[0+:FwdWidth];
+  assign result_perr_c38 = read_trie_c38 && (^result_word_c38);
 
   always_comb begin
     result_ctx_c38 = read_ctx_c38;

@@ -28,30 +28,32 @@ module gbl_route_engine
 #(
     parameter bit InlineWrite = InlineLeaves
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 cmd_valid_i,
-    output logic                                 cmd_ready_o,
-    input  gbl_eng_cmd_t                         cmd_i,
-    output logic                                 cpl_valid_o,
-    input  logic                                 cpl_ready_i,
-    output gbl_eng_cpl_t                         cpl_o,
-    input  logic           [DrainCountWidth-1:0] admit_count_i,
-    input  logic           [DrainCountWidth-1:0] retire_count_i,
-    output logic                                 alloc_valid_o,
-    input  logic                                 alloc_ready_i,
-    output gbl_alloc_req_t                       alloc_req_o,
-    input  logic                                 alloc_done_i,
-    input  gbl_alloc_rsp_t                       alloc_rsp_i,
-    output logic                                 free_valid_o,
-    input  logic                                 free_ready_i,
-    output gbl_free_t                            free_o,
-    output gbl_mnt_req_t   [           Levels:0] mnt_req_o,
-    output logic           [           Levels:0] mnt_lock_o,
-    input  logic           [           Levels:0] mnt_gnt_i,
-    input  gbl_mnt_rsp_t   [           Levels:0] mnt_rsp_i,
-    output gbl_perr_t                            perr_o,
-    output logic           [               31:0] leak_count_o
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  cmd_valid_i,
+    output logic                                  cmd_ready_o,
+    input  gbl_eng_cmd_t                          cmd_i,
+    output logic                                  cpl_valid_o,
+    input  logic                                  cpl_ready_i,
+    output gbl_eng_cpl_t                          cpl_o,
+    input  logic            [DrainCountWidth-1:0] admit_count_i,
+    input  logic            [DrainCountWidth-1:0] retire_count_i,
+    output logic                                  alloc_valid_o,
+    input  logic                                  alloc_ready_i,
+    output gbl_alloc_req_t                        alloc_req_o,
+    input  logic                                  alloc_done_i,
+    input  gbl_alloc_rsp_t                        alloc_rsp_i,
+    output logic                                  free_valid_o,
+    input  logic                                  free_ready_i,
+    output gbl_free_t                             free_o,
+    output gbl_mnt_req_t    [           Levels:0] mnt_req_o,
+    output logic            [           Levels:0] mnt_lock_o,
+    input  logic            [           Levels:0] mnt_gnt_i,
+    input  gbl_mnt_rsp_t    [           Levels:0] mnt_rsp_i,
+    output gbl_result_row_t                       res_row_wdata_o,
+    input  gbl_result_row_t                       res_row_rdata_i,
+    output gbl_perr_t                             perr_o,
+    output logic            [               31:0] leak_count_o
 );
 
   localparam int unsigned PathTable = 1 << LevelIdxBits;
@@ -465,7 +467,9 @@ module gbl_route_engine
       .mnt_req_o  (mnt_req_o[Levels]),
       .mnt_lock_o (mnt_lock_o[Levels]),
       .mnt_gnt_i  (mnt_gnt_i[Levels]),
-      .mnt_rsp_i  (mnt_rsp_i[Levels])
+      .mnt_rsp_i  (mnt_rsp_i[Levels]),
+      .row_wdata_o(res_row_wdata_o),
+      .row_rdata_i(res_row_rdata_i)
   );
 
   // Parity reports: the walk's first, the back end's one clock later if they

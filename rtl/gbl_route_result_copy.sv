@@ -32,7 +32,9 @@ module gbl_route_result_copy
     output gbl_mnt_req_t                             mnt_req_o,
     output logic                                     mnt_lock_o,
     input  logic                                     mnt_gnt_i,
-    input  gbl_mnt_rsp_t                             mnt_rsp_i
+    input  gbl_mnt_rsp_t                             mnt_rsp_i,
+    output gbl_result_row_t                          row_wdata_o,
+    input  gbl_result_row_t                          row_rdata_i
 );
 
   localparam int unsigned FifoDepth = 4;
@@ -224,6 +226,12 @@ module gbl_route_result_copy
   assign mnt_req_o   = req_q;
   assign mnt_lock_o  = lock_q;
   assign write_gnt_o = req_granted && req_q.we;
+
+  // Every access here is a word access, so the row buses are idle
+  logic unused_row_rdata;
+
+  assign row_wdata_o      = '0;
+  assign unused_row_rdata = ^row_rdata_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

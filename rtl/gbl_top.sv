@@ -391,21 +391,27 @@ module gbl_top
   logic unused_lp_valid;
   assign unused_lp_valid = lp_merge_valid_c35;
 
+  // Row-wide data and response of the result memory's engine requester
+  gbl_result_row_t route_result_row_wdata;
+  gbl_result_row_t result_route_row_rdata;
+
   gbl_result_merge u_result_merge (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .walk_valid_i    (walk_merge_valid_c35),
-      .walk_res_i      (walk_merge_res_c35),
-      .lp_res_i        (lp_merge_res_c35),
-      .ctx_i           (dly_merge_ctx_c35),
-      .miss_trap_i     (regs_merge_miss_trap),
-      .miss_code_i     (regs_merge_miss_code),
-      .result_mnt_req_i(mnt_req[TblResult]),
-      .result_mnt_gnt_o(mnt_gnt[TblResult]),
-      .result_mnt_rsp_o(mnt_rsp[TblResult]),
-      .perr_o          (unit_regs_perr[PerrSrcMerge]),
-      .ctx_valid_o     (merge_ovl_valid_c39),
-      .ctx_o           (merge_ovl_ctx_c39)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .walk_valid_i      (walk_merge_valid_c35),
+      .walk_res_i        (walk_merge_res_c35),
+      .lp_res_i          (lp_merge_res_c35),
+      .ctx_i             (dly_merge_ctx_c35),
+      .miss_trap_i       (regs_merge_miss_trap),
+      .miss_code_i       (regs_merge_miss_code),
+      .result_mnt_req_i  (mnt_req[TblResult]),
+      .result_mnt_gnt_o  (mnt_gnt[TblResult]),
+      .result_mnt_rsp_o  (mnt_rsp[TblResult]),
+      .result_row_wdata_i(route_result_row_wdata),
+      .result_row_rdata_o(result_route_row_rdata),
+      .perr_o            (unit_regs_perr[PerrSrcMerge]),
+      .ctx_valid_o       (merge_ovl_valid_c39),
+      .ctx_o             (merge_ovl_ctx_c39)
   );
 
   logic         [ActTimeWidth-1:0] regs_ecmp_time;
@@ -525,25 +531,27 @@ module gbl_top
   logic           [         31:0] route_regs_leak;
 
   gbl_route_unit u_route_unit (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .init_done_i   (mem_init_done),
-      .ready_o       (route_init_ready),
-      .cmd_valid_i   (cmd_route_valid),
-      .cmd_ready_o   (route_cmd_ready),
-      .cmd_i         (cmd_eng_cmd),
-      .cpl_valid_o   (route_cpl_valid),
-      .cpl_ready_i   (cmd_route_cpl_ready),
-      .cpl_o         (route_cpl),
-      .admit_count_i (admit_cmd_admit_count),
-      .retire_count_i(admit_cmd_retire_count),
-      .mnt_req_o     (route_tbl_req),
-      .mnt_gnt_i     (tbl_route_gnt),
-      .mnt_rsp_i     (tbl_route_rsp),
-      .route_perr_o  (unit_regs_perr[PerrSrcRoute]),
-      .alloc_perr_o  (unit_regs_perr[PerrSrcAlloc]),
-      .pool_stat_o   (route_regs_pool_stat),
-      .leak_count_o  (route_regs_leak)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .init_done_i    (mem_init_done),
+      .ready_o        (route_init_ready),
+      .cmd_valid_i    (cmd_route_valid),
+      .cmd_ready_o    (route_cmd_ready),
+      .cmd_i          (cmd_eng_cmd),
+      .cpl_valid_o    (route_cpl_valid),
+      .cpl_ready_i    (cmd_route_cpl_ready),
+      .cpl_o          (route_cpl),
+      .admit_count_i  (admit_cmd_admit_count),
+      .retire_count_i (admit_cmd_retire_count),
+      .mnt_req_o      (route_tbl_req),
+      .mnt_gnt_i      (tbl_route_gnt),
+      .mnt_rsp_i      (tbl_route_rsp),
+      .res_row_wdata_o(route_result_row_wdata),
+      .res_row_rdata_i(result_route_row_rdata),
+      .route_perr_o   (unit_regs_perr[PerrSrcRoute]),
+      .alloc_perr_o   (unit_regs_perr[PerrSrcAlloc]),
+      .pool_stat_o    (route_regs_pool_stat),
+      .leak_count_o   (route_regs_leak)
   );
 
   // Group update engine
