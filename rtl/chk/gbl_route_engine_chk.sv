@@ -235,17 +235,22 @@ module gbl_route_engine_chk
   // it comes only once every lookup admitted before the previous commit
   // write has retired, so no lookup meets two. A node row counts as a build
   // when either half is fresh, because the last leaf of an odd array is merged
-  // into a row whose other half has another owner.
+  // into a row whose other half has another owner. A row write of the result
+  // memory counts as a build when a lane it marks is fresh, and it must mark
+  // fresh lanes alone, because the other words of its row belong to live
+  // arrays or free records.
   typedef struct packed {
     logic [PoolIdWidth-1:0]   pool;
     logic [PoolAddrWidth-1:0] base;
     logic [UnitsWidth-1:0]    unit_count;
   } block_t;
 
-  gbl_alloc_req_t                       alloc_wait_q  [$];
-  block_t                               fresh_q       [$];
+  gbl_alloc_req_t                       alloc_wait_q   [$];
+  block_t                               fresh_q        [$];
   logic           [           Levels:0] table_write;
   logic           [           Levels:0] table_fresh;
+  logic                                 row_lane_fresh;
+  logic                                 row_lane_stale;
   logic                                 commit_write;
   logic                                 commit_live_q;
   logic           [DrainCountWidth-1:0] commit_mark_q;
@@ -267,6 +272,8 @@ module gbl_route_engine_chk
       table_write[tbl] = mnt_req_o[tbl].valid && mnt_req_o[tbl].we && mnt_gnt_i[tbl];
       if (tbl == 0) begin
         table_fresh[tbl] = 1'b0;
+      end else if (tbl == Levels && mnt_req_o[tbl].lanes != '0) begin
+        table_fresh[tbl] = row_lane_fresh;
       end else if (tbl == Levels) begin
         table_fresh[tbl] = unit_fresh(PoolResult, 32'(mnt_req_o[tbl].addr));
       end else begin
@@ -276,7 +283,22 @@ module gbl_route_engine_chk
     end
   end
 
+  always_comb begin
+    row_lane_fresh = 1'b0;
+    row_lane_stale = 1'b0;
+    for (int unsigned lane = 0; lane < ResultLanes; lane++) begin
+      if (mnt_req_o[Levels].lanes[lane]) begin
+        if (unit_fresh(PoolResult, 32'(mnt_req_o[Levels].addr) + lane)) row_lane_fresh = 1'b1;
+        else row_lane_stale = 1'b1;
+      end
+    end
+  end
+
   assign commit_write = (table_write & ~table_fresh) != '0;
+
+  a_row_write_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    table_write[Levels] && mnt_req_o[Levels].lanes != '0 |-> !row_lane_stale);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
