@@ -1032,3 +1032,117 @@ and whose pool usage comes from the bench's allocator model.
        register of the route engine now take the reset too.
      - none written (``route_engine small reset_mid`` resets during commands
        but not at each survey state)
+
+Review of the result memory rows
+--------------------------------
+
+The result memory's rows of eight words, the lane mask of a maintenance
+request and the row-wide array job were written into the architecture, and
+that text was given with the requirements to a reviewer who had no part in it
+and read no RTL. We checked each finding against the RTL. The rows' unit
+checks run in ``init_scrub`` and ``route_engine``, and the update time under
+full lookup load in ``top route_rate_dense`` and ``top route_rate_full_node``
+of both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-84
+     - The text let the job go on packing new words into the row register
+       while its write waited for a grant, so a late grant would write the
+       next words over the first ones with good parity. It also did not say
+       in which clock the row response comes, or that the commit waits for
+       the last row write.
+     - high
+     - The job moves a full row's words and mask into its request register,
+       which holds them until the grant, and packs on only once that
+       register is free. The share adds no register to the response, so the
+       row comes in the clock of the job's own response valid. The job ends,
+       and the commit can be written, only after its last write's grant. The
+       architecture now says so.
+     - ``route_engine small rows_partial``, ``route_engine large
+       rows_partial``, ``top small route_rate_dense``
+   * - DR-85
+     - A row read was said to be used without a parity check, so a bad
+       word's entries would be repacked with fresh parity.
+     - high
+     - Does not hold for the design: the job checks the parity of each word
+       of the array as it takes it from its lane, and a rebuild carries a bad
+       word's surviving entries into new words with inverted parity, as it
+       did with one word a read. A gather that meets a bad word writes
+       nothing and completes with status parity, and the modify checks its
+       word before it writes. The architecture now says so.
+     - ``route_engine small rows_bad_lane``, ``route_engine small
+       stale_parity``
+   * - DR-86
+     - Eight lanes were said to be twice what the budget needs, because an
+       internal bitmap of 63 bits bounds an array at 32 words.
+     - medium
+     - Does not hold: an array-form last-level node also holds its 64
+       full-length prefixes, 127 entries in 64 words. Four lanes would take
+       17 row reads and 17 row writes for it, about 40 of the engine's free
+       cycles with the allocator's, at the limit of 666 clocks. The
+       architecture now gives the largest array.
+     - ``top small route_rate_full_node``, ``top large
+       route_rate_full_node``
+   * - DR-87
+     - The most common update of an internet table, an add that makes a new
+       node in a full child array, still copies that array one node an
+       access.
+     - medium
+     - Not fixed. Rows in the node banks would need eight nodes a row to
+       bring a removal from a full array under the limit, about a quarter
+       more node-bank macros in the large build and over four times as many
+       in the small build, and a lane select on the trie's tightest path.
+       The miss is measured and listed in the known issues.
+     - ``top route_rate_child_copy`` and ``top route_rate_survey`` (both
+       builds, known failures)
+   * - DR-88
+     - If result pointers counted entries at any alignment, two arrays
+       could share a word and a row write of one would overwrite the
+       other's entry.
+     - low
+     - Does not hold: arrays start on a word and the result pool counts
+       words, so an array owns whole words. The architecture now says so.
+     - ``route_engine small rows_shared``
+   * - DR-89
+     - The rules were written for eight lanes, while the formal build has
+       one, so its proofs never see two arrays in one row.
+     - low
+     - The text is written in terms of ``ResultLanes``, and the lane
+       fields keep at least one bit. The formal build keeps one word a row,
+       so the proofs do not cover row sharing, which the architecture now
+       states. The sharing is covered in simulation only.
+     - ``route_engine small rows_shared``, ``init_scrub small lanes``
+   * - DR-90
+     - The gather was named as a row reader in one place and left out in
+       another.
+     - low
+     - The architecture now names the reads of a rebuild and of a gather and
+       the writes of a rebuild as the row accesses.
+     - ``route_engine small rows_gather``
+   * - DR-91
+     - The area of the extra macros and the unused rows of the large build
+       were not given.
+     - low
+     - The architecture now gives both: five more macros, 399,360 bits or
+       1.5 bits per IPv4 prefix of the 256K load provisioned, and 10,240
+       words of unused rows. Memory in use does not change.
+     - none (a sizing figure)
+   * - DR-92
+     - The budget gave the whole free cycle to the job, while the allocator
+       and the scrubber use the same cycles.
+     - low
+     - The architecture now counts the allocator's record accesses in the
+       update's figure and says that the engine shares the free cycles
+       round-robin with raw access and the scrubber, whose reads come at
+       most one every ``SCRUB_INTERVAL`` clocks. The top-level rate tests run
+       with the scrubber stopped, its reset state, so their figures leave
+       out its share.
+     - ``top small route_rate_dense``, ``top large route_rate_full_node``
