@@ -223,6 +223,28 @@ reset during a reconversion              route_engine reconvert_reset
 a drain mark held across 32,768          route_engine mark_wrap
 admissions
 500K route updates per second            top route_update_rate; route_engine rate
+result arrays in rows of eight words:    route_engine rows_share
+arrays that start and end inside a row,
+two live arrays in one row whose words
+the masked row writes of a rebuild of
+either keep, an array over two rows
+with another array in its last row
+a gather from an array over two rows,    route_engine rows_gather
+and with a bad word in either row:
+status parity, the word's address
+logged, nothing written or taken
+a rebuild that reads a bad word from a   route_engine rows_parity
+row puts each survivor of the word in a
+new word with inverted parity, the
+last word's lone entry included, and
+reports nothing
+the largest array, 64 words, rebuilt     route_engine rows_largest
+both ways at its first, last and middle
+entries and modified in place, every
+word against the reference
+row accesses of the result-array job     route_engine rows_rate
+and clocks per update for a 64-word
+array, 15 lookups in 16
 the next walk during the current         route_engine overlap, walk_hazard, random
 command's copies; a commit on a row the
 walk has read

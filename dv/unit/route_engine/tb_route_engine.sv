@@ -67,6 +67,8 @@ module tb_route_engine;
   gbl_mnt_rsp_t   [           Levels:0]                   eng_rsp;
   gbl_perr_t                                              perr;
   logic           [               31:0]                   leak_count;
+  gbl_result_row_t                                        res_row_wdata;
+  gbl_result_row_t                                        res_row_rdata;
 
   gbl_mnt_req_t   [           Levels:0]                   init_req;
   logic           [           Levels:0]                   init_gnt;
@@ -74,32 +76,36 @@ module tb_route_engine;
   logic           [           Levels:0]                   sram_write;
   logic           [           Levels:0][MntAddrWidth-1:0] sram_addr;
   logic           [           Levels:0][MntDataWidth-1:0] sram_wdata;
+  logic           [      ResultLanes-1:0]                 res_sram_lanes;
+  gbl_result_row_t                                        res_sram_wdata;
 
   gbl_route_engine u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .cmd_valid_i   (cmd_valid),
-      .cmd_ready_o   (cmd_ready),
-      .cmd_i         (cmd),
-      .cpl_valid_o   (cpl_valid),
-      .cpl_ready_i   (cpl_ready),
-      .cpl_o         (cpl),
-      .admit_count_i (admit_count),
-      .retire_count_i(retire_count),
-      .alloc_valid_o (alloc_valid),
-      .alloc_ready_i (alloc_ready),
-      .alloc_req_o   (alloc_req),
-      .alloc_done_i  (alloc_done),
-      .alloc_rsp_i   (alloc_rsp),
-      .free_valid_o  (free_valid),
-      .free_ready_i  (free_ready),
-      .free_o        (free_req),
-      .mnt_req_o     (eng_req),
-      .mnt_lock_o    (eng_lock),
-      .mnt_gnt_i     (eng_gnt),
-      .mnt_rsp_i     (eng_rsp),
-      .perr_o        (perr),
-      .leak_count_o  (leak_count)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cmd_valid_i    (cmd_valid),
+      .cmd_ready_o    (cmd_ready),
+      .cmd_i          (cmd),
+      .cpl_valid_o    (cpl_valid),
+      .cpl_ready_i    (cpl_ready),
+      .cpl_o          (cpl),
+      .admit_count_i  (admit_count),
+      .retire_count_i (retire_count),
+      .alloc_valid_o  (alloc_valid),
+      .alloc_ready_i  (alloc_ready),
+      .alloc_req_o    (alloc_req),
+      .alloc_done_i   (alloc_done),
+      .alloc_rsp_i    (alloc_rsp),
+      .free_valid_o   (free_valid),
+      .free_ready_i   (free_ready),
+      .free_o         (free_req),
+      .mnt_req_o      (eng_req),
+      .mnt_lock_o     (eng_lock),
+      .mnt_gnt_i      (eng_gnt),
+      .mnt_rsp_i      (eng_rsp),
+      .res_row_wdata_o(res_row_wdata),
+      .res_row_rdata_i(res_row_rdata),
+      .perr_o         (perr),
+      .leak_count_o   (leak_count)
   );
 
   initial clk = 1'b0;
@@ -114,21 +120,28 @@ module tb_route_engine;
     slot = (slot + 1) % 16;
   end
 
+  // The result memory is a RAM of rows of ResultLanes words, as in gbl_result_merge
   for (genvar tbl = 0; tbl < Tables; tbl++) begin : g_tbl
     localparam int unsigned Depth = (tbl < Levels) ? NodeRows[(tbl<Levels)?tbl : 0] : ResultWords;
     localparam int unsigned Width = (tbl < Levels) ? RowWidth : ResultWordWidth;
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1;
+    localparam int unsigned Lanes = (tbl < Levels) ? 1 : ResultLanes;
+    localparam int unsigned RamRows = (Depth + Lanes - 1) / Lanes;
+    localparam int unsigned RamAddrBits = (RamRows > 1) ? $clog2(RamRows) : 1;
     localparam int unsigned Phase = (3 * tbl + 1) % 16;
 
-    gbl_mnt_req_t [ MntReqs-1:0] req;
-    logic         [ MntReqs-1:0] gnt;
-    gbl_mnt_rsp_t [ MntReqs-1:0] rsp;
-    logic                        sram_req;
-    logic                        sram_we;
-    logic         [AddrBits-1:0] addr;
-    logic         [   Width-1:0] wdata;
-    logic         [   Width-1:0] rdata;
-    logic                        lk_req;
+    gbl_mnt_req_t [    MntReqs-1:0] req;
+    logic         [    MntReqs-1:0] gnt;
+    gbl_mnt_rsp_t [    MntReqs-1:0] rsp;
+    logic                           sram_req;
+    logic                           sram_we;
+    logic         [RamAddrBits-1:0] addr;
+    logic         [      Lanes-1:0] lanes;
+    logic         [Lanes*Width-1:0] wdata;
+    logic         [Lanes*Width-1:0] rdata;
+    logic         [Lanes*Width-1:0] row_wdata;
+    logic         [Lanes*Width-1:0] row_rdata;
+    logic                           lk_req;
 
     // Lookups take 15 clocks in 16, and the one-in-16 slot differs per table
     assign lk_req = busy_on && ((slot + Phase) % 16 != 0) && rst_n;
@@ -144,35 +157,44 @@ module tb_route_engine;
     assign eng_rsp[tbl]  = rsp[MntEngine];
     assign init_gnt[tbl] = gnt[MntInit];
 
+    // Row accesses come from the engine's result copy alone
+    assign row_wdata = (tbl < Levels) ? '0 : (Lanes * Width)'(res_row_wdata);
+
     gbl_port_arbiter #(
         .Depth(Depth),
-        .Width(Width)
+        .Width(Width),
+        .Lanes(Lanes)
     ) u_arbiter (
-        .clk_i       (clk),
-        .rst_ni      (rst_n),
-        .lk_req_i    (lk_req),
-        .lk_we_i     (1'b0),
-        .lk_addr_i   (AddrBits'(cycle)),
-        .lk_wdata_i  ('0),
-        .mnt_req_i   (req),
-        .mnt_gnt_o   (gnt),
-        .mnt_rsp_o   (rsp),
-        .sram_req_o  (sram_req),
-        .sram_we_o   (sram_we),
-        .sram_addr_o (addr),
-        .sram_wdata_o(wdata),
-        .sram_rdata_i(rdata)
+        .clk_i          (clk),
+        .rst_ni         (rst_n),
+        .lk_req_i       (lk_req),
+        .lk_we_i        (1'b0),
+        .lk_addr_i      (AddrBits'(cycle)),
+        .lk_wdata_i     ('0),
+        .mnt_req_i      (req),
+        .mnt_gnt_o      (gnt),
+        .mnt_rsp_o      (rsp),
+        .mnt_row_wdata_i(row_wdata),
+        .mnt_row_rdata_o(row_rdata),
+        .sram_req_o     (sram_req),
+        .sram_we_o      (sram_we),
+        .sram_addr_o    (addr),
+        .sram_lanes_o   (lanes),
+        .sram_wdata_o   (wdata),
+        .sram_rdata_i   (rdata)
     );
 
     gbl_sram_sp #(
-        .Depth(Depth),
-        .Width(Width)
+        .Depth(RamRows),
+        .Width(Lanes * Width),
+        .Lanes(Lanes)
     ) u_sram (
         .clk_i  (clk),
         .rst_ni (rst_n),
         .req_i  (sram_req),
         .we_i   (sram_we),
         .addr_i (addr),
+        .lanes_i(lanes),
         .wdata_i(wdata),
         .rdata_o(rdata)
     );
@@ -181,8 +203,14 @@ module tb_route_engine;
     assign sram_addr[tbl]  = MntAddrWidth'(addr);
     assign sram_wdata[tbl] = MntDataWidth'(wdata);
 
+    if (tbl == TblRes) begin : g_rows
+      assign res_row_rdata  = gbl_result_row_t'(row_rdata);
+      assign res_sram_lanes = ResultLanes'(lanes);
+      assign res_sram_wdata = gbl_result_row_t'(wdata);
+    end
+
     initial begin
-      for (int row = 0; row < Depth; row++) u_sram.g_flop.mem[row] = '0;
+      for (int row = 0; row < RamRows; row++) u_sram.g_flop.mem[row] = '0;
     end
   end
 
@@ -190,6 +218,8 @@ module tb_route_engine;
   // Memory image, kept from the writes the banks see
   // ---------------------------------------------------------------------------
 
+  // The result memory's image is kept by word address: a write of a row puts
+  // each lane that its mask marks into that lane's word and leaves the others.
   bit [MntDataWidth-1:0] mirror[longint unsigned];
 
   function automatic longint unsigned mem_key(int unsigned tbl, int unsigned addr);
@@ -202,8 +232,16 @@ module tb_route_engine;
   endfunction
 
   always @(posedge clk) begin
-    for (int tbl = 0; tbl < Tables; tbl++) begin
+    for (int tbl = 0; tbl < Levels; tbl++) begin
       if (sram_write[tbl] === 1'b1) mirror[mem_key(tbl, sram_addr[tbl])] = sram_wdata[tbl];
+    end
+    if (sram_write[TblRes] === 1'b1) begin
+      for (int lane = 0; lane < ResultLanes; lane++) begin
+        if (res_sram_lanes[lane] === 1'b1) begin
+          mirror[mem_key(TblRes, sram_addr[TblRes] * ResultLanes + lane)] =
+              MntDataWidth'(res_sram_wdata[lane*ResultWordWidth+:ResultWordWidth]);
+        end
+      end
     end
   end
 
@@ -268,6 +306,7 @@ module tb_route_engine;
   // reconversion << 31 | units << 8 | pool, per accepted request
   int unsigned alloc_pending[$];
   int unsigned alloc_percent = 90;
+  int unsigned alloc_hold_until = 0;
   int unsigned free_percent = 90;
   int unsigned alloc_count = 0;
   int unsigned free_count = 0;
@@ -494,7 +533,8 @@ module tb_route_engine;
           limbo.delete(idx);
         end
       end
-      if (alloc_pending.size() != 0 && $urandom_range(99, 0) < alloc_percent) begin
+      if (alloc_pending.size() != 0 && cycle >= alloc_hold_until
+          && $urandom_range(99, 0) < alloc_percent) begin
         int unsigned pool;
         int unsigned unit_count;
         int unsigned base;
@@ -2953,7 +2993,13 @@ module tb_route_engine;
   // The reference model checks every pair,
   // and the checker's a_walk_fresh every walk the back end takes. +FAMILY
   // picks one family. At least one commit must fall in a clock in which the
-  // walk requests the row being rewritten.
+  // walk requests the row being rewritten. The rebuild of case 3 takes one
+  // row read and one row write, so its commit would come before the second
+  // walk reaches the node at every delay. The allocator model holds its answer
+  // to that case's first command for HazardHold clocks after the walk is
+  // taken, so that the sweep still spans the read.
+  localparam int unsigned HazardHold = 96;
+
   task automatic test_walk_hazard();
     int unsigned on_request;
     int unsigned family_only;
@@ -2986,6 +3032,7 @@ module tb_route_engine;
           rewritten_before = walks_rewritten;
           srv_issue(pair[0]);
           @(posedge clk iff u_dut.walk_take);
+          if (kind == 3) alloc_hold_until = cycle + HazardHold;
           repeat (delay) @(posedge clk);
           srv_issue(pair[1]);
           wait_idle();
@@ -4339,6 +4386,621 @@ module tb_route_engine;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Result memory rows
+  // ---------------------------------------------------------------------------
+
+  // The row tests build IPv4 last-level nodes, whose entries sit in position
+  // order: the internal prefixes by length and value, then the /32s by chunk
+  localparam int unsigned RowLevel = V4Levels - 1;
+  localparam int unsigned NodeEntries = InternalBits + ChildBits;
+
+  // Accesses of each rebuild or gather, counted at the result memory's grants
+  bit          row_count_on = 1'b0;
+  int unsigned row_job_reads = 0;
+  int unsigned row_job_writes = 0;
+  int unsigned row_job_clocks = 0;
+  int unsigned row_jobs = 0;
+  int unsigned row_reads_total = 0;
+  int unsigned row_writes_total = 0;
+  int unsigned row_clocks_total = 0;
+  int unsigned row_access_most = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_result.active_q && !u_dut.u_result.job_q.modify) begin
+      row_job_clocks++;
+      if (eng_req[TblRes].valid && eng_gnt[TblRes]) begin
+        if (eng_req[TblRes].we) row_job_writes++;
+        else row_job_reads++;
+      end
+    end else if (row_job_clocks != 0) begin
+      if (row_count_on) begin
+        row_jobs++;
+        row_reads_total += row_job_reads;
+        row_writes_total += row_job_writes;
+        row_clocks_total += row_job_clocks;
+        if (row_job_reads + row_job_writes > row_access_most) begin
+          row_access_most = row_job_reads + row_job_writes;
+        end
+      end
+      row_job_reads  = 0;
+      row_job_writes = 0;
+      row_job_clocks = 0;
+    end
+  end
+
+  function automatic int unsigned entry_pos(int unsigned len, addr_t addr);
+    int unsigned chunk;
+    int unsigned inner;
+    chunk = key_chunk(1'b0, addr, RowLevel);
+    inner = len - length_at(1'b0, RowLevel, 0);
+    if (inner == Stride) return InternalBits + chunk;
+    return (1 << inner) - 1 + (chunk >> (Stride - inner));
+  endfunction
+
+  function automatic addr_t row_full(addr_t node, int unsigned chunk);
+    return with_chunk(1'b0, RowLevel, node, chunk);
+  endfunction
+
+  // Prefixes of the node under node in the reference, in entry order
+  function automatic void node_entries(int unsigned vrf, addr_t node, output int unsigned pos[$],
+                                       output gbl_fwd_t fwd[$]);
+    int unsigned first;
+    pos.delete();
+    fwd.delete();
+    first = length_at(1'b0, RowLevel, 0);
+    for (int unsigned at = 0; at < NodeEntries; at++) begin
+      foreach (routes[key]) begin
+        if (key[146:137] == vrf && !key[136] && key[135:128] >= first
+            && (key[127:0] & prefix_mask(first)) == (node & prefix_mask(first))
+            && entry_pos(key[135:128], key[127:0]) == at) begin
+          pos.push_back(at);
+          fwd.push_back(routes[key]);
+        end
+      end
+    end
+  endfunction
+
+  // Word address of the node's result array, from the memory image
+  task automatic row_array_of(int unsigned vrf, addr_t node, output int unsigned base);
+    bit                           found;
+    int unsigned                  row;
+    bit                           half;
+    bit                           leaf;
+    bit          [MntDataWidth-1:0] word;
+    gbl_leaf_t                    part;
+    find_node(vrf, 1'b0, node, RowLevel, found, row, half, leaf);
+    if (!found) $fatal(1, "no node at %032h", node);
+    word = mem_read(RowLevel, row);
+    if (leaf && half) word = word >> HalfWidth;
+    if (half_inline(word[HalfWidth-1:0])) $fatal(1, "node at %032h has an inline part", node);
+    part = gbl_leaf_t'(word[LeafWidth-1:0]);
+    base = part.result_base >> 1;
+  endtask
+
+  // Every word of the node's array as the reference packs it: two entries a
+  // word in position order and the parity bit on top, inverted in the words
+  // that bad lists
+  task automatic expect_array(int unsigned vrf, addr_t node, int unsigned bad[$], string what);
+    int unsigned                       pos    [$];
+    gbl_fwd_t                          fwd    [$];
+    int unsigned                       base;
+    bit          [ResultWordWidth-1:0] want;
+    bit          [ResultWordWidth-1:0] got;
+    gbl_result_entry_t                 low;
+    gbl_result_entry_t                 high;
+    node_entries(vrf, node, pos, fwd);
+    row_array_of(vrf, node, base);
+    for (int unsigned word_idx = 0; 2 * word_idx < pos.size(); word_idx++) begin
+      low  = '{rsvd: 1'b0, fwd: fwd[2*word_idx]};
+      high = '0;
+      if (2 * word_idx + 1 < pos.size()) high.fwd = fwd[2*word_idx+1];
+      want = {^{high, low}, high, low};
+      foreach (bad[idx]) begin
+        if (bad[idx] == word_idx) want[ResultWordWidth-1] = !want[ResultWordWidth-1];
+      end
+      got = ResultWordWidth'(mem_read(TblRes, base + word_idx));
+      if (got != want) begin
+        $fatal(1, "%s: word %0d of the array at %0d holds %h, expected %h", what, word_idx, base,
+               got, want);
+      end
+    end
+  endtask
+
+  // The next result array is built in the block at base, of 2^order words: the
+  // pool is set aside, and the parked block that holds the wanted one is split
+  // so that only the wanted block comes back
+  function automatic void unpark_at(int unsigned pool, int unsigned base, int unsigned order);
+    if (base % (1 << order) != 0) $fatal(1, "block %0d is not aligned to %0d", base, 1 << order);
+    foreach (parked[pool][idx]) begin
+      int unsigned from_order;
+      int unsigned from_base;
+      from_order = 32'(parked[pool][idx] >> 32);
+      from_base  = 32'(parked[pool][idx]);
+      if (from_order >= order && base >= from_base
+          && base + (1 << order) <= from_base + (1 << from_order)) begin
+        parked[pool].delete(idx);
+        while (from_order > order) begin
+          from_order--;
+          if (base >= from_base + (1 << from_order)) begin
+            parked[pool].push_back((longint'(from_order) << 32) | from_base);
+            from_base += 1 << from_order;
+          end else begin
+            parked[pool].push_back((longint'(from_order) << 32) | (from_base + (1 << from_order)));
+          end
+        end
+        buddy_insert(pool, base, order);
+        return;
+      end
+    end
+    $fatal(1, "result words %0d to %0d are not free", base, base + (1 << order) - 1);
+  endfunction
+
+  task automatic place_result(int unsigned base, int unsigned order);
+    wait_idle();
+    while (limbo_has(PoolResult)) @(posedge clk);
+    pool_park(PoolResult);
+    unpark_at(PoolResult, base, order);
+  endtask
+
+  // One command whose new result array is placed at base, checked there
+  task automatic run_placed(gbl_opcode_e op, int unsigned vrf, int unsigned len, addr_t addr,
+                            addr_t node, int unsigned base, int unsigned order);
+    int unsigned got;
+    place_result(base, order);
+    run(op, vrf, 1'b0, len, addr, random_fwd());
+    pool_unpark(PoolResult);
+    if (last_status != StOk) $fatal(1, "placed command gave %s", last_status.name());
+    row_array_of(vrf, node, got);
+    if (got != base) $fatal(1, "array built at word %0d, placed at %0d", got, base);
+  endtask
+
+  function automatic void words_save(int unsigned base, int unsigned count,
+                                     output bit [MntDataWidth-1:0] words[$]);
+    words.delete();
+    for (int unsigned idx = 0; idx < count; idx++) words.push_back(mem_read(TblRes, base + idx));
+  endfunction
+
+  function automatic void words_kept(int unsigned base, bit [MntDataWidth-1:0] words[$],
+                                     string what);
+    foreach (words[idx]) begin
+      if (mem_read(TblRes, base + idx) != words[idx]) begin
+        $fatal(1, "%s: word %0d of a live array in a shared row changed", what, base + idx);
+      end
+    end
+  endfunction
+
+  task automatic check_fulls(int unsigned vrf, addr_t node, int unsigned chunks[$]);
+    foreach (chunks[idx]) check_addr(vrf, 1'b0, row_full(node, chunks[idx]));
+  endtask
+
+  // A rebuild of an array of nine or ten words elsewhere, which fills every
+  // lane of the copy's row register with its own words. Without it the lanes
+  // of a write outside its mask would hold the words of the array built just
+  // before, which is often the neighbour that a test checks.
+  task automatic rows_refill(int unsigned vrf, addr_t node);
+    if (route_present(vrf, 1'b0, 32, row_full(node, 63))) begin
+      run(OpRouteDelete, vrf, 1'b0, 32, row_full(node, 63));
+    end else begin
+      run(OpRouteAdd, vrf, 1'b0, 32, row_full(node, 63), random_fwd());
+    end
+  endtask
+
+  // Arrays that start and end inside a row, and rows that two live arrays share
+  task automatic test_rows_share();
+    localparam int unsigned Vrf = 41;
+    int unsigned                    share_row;
+    int unsigned                    span_row;
+    addr_t                          node_x;
+    addr_t                          node_y;
+    addr_t                          node_z;
+    addr_t                          node_w;
+    addr_t                          node_f;
+    int unsigned                    chunks_x[$];
+    int unsigned                    chunks_y[$];
+    int unsigned                    chunks_z[$];
+    int unsigned                    chunks_w[$];
+    int unsigned                    no_bad  [$];
+    int unsigned                    base;
+    bit          [MntDataWidth-1:0] saved   [$];
+    share_row = 1024;
+    span_row  = 1536;
+    node_x    = v4(32'h0a2a_0000);
+    node_y    = v4(32'h0a2a_0040);
+    node_z    = v4(32'h0a2a_0080);
+    node_w    = v4(32'h0a2a_00c0);
+    node_f    = v4(32'h0a2a_0100);
+    for (int unsigned chunk = 0; chunk < 18; chunk++) begin
+      run(OpRouteAdd, Vrf, 1'b0, 32, row_full(node_f, chunk), random_fwd());
+    end
+
+    // X in lanes 4 to 6, Y in lanes 0 and 1 of the same row
+    chunks_x = '{1, 5, 9, 13};
+    foreach (chunks_x[idx]) begin
+      run(OpRouteAdd, Vrf, 1'b0, 32, row_full(node_x, chunks_x[idx]), random_fwd());
+    end
+    chunks_x.push_back(17);
+    run_placed(OpRouteAdd, Vrf, 32, row_full(node_x, 17), node_x, share_row + 4, 2);
+    expect_array(Vrf, node_x, no_bad, "X in lanes 4 to 6");
+    row_array_of(Vrf, node_x, base);
+    words_save(base, 3, saved);
+    chunks_y = '{2, 6, 10};
+    foreach (chunks_y[idx]) begin
+      run(OpRouteAdd, Vrf, 1'b0, 32, row_full(node_y, chunks_y[idx]), random_fwd());
+    end
+    chunks_y.push_back(14);
+    rows_refill(Vrf, node_f);
+    run_placed(OpRouteAdd, Vrf, 32, row_full(node_y, 14), node_y, share_row, 1);
+    words_kept(share_row + 4, saved, "Y built beside X");
+    expect_array(Vrf, node_y, no_bad, "Y in lanes 0 and 1");
+    check_fulls(Vrf, node_x, chunks_x);
+    check_fulls(Vrf, node_y, chunks_y);
+
+    // X rebuilt from lanes 4 to 6 into lanes 2 and 3, between Y and the old X
+    words_save(share_row, 2, saved);
+    chunks_x.delete(chunks_x.size() - 1);
+    rows_refill(Vrf, node_f);
+    run_placed(OpRouteDelete, Vrf, 32, row_full(node_x, 17), node_x, share_row + 2, 1);
+    words_kept(share_row, saved, "X rebuilt beside Y");
+    expect_array(Vrf, node_x, no_bad, "X in lanes 2 and 3");
+    check_fulls(Vrf, node_x, '{1, 5, 9, 13, 17});
+
+    // Y rebuilt from lanes 0 and 1 into lanes 4 to 6, beside the new X
+    words_save(share_row + 2, 2, saved);
+    chunks_y.push_back(18);
+    rows_refill(Vrf, node_f);
+    run_placed(OpRouteAdd, Vrf, 32, row_full(node_y, 18), node_y, share_row + 4, 2);
+    words_kept(share_row + 2, saved, "Y rebuilt beside X");
+    expect_array(Vrf, node_y, no_bad, "Y in lanes 4 to 6");
+    check_fulls(Vrf, node_y, chunks_y);
+    check_fulls(Vrf, node_x, chunks_x);
+
+    // Z over a whole row and lane 0 of the next, W in lanes 2 and 3 of that row
+    for (int unsigned chunk = 0; chunk < 51; chunk += 3) begin
+      run(OpRouteAdd, Vrf, 1'b0, 32, row_full(node_z, chunk), random_fwd());
+      chunks_z.push_back(chunk);
+    end
+    chunks_z.push_back(51);
+    run_placed(OpRouteAdd, Vrf, 32, row_full(node_z, 51), node_z, span_row, 4);
+    expect_array(Vrf, node_z, no_bad, "Z over two rows");
+    words_save(span_row, 9, saved);
+    chunks_w = '{4, 8, 12};
+    foreach (chunks_w[idx]) begin
+      run(OpRouteAdd, Vrf, 1'b0, 32, row_full(node_w, chunks_w[idx]), random_fwd());
+    end
+    chunks_w.push_back(16);
+    rows_refill(Vrf, node_f);
+    run_placed(OpRouteAdd, Vrf, 32, row_full(node_w, 16), node_w, span_row + 10, 1);
+    words_kept(span_row, saved, "W built after the end of Z");
+    expect_array(Vrf, node_w, no_bad, "W in lanes 2 and 3");
+
+    // W rebuilt into lanes 4 to 6 of Z's last row, then Z rebuilt elsewhere
+    // from rows that hold W
+    chunks_w.push_back(20);
+    rows_refill(Vrf, node_f);
+    run_placed(OpRouteAdd, Vrf, 32, row_full(node_w, 20), node_w, span_row + 12, 2);
+    words_kept(span_row, saved, "W rebuilt after the end of Z");
+    expect_array(Vrf, node_w, no_bad, "W in lanes 4 to 6");
+    words_save(span_row + 12, 3, saved);
+    chunks_z.push_back(60);
+    rows_refill(Vrf, node_f);
+    run(OpRouteAdd, Vrf, 1'b0, 32, row_full(node_z, 60), random_fwd());
+    words_kept(span_row + 12, saved, "Z rebuilt from W's row");
+    expect_array(Vrf, node_z, no_bad, "Z after its rebuild");
+    check_fulls(Vrf, node_z, chunks_z);
+    check_fulls(Vrf, node_w, chunks_w);
+    check_fulls(Vrf, node_x, chunks_x);
+    check_fulls(Vrf, node_y, chunks_y);
+    check_fulls(Vrf, node_f, '{0, 9, 17, 63});
+    chk_structure();
+  endtask
+
+  // A node of 18 /32s whose array spans two rows: chunk 20 in word 0, chunks
+  // 32 to 47 under one /28, and chunk 50 in word 8, the first of the second row
+  task automatic rows_gather_node(int unsigned vrf, addr_t node, int unsigned base);
+    run(OpRouteAdd, vrf, 1'b0, 32, row_full(node, 20), random_fwd());
+    for (int unsigned chunk = 32; chunk < 48; chunk++) begin
+      run(OpRouteAdd, vrf, 1'b0, 32, row_full(node, chunk), random_fwd());
+    end
+    run_placed(OpRouteAdd, vrf, 32, row_full(node, 50), node, base, 4);
+  endtask
+
+  // A bad word in the rows a gather reads fails the prune and writes nothing
+  task automatic rows_gather_bad(int unsigned vrf, addr_t node, int unsigned base,
+                                 int unsigned word_idx);
+    bit          [MntDataWidth-1:0] word;
+    int unsigned                    allocs_before;
+    int unsigned                    frees_before;
+    int unsigned                    no_bad        [$];
+    cmd_t                           c;
+    gbl_fwd_t                       saved         [route_key_t];
+    word = mem_read(TblRes, base + word_idx);
+    word[ResultWordWidth-1] = !word[ResultWordWidth-1];
+    poke(TblRes, base + word_idx, word);
+    perr_seen.delete();
+    allocs_before = alloc_count;
+    frees_before  = free_count;
+    foreach (routes[key]) saved[key] = routes[key];
+    c = make_cmd(OpRoutePrune, vrf, 1'b0, 28, row_full(node, 32), '0);
+    check_status = 1'b0;
+    send(c);
+    wait_idle();
+    check_status = 1'b1;
+    foreach (saved[key]) routes[key] = saved[key];
+    if (last_status != StParity) $fatal(1, "a gather of a bad word gave %s", last_status.name());
+    if (perr_seen.size() != 1 || perr_seen[0].table_id != TblResult
+        || perr_seen[0].addr != base + word_idx) begin
+      $fatal(1, "gather parity report wrong: %0d reports, first at %0d, bad word %0d",
+             perr_seen.size(), perr_seen.size() ? perr_seen[0].addr : 0, base + word_idx);
+    end
+    if (alloc_count != allocs_before || free_count != frees_before) begin
+      $fatal(1, "a failed gather took or freed blocks");
+    end
+    if (mem_read(TblRes, base + word_idx) != word) begin
+      $fatal(1, "the failed gather wrote the bad word");
+    end
+    word[ResultWordWidth-1] = !word[ResultWordWidth-1];
+    poke(TblRes, base + word_idx, word);
+    expect_array(vrf, node, no_bad, "array after the failed gather");
+  endtask
+
+  // Gathers from an array that spans two rows, good and with a bad word in
+  // either row
+  task automatic test_rows_gather();
+    localparam int unsigned Vrf = 42;
+    addr_t node;
+    int unsigned base;
+    int unsigned no_bad[$];
+    node = v4(32'h0a2b_0000);
+    base = 2048;
+    rows_gather_node(Vrf, node, base);
+    expect_array(Vrf, node, no_bad, "array over two rows");
+
+    // The survivor in the second row, then a word of two removed entries
+    rows_gather_bad(Vrf, node, base, 8);
+    rows_gather_bad(Vrf, node, base, 3);
+    rows_gather_bad(Vrf, node, base, 0);
+
+    run(OpRoutePrune, Vrf, 1'b0, 28, row_full(node, 32));
+    if (last_status != StOk) $fatal(1, "gather over two rows gave %s", last_status.name());
+    expect_inline(Vrf, 1'b0, node, RowLevel, 1'b1, "node after the gather");
+    check_fulls(Vrf, node, '{20, 32, 40, 47, 50});
+    chk_around(Vrf, 1'b0, 28, row_full(node, 32));
+
+    // The same from an array placed in the next two rows
+    node = v4(32'h0a2b_0040);
+    rows_gather_node(Vrf, node, base + 16);
+    run(OpRoutePrune, Vrf, 1'b0, 28, row_full(node, 32));
+    if (last_status != StOk) $fatal(1, "second gather gave %s", last_status.name());
+    expect_inline(Vrf, 1'b0, node, RowLevel, 1'b1, "second node after the gather");
+    check_fulls(Vrf, node, '{20, 33, 50});
+    chk_structure();
+  endtask
+
+  // Words of a rebuilt array that hold a survivor of a bad old word, by the
+  // reference: its entries in order before and after, and the old bad words
+  function automatic void bad_after(int unsigned old_pos[$], int unsigned new_pos[$],
+                                    int unsigned old_bad[$], output int unsigned new_bad[$]);
+    new_bad.delete();
+    foreach (old_bad[idx]) begin
+      for (int unsigned half = 0; half < 2; half++) begin
+        if (2 * old_bad[idx] + half < old_pos.size()) begin
+          foreach (new_pos[at]) begin
+            if (new_pos[at] == old_pos[2*old_bad[idx]+half]) begin
+              bit seen;
+              seen = 1'b0;
+              foreach (new_bad[known]) if (new_bad[known] == at / 2) seen = 1'b1;
+              if (!seen) new_bad.push_back(at / 2);
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Lookups of every /32 of the node: those in a bad word trap, the others match
+  task automatic check_bad_fulls(int unsigned vrf, addr_t node, int unsigned bad[$]);
+    int unsigned pos[$];
+    gbl_fwd_t    fwd[$];
+    node_entries(vrf, node, pos, fwd);
+    foreach (pos[at]) begin
+      bit    trap;
+      addr_t addr;
+      look_t got;
+      if (pos[at] < InternalBits) continue;
+      addr = row_full(node, pos[at] - InternalBits);
+      trap = 1'b0;
+      foreach (bad[idx]) if (bad[idx] == at / 2) trap = 1'b1;
+      if (trap) begin
+        lookup(vrf, 1'b0, addr, got);
+        if (!got.perr) $fatal(1, "entry %0d of a bad word did not trap", at);
+      end else begin
+        check_addr(vrf, 1'b0, addr);
+      end
+    end
+  endtask
+
+  // Rebuilds that read a bad word from a row: every survivor of the word goes
+  // into a new word with inverted parity, which then traps both its entries
+  task automatic test_rows_parity();
+    localparam int unsigned Vrf = 43;
+    addr_t                          node;
+    int unsigned                    base;
+    int unsigned                    old_pos  [$];
+    int unsigned                    new_pos  [$];
+    gbl_fwd_t                       fwd      [$];
+    int unsigned                    old_bad  [$];
+    int unsigned                    new_bad  [$];
+    bit          [MntDataWidth-1:0] word;
+    node = v4(32'h0a2c_0000);
+
+    // Twelve /32s in lanes 0 to 5 of one row, the third word bad
+    for (int unsigned chunk = 2; chunk < 24; chunk += 2) begin
+      run(OpRouteAdd, Vrf, 1'b0, 32, row_full(node, chunk), random_fwd());
+    end
+    run_placed(OpRouteAdd, Vrf, 32, row_full(node, 24), node, 3072, 3);
+    row_array_of(Vrf, node, base);
+    word = mem_read(TblRes, base + 2);
+    word[ResultWordWidth-1] = !word[ResultWordWidth-1];
+    poke(TblRes, base + 2, word);
+    old_bad = '{2};
+    node_entries(Vrf, node, old_pos, fwd);
+    perr_seen.delete();
+
+    // A new first entry moves the bad word's two survivors into two new words
+    run_placed(OpRouteAdd, Vrf, 32, row_full(node, 1), node, 3080, 3);
+    node_entries(Vrf, node, new_pos, fwd);
+    bad_after(old_pos, new_pos, old_bad, new_bad);
+    if (new_bad.size() != 2) begin
+      $fatal(1, "reference placed the survivors in %0d words", new_bad.size());
+    end
+    expect_array(Vrf, node, new_bad, "rebuild of a bad word");
+    check_bad_fulls(Vrf, node, new_bad);
+
+    // A delete from a bad word, with the single entry of the last word bad too
+    row_array_of(Vrf, node, base);
+    old_bad = new_bad;
+    old_pos = new_pos;
+    word = mem_read(TblRes, base + (old_pos.size() - 1) / 2);
+    word[ResultWordWidth-1] = !word[ResultWordWidth-1];
+    poke(TblRes, base + (old_pos.size() - 1) / 2, word);
+    old_bad.push_back((old_pos.size() - 1) / 2);
+    run(OpRouteDelete, Vrf, 1'b0, 32, row_full(node, 10));
+    node_entries(Vrf, node, new_pos, fwd);
+    bad_after(old_pos, new_pos, old_bad, new_bad);
+    expect_array(Vrf, node, new_bad, "delete beside bad words");
+    check_bad_fulls(Vrf, node, new_bad);
+
+    // Deletes of the entries of a bad word, one at a time
+    old_bad = new_bad;
+    old_pos = new_pos;
+    for (int unsigned half = 0; half < 2; half++) begin
+      run(OpRouteDelete, Vrf, 1'b0, 32, row_full(node, old_pos[2*old_bad[0]] - InternalBits));
+      node_entries(Vrf, node, new_pos, fwd);
+      bad_after(old_pos, new_pos, old_bad, new_bad);
+      old_bad = new_bad;
+      old_pos = new_pos;
+    end
+    expect_array(Vrf, node, new_bad, "deletes of a bad word's entries");
+    check_bad_fulls(Vrf, node, new_bad);
+    if (perr_seen.size() != 0) $fatal(1, "a rebuild reported %0d parity errors", perr_seen.size());
+
+    // The node goes with a prune of its /26, which reads no result word
+    run(OpRoutePrune, Vrf, 1'b0, length_at(1'b0, RowLevel, 0), node);
+    if (last_status != StOk) $fatal(1, "prune of the node gave %s", last_status.name());
+    check_fulls(Vrf, node, '{1, 2, 4, 24});
+  endtask
+
+  // Every prefix of one last-level node: 63 internal and 64 /32s, 127 entries
+  // in an array of 64 words, the largest there is
+  task automatic rows_full_node(int unsigned vrf, addr_t node);
+    int unsigned first;
+    first = length_at(1'b0, RowLevel, 0);
+    for (int unsigned chunk = 0; chunk < ChildBits; chunk++) begin
+      send(make_cmd(OpRouteAdd, vrf, 1'b0, 32, row_full(node, chunk), random_fwd()));
+    end
+    for (int unsigned inner = 0; inner < Stride; inner++) begin
+      for (int unsigned value = 0; value < (1 << inner); value++) begin
+        send(make_cmd(OpRouteAdd, vrf, 1'b0, first + inner,
+                      row_full(node, value << (Stride - inner)), random_fwd()));
+      end
+    end
+    wait_idle();
+  endtask
+
+  // A prefix of the full node, by its entry position
+  function automatic cmd_t rows_entry_cmd(gbl_opcode_e op, int unsigned vrf, addr_t node,
+                                          int unsigned pos);
+    int unsigned inner;
+    if (pos >= InternalBits) begin
+      return make_cmd(op, vrf, 1'b0, 32, row_full(node, pos - InternalBits), random_fwd());
+    end
+    inner = position_len(pos);
+    return make_cmd(op, vrf, 1'b0, length_at(1'b0, RowLevel, inner),
+                    row_full(node, (pos - ((1 << inner) - 1)) << (Stride - inner)), random_fwd());
+  endfunction
+
+  // The largest array rebuilt both ways, a modify in it, and the same with
+  // the first and the last entry
+  task automatic test_rows_largest();
+    localparam int unsigned Vrf = 44;
+    addr_t       node;
+    int unsigned no_bad[$];
+    int unsigned picks [$];
+    int unsigned pos   [$];
+    gbl_fwd_t    fwd   [$];
+    node = v4(32'h0a2d_0000);
+    rows_full_node(Vrf, node);
+    node_entries(Vrf, node, pos, fwd);
+    if (pos.size() != NodeEntries) $fatal(1, "full node holds %0d prefixes", pos.size());
+    expect_array(Vrf, node, no_bad, "array of 64 words");
+    picks = '{0, NodeEntries - 1, 40, InternalBits + 9};
+    foreach (picks[idx]) begin
+      cmd_t c;
+      c = rows_entry_cmd(OpRouteDelete, Vrf, node, picks[idx]);
+      send(c);
+      wait_idle();
+      if (last_status != StOk) $fatal(1, "delete from the full node gave %s", last_status.name());
+      expect_array(Vrf, node, no_bad, "array of 63 words after a delete");
+      c = rows_entry_cmd(OpRouteAdd, Vrf, node, picks[idx]);
+      send(c);
+      wait_idle();
+      if (last_status != StOk) $fatal(1, "add into the full node gave %s", last_status.name());
+      expect_array(Vrf, node, no_bad, "array of 64 words after an add");
+      c = rows_entry_cmd(OpRouteModify, Vrf, node, picks[idx]);
+      send(c);
+      wait_idle();
+      expect_array(Vrf, node, no_bad, "array of 64 words after a modify");
+    end
+    for (int unsigned chunk = 0; chunk < ChildBits; chunk++) begin
+      check_addr(Vrf, 1'b0, row_full(node, chunk));
+    end
+    chk_structure();
+  endtask
+
+  // Updates of the largest array back to back under the bench's lookup load,
+  // with the accesses of each result-array job. An aligned array of 64 words
+  // takes eight row reads and eight row writes.
+  localparam int unsigned RowsRateUpdates = 64;
+
+  task automatic test_rows_rate();
+    localparam int unsigned Vrf = 45;
+    addr_t       node;
+    int unsigned start;
+    real         per_update;
+    int unsigned no_bad[$];
+    node = v4(32'h0a2e_0000);
+    rows_full_node(Vrf, node);
+    row_count_on = 1'b1;
+    start = cycle;
+    for (int unsigned idx = 0; idx < RowsRateUpdates / 2; idx++) begin
+      int unsigned pick;
+      pick = $urandom_range(NodeEntries - 1, 0);
+      send(rows_entry_cmd(OpRouteDelete, Vrf, node, pick));
+      send(rows_entry_cmd(OpRouteAdd, Vrf, node, pick));
+    end
+    wait_idle();
+    per_update = real'(cycle - start) / real'(RowsRateUpdates);
+    row_count_on = 1'b0;
+    expect_array(Vrf, node, no_bad, "array of 64 words after the updates");
+    $display("ROWS_RATE %0d updates of a 64-word array, %0.1f clocks per update (budget %0d), %s",
+             RowsRateUpdates, per_update, Budget, busy_on ? "busy 15/16" : "idle");
+    $display("ROWS_RATE %0d result-array jobs, %0.1f row reads and %0.1f row writes each",
+             row_jobs, real'(row_reads_total) / real'(row_jobs),
+             real'(row_writes_total) / real'(row_jobs));
+    $display("ROWS_RATE %0d accesses at most in one job, %0.1f clocks a job", row_access_most,
+             real'(row_clocks_total) / real'(row_jobs));
+    if (row_jobs != RowsRateUpdates) begin
+      $fatal(1, "%0d result-array jobs for %0d updates", row_jobs, RowsRateUpdates);
+    end
+    if (row_access_most > 2 * (ChildBits / ResultLanes + 1)) begin
+      $fatal(1, "a result-array job of the largest array took %0d accesses", row_access_most);
+    end
+    if (per_update > real'(Budget)) begin
+      $fatal(1, "%0.1f clocks per update is over the %0d-clock budget", per_update, Budget);
+    end
+  endtask
+
   `GBL_TB_TEST(default_route)
   `GBL_TB_TEST(add_delete)
   `GBL_TB_TEST(lengths)
@@ -4369,6 +5031,11 @@ module tb_route_engine;
   `GBL_TB_TEST(reclaim_reset)
   `GBL_TB_TEST(reconvert)
   `GBL_TB_TEST(reconvert_reset)
+  `GBL_TB_TEST(rows_share)
+  `GBL_TB_TEST(rows_gather)
+  `GBL_TB_TEST(rows_parity)
+  `GBL_TB_TEST(rows_largest)
+  `GBL_TB_TEST(rows_rate)
 `ifdef GBL_TB_ONLY
   `include "tb_only.svh"
 `endif
@@ -4465,6 +5132,11 @@ module tb_route_engine;
       "reclaim_reset": return 400_000;
       "reconvert": return 400_000;
       "reconvert_reset": return 100_000;
+      "rows_share": return 9_000;
+      "rows_gather": return 6_000;
+      "rows_parity": return 3_000;
+      "rows_largest": return 34_000;
+      "rows_rate": return 53_000;
       default: return 127_000;
     endcase
   endfunction
