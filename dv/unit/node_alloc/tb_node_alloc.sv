@@ -375,6 +375,7 @@ module tb_node_alloc;
             valid: init_run && !init_finished[pool],
             we: 1'b1,
             fill: 1'b0,
+            lanes: '0,
             addr: MntAddrWidth'(init_row),
             wdata: '0
         };
@@ -2398,6 +2399,7 @@ module tb_node_alloc;
           valid: 1'b1,
           we: we,
           fill: 1'b0,
+          lanes: '0,
           addr: MntAddrWidth'(addr),
           wdata: wdata
       };
@@ -2424,6 +2426,7 @@ module tb_node_alloc;
           valid: 1'b1,
           we: we,
           fill: 1'b0,
+          lanes: '0,
           addr: MntAddrWidth'(addr),
           wdata: wdata
       };
