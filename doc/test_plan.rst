@@ -131,6 +131,12 @@ initialization alone on every table,     top init_alone (both builds),
 one row per clock, with the scrubber at  init_scrub all; gbl_port_arbiter_chk
 its fastest and a raw write waiting      a_init_first, a_init_alone
 from the first clock (DR-47)
+result memory rows of eight lanes: word  init_scrub lanes; gbl_port_arbiter_chk
+accesses of every requester, masked row  a_sram_row, a_no_row, a_row_no_fill,
+writes and row reads of the engine, and  a_read_data, a_read_row
+lookups reading the row of their word,
+against a model of the words; fills of
+every lane in every tile row
 =======================================  ============================================
 
 Route updates
