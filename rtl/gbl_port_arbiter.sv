@@ -131,8 +131,8 @@ module gbl_port_arbiter
     mnt_gnt_o[MntInit] = grant[MntInit];
   end
 
-  // Row, lanes and data of each request ahead of the grant's mux. Only the
-  // engine's lanes are honoured, and only initialization fills.
+  // Row and lanes of each request ahead of the grant's mux. Only the engine's
+  // lanes are honoured, and only initialization fills.
   function automatic logic [RowAddrBits-1:0] word_row(input logic [MntAddrWidth-1:0] addr);
     return RowAddrBits'(addr >> LaneShift);
   endfunction

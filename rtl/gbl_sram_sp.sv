@@ -101,7 +101,7 @@ module gbl_sram_sp
     assign row_carry          = 1'b0;
   end
 
-  // Lanes of the access: the marked lanes of a write, every lane of a read
+  // Lanes of the access, every lane on a read
   logic [Lanes-1:0] lane_en;
 
   if (Lanes > 1) begin : g_lane_mask
