@@ -131,6 +131,12 @@ initialization alone on every table,     top init_alone (both builds),
 one row per clock, with the scrubber at  init_scrub all; gbl_port_arbiter_chk
 its fastest and a raw write waiting      a_init_first, a_init_alone
 from the first clock (DR-47)
+result memory rows of eight lanes: word  init_scrub lanes; gbl_port_arbiter_chk
+accesses of every requester, masked row  a_sram_row, a_no_row, a_row_no_fill,
+writes and row reads of the engine, and  a_read_data, a_read_row
+lookups reading the row of their word,
+against a model of the words; fills of
+every lane in every tile row
 =======================================  ============================================
 
 Route updates
@@ -248,6 +254,28 @@ surveys all 64 and copies the other 63,
 and its add copies them back with the
 new node, a dozen pairs; every result
 old or new, none lost
+result arrays in rows of eight words:    route_engine rows_share
+arrays that start and end inside a row,
+two live arrays in one row whose words
+the masked row writes of a rebuild of
+either keep, an array over two rows
+with another array in its last row
+a gather from an array over two rows,    route_engine rows_gather
+and with a bad word in either row:
+status parity, the word's address
+logged, nothing written or taken
+a rebuild that reads a bad word from a   route_engine rows_parity
+row puts each survivor of the word in a
+new word with inverted parity, the
+last word's lone entry included, and
+reports nothing
+the largest array, 64 words, rebuilt     route_engine rows_largest
+both ways at its first, last and middle
+entries and modified in place, every
+word against the reference
+row accesses of the result-array job     route_engine rows_rate
+and clocks per update for a 64-word
+array, 15 lookups in 16
 the next walk during the current         route_engine overlap, walk_hazard, random
 command's copies; a commit on a row the
 walk has read
