@@ -1066,8 +1066,8 @@ of both builds.
        row comes in the clock of the job's own response valid. The job ends,
        and the commit can be written, only after its last write's grant. The
        architecture now says so.
-     - ``route_engine small rows_partial``, ``route_engine large
-       rows_partial``, ``top small route_rate_dense``
+     - ``route_engine small rows_share``, ``route_engine large
+       rows_share``, ``top small route_rate_dense``
    * - DR-85
      - A row read was said to be used without a parity check, so a bad
        word's entries would be repacked with fresh parity.
@@ -1078,7 +1078,7 @@ of both builds.
        did with one word a read. A gather that meets a bad word writes
        nothing and completes with status parity, and the modify checks its
        word before it writes. The architecture now says so.
-     - ``route_engine small rows_bad_lane``, ``route_engine small
+     - ``route_engine small rows_parity``, ``route_engine small
        stale_parity``
    * - DR-86
      - Eight lanes were said to be twice what the budget needs, because an
@@ -1110,7 +1110,7 @@ of both builds.
      - low
      - Does not hold: arrays start on a word and the result pool counts
        words, so an array owns whole words. The architecture now says so.
-     - ``route_engine small rows_shared``
+     - ``route_engine small rows_share``
    * - DR-89
      - The rules were written for eight lanes, while the formal build has
        one, so its proofs never see two arrays in one row.
@@ -1119,7 +1119,7 @@ of both builds.
        fields keep at least one bit. The formal build keeps one word a row,
        so the proofs do not cover row sharing, which the architecture now
        states. The sharing is covered in simulation only.
-     - ``route_engine small rows_shared``, ``init_scrub small lanes``
+     - ``route_engine small rows_share``, ``init_scrub small lanes``
    * - DR-90
      - The gather was named as a row reader in one place and left out in
        another.
