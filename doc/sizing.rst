@@ -96,8 +96,12 @@ large build is sized for, and the IPv4 column divides the same bits by the
 262,144 IPv4 prefixes alone. The target is met by the memory in use. The
 provisioned memory per IPv4 prefix is more than twice the target, because the
 banks also hold the IPv6 table and keep a quarter of headroom. In macros the
-rows take five columns of 39 bits, 195 bits a row, so the tiles hold
-67,092,480 bits with the root table.
+rows take five columns of 39 bits, 195 bits a row. The result memory holds
+eight words a row, one macro column for each, so its 71,680 words take five
+tile rows of eight macros, 40 where one word a row took 35. The tiles then
+hold 67,491,840 bits with the root table. The small build's result memory
+takes one tile row of eight macros, of whose 2,048 rows its 6,144 words use
+768.
 
 Small build
 -----------
