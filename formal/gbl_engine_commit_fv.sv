@@ -111,6 +111,8 @@ module gbl_engine_commit_fv
   logic           [          UnitsWidth:0]                      take_units;
   logic           [          UnitsWidth:0]                      free_units;
   logic                                                         take_pair;
+  gbl_result_row_t                                              engine_row_wdata;
+  gbl_result_row_t                                              engine_row_rdata;
 
   gbl_route_engine u_engine (
       .clk_i         (clk_i),
@@ -134,9 +136,11 @@ module gbl_engine_commit_fv
       .mnt_req_o     (engine_mnt_req),
       .mnt_lock_o    (engine_mnt_lock),
       .mnt_gnt_i     (engine_mnt_gnt),
-      .mnt_rsp_i     (engine_mnt_rsp),
-      .perr_o        (route_perr),
-      .leak_count_o  (leak_count)
+      .mnt_rsp_i      (engine_mnt_rsp),
+      .res_row_wdata_o(engine_row_wdata),
+      .res_row_rdata_i(engine_row_rdata),
+      .perr_o         (route_perr),
+      .leak_count_o   (leak_count)
   );
 
   assign table_mnt_req[0]  = engine_mnt_req[0];
@@ -261,10 +265,21 @@ module gbl_engine_commit_fv
     logic         [AddrBits-1:0] sram_addr;
     logic         [   Width-1:0] sram_wdata;
     logic         [   Width-1:0] sram_rdata;
+    logic                        sram_lanes;
+    logic         [   Width-1:0] row_wdata;
+    logic         [   Width-1:0] row_rdata;
 
     always_comb begin
       mnt_req            = '0;
       mnt_req[MntEngine] = table_mnt_req[table_idx];
+    end
+
+    // The engine's row bus reaches the result memory alone
+    if (table_idx == TableResult) begin : g_row
+      assign row_wdata        = Width'(engine_row_wdata);
+      assign engine_row_rdata = gbl_result_row_t'(row_rdata);
+    end else begin : g_no_row
+      assign row_wdata = '0;
     end
     assign table_mnt_gnt[table_idx] = mnt_gnt[MntEngine];
     assign table_mnt_rsp[table_idx] = mnt_rsp[MntEngine];
@@ -282,12 +297,15 @@ module gbl_engine_commit_fv
         .lk_wdata_i  ('0),
         .mnt_req_i   (mnt_req),
         .mnt_gnt_o   (mnt_gnt),
-        .mnt_rsp_o   (mnt_rsp),
-        .sram_req_o  (sram_req),
+        .mnt_rsp_o      (mnt_rsp),
+        .mnt_row_wdata_i(row_wdata),
+        .mnt_row_rdata_o(row_rdata),
+        .sram_req_o     (sram_req),
         .sram_we_o   (sram_we),
         .sram_fill_o (sram_fill),
-        .sram_addr_o (sram_addr),
-        .sram_wdata_o(sram_wdata),
+        .sram_addr_o    (sram_addr),
+        .sram_lanes_o   (sram_lanes),
+        .sram_wdata_o   (sram_wdata),
         .sram_rdata_i(sram_rdata)
     );
 
@@ -302,6 +320,7 @@ module gbl_engine_commit_fv
         .we_i   (sram_we),
         .fill_i (sram_fill),
         .addr_i (sram_addr),
+        .lanes_i(sram_lanes),
         .wdata_i(sram_wdata),
         .rdata_o(sram_rdata)
     );

@@ -173,6 +173,8 @@ module gbl_route_bound_fv
       .mnt_lock_o    (mnt_lock),
       .mnt_gnt_i     (mnt_gnt_i),
       .mnt_rsp_i     (mnt_rsp),
+      .res_row_wdata_o(),
+      .res_row_rdata_i(gbl_result_row_t'(mnt_rdata_i[Levels])),
       .perr_o        (perr),
       .leak_count_o  (leak_count)
   );

@@ -144,6 +144,8 @@ module gbl_route_commit_fv
   gbl_mnt_req_t   [           Levels:0]              route_mnt_req;
   logic           [           Levels:0]              route_mnt_gnt;
   gbl_mnt_rsp_t   [           Levels:0]              route_mnt_rsp;
+  gbl_result_row_t                                   route_row_wdata;
+  gbl_result_row_t                                   route_row_rdata;
   logic                                              route_ready;
   gbl_perr_t                                         route_perr;
   gbl_perr_t                                         alloc_perr;
@@ -174,6 +176,8 @@ module gbl_route_commit_fv
         .mnt_req_o     (route_mnt_req),
         .mnt_gnt_i     (route_mnt_gnt),
         .mnt_rsp_i     (route_mnt_rsp),
+        .res_row_wdata_o(route_row_wdata),
+        .res_row_rdata_i(route_row_rdata),
         .route_perr_o  (route_perr),
         .alloc_perr_o  (alloc_perr),
         .pool_stat_o   (pool_stat),
@@ -236,6 +240,8 @@ module gbl_route_commit_fv
         .mnt_lock_o    (engine_mnt_lock),
         .mnt_gnt_i     (engine_mnt_gnt),
         .mnt_rsp_i     (engine_mnt_rsp),
+        .res_row_wdata_o(route_row_wdata),
+        .res_row_rdata_i(route_row_rdata),
         .perr_o        (route_perr),
         .leak_count_o  (leak_count)
     );
@@ -380,6 +386,7 @@ module gbl_route_commit_fv
   logic         [   WordAddrBits-1:0] result_sram_addr;
   logic         [ResultWordWidth-1:0] result_sram_wdata;
   logic         [ResultWordWidth-1:0] result_sram_rdata;
+  logic                               result_sram_lanes;
 
   always_comb begin
     result_mnt_req            = '0;
@@ -402,12 +409,15 @@ module gbl_route_commit_fv
       .lk_wdata_i  ('0),
       .mnt_req_i   (result_mnt_req),
       .mnt_gnt_o   (result_mnt_gnt),
-      .mnt_rsp_o   (result_mnt_rsp),
-      .sram_req_o  (result_sram_req),
+      .mnt_rsp_o      (result_mnt_rsp),
+      .mnt_row_wdata_i(route_row_wdata),
+      .mnt_row_rdata_o(route_row_rdata),
+      .sram_req_o     (result_sram_req),
       .sram_we_o   (result_sram_we),
       .sram_fill_o (result_sram_fill),
-      .sram_addr_o (result_sram_addr),
-      .sram_wdata_o(result_sram_wdata),
+      .sram_addr_o    (result_sram_addr),
+      .sram_lanes_o   (result_sram_lanes),
+      .sram_wdata_o   (result_sram_wdata),
       .sram_rdata_i(result_sram_rdata)
   );
 
@@ -421,6 +431,7 @@ module gbl_route_commit_fv
       .we_i   (result_sram_we),
       .fill_i (result_sram_fill),
       .addr_i (result_sram_addr),
+      .lanes_i(result_sram_lanes),
       .wdata_i(result_sram_wdata),
       .rdata_o(result_sram_rdata)
   );
