@@ -9,13 +9,16 @@ Each unit top is synthesized alone at the slow corner with the clock of
 unit's register and the wire (``syn/gbl.sdc``). The first slack is the
 synthesis tool's estimate of the layout and the second is ideal-clock timing
 of the netlist. Figures from ``make synth-units``, large build. The trie walk
-was taken on f8c9d6c and gave the same on cb36efc. The result merge, the ECMP selector, the next-hop table,
-the port arbiter, the long-prefix unit and the group engine were
-taken on an earlier tree, after the result memory's early request and the host
-table's response registers, the key unit after the RAM wrapper's group
-registers, the route unit on 23da3bc, the scrubber on 5735db1, and the rest on earlier trees. The RAM wrapper's group address registers now hold only the
-row bits of one tile in every table asked a clock early, which the figures of
-the units other than the trie walk predate.
+was taken on f8c9d6c and gave the same on cb36efc. The result merge, the port
+arbiter and the route unit were taken on b63dd75, with the result memory in
+rows of eight words. The port arbiter's unit top has one lane, its default.
+The ECMP selector, the next-hop table, the long-prefix unit and the group
+engine were taken on an earlier tree, after the result memory's early request
+and the host table's response registers, the key unit after the RAM wrapper's
+group registers, the scrubber on 5735db1, and the rest on earlier trees. The
+RAM wrapper's group address registers now hold only the row bits of one tile
+in every table asked a clock early, which the figures of the units other than
+the trie walk, the result merge, the port arbiter and the route unit predate.
 
 The group engine's paths within 150 ps have been pipelined. The unbalanced
 count is only as wide as the number of groups, which took its carry chain,
@@ -37,7 +40,9 @@ after a take or a held load, by a registered step, and the add starts from
 flops alone. A taken piece costs no clock, since the sequencer spends at
 least two on every piece, and only the first piece of a held block's rest
 waits one clock. The route unit then gave +71 ps and +314 ps (23da3bc), on a
-pool's next link register to the maintenance request output.
+pool's next link register to the maintenance request output. On b63dd75, with
+the row-wide result array job, it gave +69 ps and +243 ps on a pool's
+operation base register to the same output.
 
 Whole top
 ~~~~~~~~~
@@ -49,6 +54,12 @@ at 150 ps or more.
 =========  ========  ===========  ===============  ==================================================
 Tree       Cells     Estimate ps  Ideal clock ps   Worst path
 =========  ========  ===========  ===============  ==================================================
+b63dd75    621,516   +2           +199             the route engine's walk opcode into its plan's old
+                                                   child bitmap (the estimate's worst is the
+                                                   reconversion's busy flag into the reclaim's level
+                                                   cursor); the result memory in rows of eight
+                                                   words, every result merge endpoint at +591 ps or
+                                                   more
 5735db1    616,863   +129         +69              the route engine's survey state into the trie
                                                    walk's level-5 early row enables (the estimate's
                                                    worst is the reclaim's free into a node pool's
@@ -83,9 +94,11 @@ state, once for a clock with a grant and once for a clock without, and the
 grant only picks the result. After a grant one clock has passed, so that
 compare is against a constant and needs no adder. The behaviour is unchanged,
 and the scrubber's checker holds the request valid flop to a pacing model
-written the old way. The whole top is still short of the 150 ps aim, now on
-paths that were not among the worst before (``make synth`` on 5735db1), and
-those have not been worked on.
+written the old way. The whole top was still short of the 150 ps aim on
+5735db1, on paths that were not among the worst before. On b63dd75, with the
+result memory in rows of eight words, ideal-clock timing gives +199 ps, but
+the estimate gives +2 ps on the reconversion's busy flag into the reclaim's
+level cursor (``make synth``). Neither path has been worked on.
 
 Layout
 ------
@@ -120,9 +133,11 @@ once a reset has been seen. ``make pnr`` runs outside CI, and
 Each unit is laid out alone. The large build is used where a unit fits, and
 so is the next-hop table, whose 64 RAM macros take a die of about 0.55 mm².
 The ECMP selector, the host table and the result merge use the small build's
-sizes. The next-hop and host table rows were laid out on this tree, after the
-RAM wrapper's group registers, and the other rows on an earlier tree; those
-units were not laid out again. The long-prefix
+sizes. The port arbiter, the result merge and the route unit rows were laid
+out on b63dd75, with the result memory in rows of eight words, where the small
+build's result memory is eight RAM macros. The next-hop and host table rows
+were laid out on the tree with the RAM wrapper's group registers, and the
+other rows on an earlier tree; those units were not laid out again. The long-prefix
 unit, 79,126 cells whole, is laid out as its engine, its ternary table and its
 host table. A unit whose maintenance buses give it far more pins than cells
 gets a die as large as its pins need, so the dispatcher's 26,827 pins take a
@@ -134,7 +149,9 @@ Units past 40,000 cells are laid out at reduced sizes. The group engine,
 40,000 cells even at the small build's sizes (50,986 cells with 100 RAM
 macros, and 204,822 cells), so they are laid out at the formal build's. There
 the walk has eight levels of stride 2 whose node banks, 8 to 32 rows each,
-are flops (29,640 cells), and the route unit has 39,853 cells and no RAM.
+are flops (29,640 cells), and the route unit has 49,929 cells on b63dd75 and
+no RAM, with one result word a row as the formal build keeps it (39,853 cells
+on an earlier tree).
 These two layouts show how the units' pipelines, ports and control fare in
 layout, but not the logic depth of a stride-6 level or the walk's RAM macros.
 ``make pnr-rows`` with ``PNR_UNITS`` set lays out only the named units and

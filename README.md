@@ -168,9 +168,9 @@ side is proved without a depth limit.
 | failover after a liveness fall | within 16 clocks | 3 to 4 clocks (3 in the last CI run) | `make test` (`top small lookup_failover`) |
 | route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 114.6 (small) and 120.1 (large) clocks per update, inline writing on, with a removal's survey of its keeper's array (106.1 and 110.3 on the tree before it) | `make test` (`route_engine small rate`, `route_engine large rate`) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
-| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +69 ps by ideal-clock timing and +129 ps by the layout estimate (5735db1), met but short of the aim, on the route engine's survey state into the trie walk's level-5 early row enables, and by the estimate on the reclaim's free into a node pool's free slot flag, after the scrubber's pacing compares moved ahead of its grant, which put every scrubber endpoint at +478 ps or more; +88 and +13 ps on the tree before (99e49e3), on the group engine's region state into its record macros, and by the estimate on the group engine's bucket overlay flag through the scrubber's grant and pacing carry chain into its request valid flop; +86 and +33 ps on 23da3bc, on the ECMP selector's lookup bucket request into the same flop, with every route unit path at +213 ps or more; +61 and +17 ps on 1dc2f72, on the route engine's free into a node pool's free slot base, before that base moved a clock after its take; -119 and +21 ps on f8c9d6c (and the same on cb36efc), on a node pool's operation order into its list counts through unbuffered fan-outs, after the trie's child add was shortened and its tile-row carry taken apart, which put the trie walk's worst path at +383 ps; the best run is on the tree just before (385a740), +70 and +17 ps, on the trie walk's row enables of the level-5 bank; before that -18 and +23 ps on the level-4 bank's row enables, after the node pools' list count and listed flag were registered a clock ahead; before that -119 and +10 ps on the per-zone list counts (c832ab9), -6 and +6 ps with zones by address bits (476ca6d), -152 and +35 ps before that, and +59 and +12 ps before exact sizes | `make synth` |
+| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +199 ps by ideal-clock timing and +2 ps by the layout estimate (b63dd75), met but short of the aim by the estimate, with the result memory in rows of eight words, on the route engine's walk opcode into its plan's old child bitmap, and by the estimate on the reconversion's busy flag into the reclaim's level cursor, with every result merge endpoint at +591 ps or more and every endpoint of the row-wide array job at +435 ps or more; +69 and +129 ps on 5735db1, on the route engine's survey state into the trie walk's level-5 early row enables, and by the estimate on the reclaim's free into a node pool's free slot flag, after the scrubber's pacing compares moved ahead of its grant, which put every scrubber endpoint at +478 ps or more; +88 and +13 ps on the tree before (99e49e3), on the group engine's region state into its record macros, and by the estimate on the group engine's bucket overlay flag through the scrubber's grant and pacing carry chain into its request valid flop; +86 and +33 ps on 23da3bc, on the ECMP selector's lookup bucket request into the same flop, with every route unit path at +213 ps or more; +61 and +17 ps on 1dc2f72, on the route engine's free into a node pool's free slot base, before that base moved a clock after its take; -119 and +21 ps on f8c9d6c (and the same on cb36efc), on a node pool's operation order into its list counts through unbuffered fan-outs, after the trie's child add was shortened and its tile-row carry taken apart, which put the trie walk's worst path at +383 ps; the best run is on the tree just before (385a740), +70 and +17 ps, on the trie walk's row enables of the level-5 bank; before that -18 and +23 ps on the level-4 bank's row enables, after the node pools' list count and listed flag were registered a clock ahead; before that -119 and +10 ps on the per-zone list counts (c832ab9), -6 and +6 ps with zones by address bits (476ca6d), -152 and +35 ps before that, and +59 and +12 ps before exact sizes | `make synth` |
 | worst setup slack of each unit alone, large build, slow corner | at least 0 at 3.0 ns | see the table below | `make synth-units` |
-| unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | every unit top laid out meets every figure: the large build's next-hop table (64 RAM macros) and the host table on the tree with the RAM wrapper's group registers, the group engine at the small build's sizes and the trie walk and route unit at the formal build's on the tree before it, and the other 11 unit tops on earlier trees, not laid out again (see Layout); the trie's level-4 stage with its bank misses setup at WC by 3,272 ps after the clock tree at best, in two attempts (see the known issues) | `make pnr`, the rows of single units by `make pnr-rows` |
+| unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | every unit top laid out meets every figure: the port arbiter, the result merge at the small build's sizes (eight RAM macros) and the route unit at the formal build's on b63dd75 with the result memory's rows, the large build's next-hop table (64 RAM macros) and the host table on the tree with the RAM wrapper's group registers, the group engine at the small build's sizes and the trie walk at the formal build's on the tree before it, and the other 9 unit tops on earlier trees, not laid out again (see Layout); the trie's level-4 stage with its bank misses setup at WC by 3,272 ps after the clock tree at best, in two attempts (see the known issues) | `make pnr`, the rows of single units by `make pnr-rows` |
 | small build's synthesized top in one top-level test, from unknown register values | passes, control outputs known | `top small lookup_one_group` passes, control outputs known in every clock out of reset | `make pnr` |
 | member remove in a 4,096-bucket group of 512 members under full lookup load | within the specification's bound (427,008 clocks) | 136,385 clocks | `make test-long` (`top large group_remove_bound`) |
 | initialization after reset | none set | 2,219 clocks (large), 2,143 (small): the 2,048 rows at one a clock (2,050 clocks in `init_scrub small all`), then the allocator's build of its free lists, whose writes take every other clock on the node banks that choose a clock early; 4,138 and 4,131 while initialization too took every other clock there, 2,089 and 2,083 before any table chose early | `make test` (every top-level log) |
@@ -198,16 +198,16 @@ and the tree each row was taken on.
 | `gbl_admit` | 32,727 | +348 | +770 | result store read pointer to result data |
 | `gbl_key_hash` | 8,372 | +323 | +992 | lookup valid input to seed port grant output |
 | `gbl_trie_walk` | 115,408 | +306 | +176 | level 5's child count and add into its row register for level 6, with the next bank's tile-row carry taken apart, its request ahead of the word's parity and the group address registers holding only a tile's row bits (before: 117,785 cells, +22 and +99, on level 8's half-row flag through the parity into an initialization grant output) |
-| `gbl_result_merge` | 13,529 | +538 | +340 | walk valid input to a row enable register of one of the result memory's 32 groups, asked a clock ahead (before: 9,170 cells, +551 and +718) |
+| `gbl_result_merge` | 7,814 | +519 | +983 | the RAM wrapper's read group register through the group select, the lane select and the word's parity into the context output, on b63dd75, with the result memory in rows of eight words (before: 13,529 cells, +538 and +340, on the walk valid input to a row enable register of one of the result memory's 32 groups, asked a clock ahead; earlier, 9,170 cells, +551 and +718) |
 | `gbl_ecmp_select` | 11,904 | +985 | +906 | bucket table's maintenance request input to a group's read row register; with the bucket and activity tables asked a clock early, in the clock of the bucket add, it was 15,537 cells, +291 and -211 from the group word through the add into a bucket group's row enable, so they stay asked in the access clock (before: 11,883 cells, +893 and +774) |
 | `gbl_nexthop` | 7,683 | +1,225 | +825 | context valid input to a group's row enable register (before the group registers loaded in every clock: 8,499 cells, +1,204 and +875) |
 | `gbl_cmd_dispatch` | 28,533 | +503 | +996 | slot word to the raw request output |
 | `gbl_regs` | 5,009 | +1,028 | +1,121 | write strobe to a counter |
 | `gbl_scrubber` | 10,546 | +875 | +1,166 | a read in flight to the parity report, on 5735db1, with the pacing compares made ahead of the grant (before: 10,557 cells, +875 and +999, and 10,390 cells, +996 and +1,164 before the host table's late words) |
 | `gbl_mem_init` | 8,110 | +1,939 | +1,899 | grant input to a row counter |
-| `gbl_port_arbiter` | 892 | +1,215 | +1,195 | lookup request input to the RAM write enable |
+| `gbl_port_arbiter` | 964 | +909 | +859 | lookup request input to the RAM write enable, on b63dd75, with the lane mask, at the unit top's default of one lane (before: 892 cells, +1,215 and +1,195) |
 | `gbl_long_prefix` | 86,513 | +169 | +636 | engine's way word to its walk's path register, after the host ways' response registers (before: 81,973 cells, +194 and +212) |
-| `gbl_route_unit` | 269,487 | +71 | +314 | a node pool's next link register to the maintenance request output, on 23da3bc, with the pools' lists in their own unit and the free slot's base moved a clock after its take (before, on 1dc2f72: 269,698 cells, +5 and -45, from the retirement count input through the limbo release and a merged carry chain into a pool's free slot base; earlier, 262,550 cells, +19 and -1, on a pool's operation order to its list-valid flops) |
+| `gbl_route_unit` | 275,892 | +69 | +243 | a node pool's operation base register to the maintenance request output, on b63dd75, with the row-wide result array job (before, on 23da3bc: 269,487 cells, +71 and +314, on a node pool's next link register to the same output, with the pools' lists in their own unit and the free slot's base moved a clock after its take; on 1dc2f72: 269,698 cells, +5 and -45, from the retirement count input through the limbo release and a merged carry chain into a pool's free slot base; earlier, 262,550 cells, +19 and -1, on a pool's operation order to its list-valid flops) |
 | `gbl_group_engine` | 62,178 | +160 | +152 | aging interval input to the aging tick, after the member tables moved to early requests (before: 55,952 cells, +163 and +317) |
 
 ## Layout
@@ -224,7 +224,7 @@ describes the flow, the port delays and which tree each row was taken on.
 <!-- pnr results begin -->
 | unit | build | synthesized cells | setup WC ps | hold WC ps | setup BC ps | hold BC ps | router DRC | opens | antennas | slew / load limits | equivalence |
 | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| `gbl_port_arbiter` | large | 896 | 1335 | 39 | 1570 | 29 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_port_arbiter` | large | 964 | 1303 | 32 | 1551 | 24 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_admit` | large | 32,727 | 1362 | 32 | 1555 | 29 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_key_hash` | large | 8,372 | 1311 | 37 | 1522 | 26 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_nexthop` | large | 8,499 | 611 | 20 | 1195 | 15 | 0 | 0 | 0 | 0 / 0 | equivalent |
@@ -236,15 +236,15 @@ describes the flow, the port delays and which tree each row was taken on.
 | `gbl_long_prefix_engine` | large | 21,809 | 1475 | 22 | 1897 | 27 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_ternary_table` | large | 38,891 | 1169 | 57 | 1448 | 30 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_host_table` | small | 18,467 | 461 | 31 | 1225 | 19 | 0 | 0 | 0 | 0 / 0 | equivalent |
-| `gbl_result_merge` | small | 3,002 | 908 | 60 | 1300 | 27 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_result_merge` | small | 5,388 | 1291 | 51 | 1493 | 12 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_group_engine` | small | 23,646 | 664 | 65 | 1158 | 28 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_trie_walk` | formal | 29,640 | 295 | 44 | 996 | 19 | 0 | 0 | 0 | 0 / 0 | equivalent |
-| `gbl_route_unit` | formal | 39,853 | 1233 | 33 | 1742 | 20 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_route_unit` | formal | 49,929 | 1016 | 57 | 1659 | 18 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_trie_stage` | large | failed: step layout failed |
 
 | gate-level run | size | test |
 | --- | ---: | --- |
-| `gbl_top` netlist, small build, from X | 413,468 cells | `lookup_one_group` passed |
+| `gbl_top` netlist, small build, from X | 480,431 cells | `lookup_one_group` passed |
 <!-- pnr results end -->
 
 ## Known issues
@@ -369,37 +369,45 @@ describes the flow, the port delays and which tree each row was taken on.
   space and changes nothing, because what the word names can't be freed once
   the word is rewritten. No test reaches this case.
 - The whole top meets 3.0 ns at the slow corner, but its worst path is short
-  of the 150 ps aim after three attempts: +69 ps by ideal-clock timing and
-  +129 ps by the layout estimate (`make synth` on 5735db1). The ideal-clock
-  worst runs from the route engine's survey state into the trie walk's
-  level-5 early row enables, a path that was not among the 5,000 worst
-  endpoints on the tree before, and the estimate's worst from the reclaim's
-  free into a node pool's free slot flag. The third attempt took the
-  scrubber's grant out of its pacing carry chain. On the tree before it
-  (99e49e3) the top gave +88 and +13 ps, the estimate's worst running from
-  the group engine's bucket overlay flag through the scrubber's grant and
-  that chain into its request valid flop, and on 23da3bc +86 and +33 ps from
-  the ECMP selector's lookup bucket request into the same flop. Every
-  scrubber endpoint is now at +478 ps or more by ideal-clock timing, and
-  neither new worst path has been worked on. On 23da3bc every route unit
-  path was at +213 ps or more. The first attempt (1dc2f72), with the node
-  pools' lists in their own unit, gave +61 and +17 ps on the route engine's
-  free into a node pool's free slot base, where synthesis had merged the
-  slot's base adds with the load of the free, and +78 ps on the reconversion's
-  busy decode into the level-1 bank's early row registers. The slot's base
-  now moves a clock after its take from a registered step, and the busy flag
-  is a flop of its own (the synthesis and layout document). Earlier trees
-  missed by 119 ps on the node pools' list counts (f8c9d6c, cb36efc), and met
-  by 70 ps on the trie walk's row enables of the level-5 bank (385a740).
-  Synthesis draws the netlist anew on any change of the text, and runs on
-  intermediate versions of this tree moved paths with unchanged logic by up to
-  about 100 ps.
+  of the 150 ps aim: +199 ps by ideal-clock timing and only +2 ps by the
+  layout estimate (`make synth` on b63dd75, with the result memory in rows of
+  eight words). The estimate's worst runs from the route engine's reconversion
+  busy flag into the reclaim's level cursor, whose endpoints are at +411 ps or
+  more by ideal-clock timing, and the ideal-clock worst from the route
+  engine's walk opcode into its plan's old child bitmap. Neither has been
+  worked on. After three attempts, 5735db1 gave +69 ps by ideal-clock timing
+  and +129 ps by the layout estimate. Its ideal-clock worst ran from the route
+  engine's survey state into the trie walk's level-5 early row enables, a path
+  that was not among the 5,000 worst endpoints on the tree before, and the
+  estimate's worst from the reclaim's free into a node pool's free slot flag.
+  The third attempt took the scrubber's grant out of its pacing carry chain.
+  On the tree before it (99e49e3) the top gave +88 and +13 ps, the estimate's
+  worst running from the group engine's bucket overlay flag through the
+  scrubber's grant and that chain into its request valid flop, and on 23da3bc
+  +86 and +33 ps from the ECMP selector's lookup bucket request into the same
+  flop. Every scrubber endpoint is now at +478 ps or more by ideal-clock
+  timing, and neither new worst path has been worked on. On 23da3bc every
+  route unit path was at +213 ps or more. The first attempt (1dc2f72), with
+  the node pools' lists in their own unit, gave +61 and +17 ps on the route
+  engine's free into a node pool's free slot base, where synthesis had merged
+  the slot's base adds with the load of the free, and +78 ps on the
+  reconversion's busy decode into the level-1 bank's early row registers. The
+  slot's base now moves a clock after its take from a registered step, and the
+  busy flag is a flop of its own (the synthesis and layout document). Earlier
+  trees missed by 119 ps on the node pools' list counts (f8c9d6c, cb36efc),
+  and met by 70 ps on the trie walk's row enables of the level-5 bank
+  (385a740). Synthesis draws the netlist anew on any change of the text, and
+  runs on intermediate versions of this tree moved paths with unchanged logic
+  by up to about 100 ps.
 - The small build's whole top, synthesized for the gate-level run of
-  `make pnr`, meets 3.0 ns with 2 ps to spare by the layout estimate and
-  62 ps by ideal-clock timing, on the route engine's walk into its plan and on
-  its leak counter. An intermediate version of this tree missed by 205 ps in
-  ideal-clock timing on the leak counter. `make synth` times the large
-  build's top unless `BUILD=small` is given.
+  `make pnr`, meets 3.0 ns with 0.3 ps to spare by the layout estimate and
+  89 ps by ideal-clock timing (`make pnr-gate` on b63dd75), the estimate on
+  the long-prefix engine's way word into its write data and ideal-clock timing
+  on the route engine's survey state into the trie walk's level-4 early write
+  data. On an earlier tree it gave 2 ps and 62 ps, on the route engine's walk
+  into its plan and on its leak counter, and an intermediate version of that
+  tree missed by 205 ps in ideal-clock timing on the leak counter.
+  `make synth` times the large build's top unless `BUILD=small` is given.
 - `gbl_node_alloc_pool` is still above the 600-line guide. Its usage
   counters and bad-record report are in `gbl_node_alloc_report`, its request
   slots and block pieces in `gbl_node_alloc_slot`, its list flops in
@@ -514,7 +522,7 @@ describes the flow, the port delays and which tree each row was taken on.
   has no hold, DRC or equivalence figures. The paths are split in the
   architecture document's wrapper section, with the fixes not yet built. No
   smaller bank was laid out in their place.
-- The result memory (35 macros) and the ECMP selector have not been laid out
+- The result memory (40 macros) and the ECMP selector have not been laid out
   at the large build's sizes.
 - The large build's next-hop table, 64 RAM macros, meets every figure laid
   out alone (`make pnr`: setup +611 ps at WC, hold +20 ps at WC and +15 ps at
