@@ -932,14 +932,18 @@ endtask
 // Its entry k is the /32 of host k for k below 64, and above that the prefix
 // at internal position k - 64 (the /26, then the two /27s and so on), so a
 // node holds up to 127 entries. Fill nodes count from 0, and the nodes of
-// the sequence from 1024 up.
+// the sequence follow them.
 localparam int unsigned ChSeqVrf = 7;
-localparam int unsigned ChNodeS = 1024;
-localparam int unsigned ChNodeM = 1025;
-localparam int unsigned ChNodeL = 1026;
-localparam int unsigned ChNodeProbe = 1027;
+localparam int unsigned ChBlockWords = ChildBits;
+// Twice as many fill nodes as 64-word arrays fit in the result memory, so
+// every fill ends refused before its last node
+localparam int unsigned ChFillNodes = 2 * ResultWords / ChBlockWords;
+localparam int unsigned ChNodeS = (ChFillNodes + 63) / 64 * 64;
+localparam int unsigned ChNodeM = ChNodeS + 1;
+localparam int unsigned ChNodeL = ChNodeS + 2;
+localparam int unsigned ChNodeProbe = ChNodeS + 3;
 localparam int unsigned ChProbes = 12;
-localparam int unsigned ChNodeSmall = 1088;
+localparam int unsigned ChNodeSmall = ChNodeS + 64;
 localparam int unsigned ChEntries = 127;
 
 function automatic ms_route_t ch_entry(int unsigned node, int unsigned k);
@@ -992,7 +996,7 @@ task automatic ch_fill(inout int node, input string what);
   int     refused;
   longint free_words;
   refused = -1;
-  while (refused < 0 && node < int'(ChNodeS)) begin
+  while (refused < 0 && node < int'(ChFillNodes)) begin
     ch_grow(node, 0, 64, what, refused);
     node++;
   end
@@ -1000,6 +1004,29 @@ task automatic ch_fill(inout int node, input string what);
   tb_info($sformatf("%s: node %0d refused entry %0d with %0d result words free", what, node - 1,
                     refused, free_words));
   lk_check(refused >= 0, $sformatf("%s: %0d nodes placed and none refused", what, node));
+endtask
+
+// The result memory full before the sequence, by the pool registers: the
+// reserve block free and less than a second 64-word block beside it
+task automatic ch_check_full(input string what);
+  logic   [31:0] value;
+  longint        allocated;
+  longint        free;
+  longint        leaked;
+  lk_reg_read(RtRegPoolAlloc + 12'(16 * PoolResult), value);
+  allocated = value;
+  lk_reg_read(RtRegPoolFree + 12'(16 * PoolResult), value);
+  free = value;
+  lk_reg_read(RtRegPoolLeak + 12'(16 * PoolResult), value);
+  leaked = value;
+  $display("FULL %s: result pool allocated %0d free %0d leaked %0d of %0d words", what,
+           allocated, free, leaked, rt_pool_units[PoolResult]);
+  lk_check(allocated + free + leaked == rt_pool_units[PoolResult] && leaked == 0, $sformatf(
+           "%s: result pool allocated %0d, free %0d and leaked %0d, expected %0d in all and none leaked",
+           what, allocated, free, leaked, rt_pool_units[PoolResult]));
+  lk_check(free >= ChBlockWords && free < 2 * ChBlockWords, $sformatf(
+           "%s: result memory not full before the sequence, %0d of %0d words free, expected %0d to %0d",
+           what, free, rt_pool_units[PoolResult], ChBlockWords, 2 * ChBlockWords - 1));
 endtask
 
 task automatic body_route_delete_reserve_sequence();
@@ -1077,6 +1104,7 @@ task automatic body_route_delete_reserve_sequence();
   ch_result_free(free_words);
   tb_info($sformatf("reserve sequence: %0d small arrays, %0d result words free", node - 1 -
                     ChNodeSmall, free_words));
+  ch_check_full("reserve sequence");
 
   // The sequence, with lookups at full rate
   lk_model.journal_on = 1'b1;
@@ -1200,6 +1228,7 @@ task automatic body_route_prune_reserve_sequence();
   ch_result_free(free_words);
   tb_info($sformatf("prune reserve sequence: %0d small arrays, %0d result words free", node - 1 -
                     ChNodeSmall, free_words));
+  ch_check_full("prune reserve sequence");
 
   // The sequence, with lookups at full rate
   lk_model.journal_on = 1'b1;
