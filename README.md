@@ -374,9 +374,9 @@ describes the flow, the port delays and which tree each row was taken on.
   stated loads, rounded up to whole RAM tiles (the sizing document). The
   small build's stated load was run again at its new depths and places every
   route, and so do the large build's two loads (`top large measure_bits` and
-  `top large measure_capacity` on commit 8fe52f1). The long small-build runs of `make test-long`
-  (`route_delete_reserve_sequence` among them) and the large build's
-  route tests other than `route_churn` have not been run at the new depths. The small build's
+  `top large measure_capacity` on commit 8fe52f1). The runs of `make test-long`
+  ran at these depths on commit 907eb78, with the results given below under
+  CI. The small build's
   level-3 and level-4 banks were raised afterwards from their use under
   churn (`route_churn_full`), as the sizing document gives.
   The smaller banks leave less room for a load of another shape than the
@@ -644,7 +644,24 @@ describes the flow, the port delays and which tree each row was taken on.
   The two top-level builds with coverage take 14.0 and 14.4 CPU-minutes,
   and profiles of top-level runs spend most of their time evaluating the
   design a clock at a time, mostly on route adds through the command port.
-  No test was dropped or shortened to meet the budget.
+  To meet the budget, some runs that once ran in CI now run only in
+  `make test-long`: the formal-size runs of every unit bench; the large-build
+  runs of `route_dependent_convert`, `route_dependent_collapse`,
+  `route_dependent_flap`, `route_dependent_modify`, `route_dependent_region`,
+  `group_scan_stream_other`, `group_remove_keeps` and `group_candidate_hits`
+  (their small-build runs stay in CI); the churn run over 3/16 of the small
+  build's stated table (CI runs 1/16); and the two reserve sequences, which
+  now fill the result memory at its shipped depth. `make test-long` also
+  holds the other long runs of `dv/top/long.list` and `dv/unit/*/long.list`,
+  and it is the gate that must pass before a release. Its last run, on
+  commit 907eb78 (before the result memory rows), passed 96 runs and failed
+  3 in 10,080 s of wall time on a machine shared with other builds: `node_alloc
+  formal random` failed ("allocation did not complete"), and `top large
+  route_delete_full_memory` and `top small route_churn_full` hit the
+  runner's 2,400 s wall-clock limit before their end, so they were not
+  decided. The three are in `dv/known_failures.txt`. The reserve sequences
+  passed at the shipped depth. `make test-long` has not been run on the
+  result memory rows.
 - The allocator bench's `small random.1` run (`+BUSY=2`) draws its background
   lookup load from another random stream since the bench's helpers moved into
   a class, so it makes 1,857 allocations where it made 1,851. It passes.
