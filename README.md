@@ -464,6 +464,9 @@ describes the flow, the port delays and which tree each row was taken on.
   depth, all on the formal build (see the formal proofs document). Of the
   fifth, the commit property, it proves the trie walk's side without a depth
   limit, and `make formal-commit` checks the route engine's side to depth 30.
+  Its harness now carries the result memory's row buses, and its one run since
+  was stopped by a 2,400 s time-out on a loaded machine before it ended, so
+  that check is undecided on the result memory rows.
   The completion bound is proved for the commands that the dispatcher
   executes itself, and for every long-prefix command (host and ternary
   routes) on the long-prefix engine alone, from its accept to its completion. The dispatcher's clocks
@@ -627,22 +630,19 @@ describes the flow, the port delays and which tree each row was taken on.
   blocks, so several checkers assert on ports and flops only.
 - CI exceeds its CPU budget after two rounds of cuts. The last run of
   `.ci/run`, in a fresh clone with an empty HOME on 8 cores, on commit
-  2f58176, took 22.0 minutes of wall time, within the 30, and 139.7
-  CPU-minutes against the 110: test stage 119.5 (builds 47.7, runs 60.5),
-  formal 10.9 beside it, mutants 18.7, lint and elab 1.5. Other work shared
-  the machine during the run (load average 9 to 13), which inflates CPU
-  times somewhat. The run had 459 passed and none failed, the coverage check
-  included (98.2 % of lines, 97.5 % of branches, 29 of 29 cover points); all
-  28 formal tasks passed; and all 30 mutant rows passed (26 killed, 3
-  proved, 1 waived). The run on 8f467ea took 143.8 CPU-minutes and the one
-  on 6c900ba 158.0. The cuts since then are one assertion a clock for the
-  allocator pool checker's list heads, and mutant builds that reuse the test
-  stage's compiled objects through the compiler cache (mutants from 27.4 to
-  18.7 CPU-minutes, with more rows at the top level). Compiling the tests'
+  0a5a6fa, passed: 474 passed and none failed, the coverage check included
+  (98.3 % of lines, 97.6 % of branches, 32 of 32 cover points); all 28
+  formal tasks passed; and all 30 mutant rows passed. It took 62.0 minutes
+  of wall time and 322.3 CPU-minutes (test stage 272.0, builds 103.0 and
+  runs 142.8, formal 25.3 beside it, mutants 46.8, lint and elab 3.4), on a
+  machine that other builds and the release gate's runs loaded to an
+  load average of 8 to 26 on its 8 cores throughout, so both figures are far
+  above what the same run takes alone. The run before, on 2f58176 with a
+  load of 9 to 13, took 22.0 minutes and 139.7 CPU-minutes, against the
+  budget of 30 minutes and 110 CPU-minutes. Compiling the tests'
   sequences at -O0 saved 152 of 874 CPU-seconds of the small top's build but
   made five of its runs 1.6 to 1.9 times as long, so the runner keeps -O1.
-  The two top-level builds with coverage take 14.0 and 14.4 CPU-minutes,
-  and profiles of top-level runs spend most of their time evaluating the
+  Profiles of top-level runs spend most of their time evaluating the
   design a clock at a time, mostly on route adds through the command port.
   To meet the budget, some runs that once ran in CI now run only in
   `make test-long`: the formal-size runs of every unit bench; the large-build
