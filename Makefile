@@ -47,7 +47,8 @@ test-top:
 
 # Runs of a minute or more each, outside CI
 test-long:
-	python3 dv/run_tests.py --jobs $(JOBS) --lists 'long.list' --out build/long
+	python3 dv/run_tests.py --jobs $(JOBS) --lists 'long.list' --out build/long \
+	  --timeout 10800
 
 # Long loads that measure the requirements' figures, outside CI
 measure:

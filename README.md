@@ -656,10 +656,12 @@ describes the flow, the port delays and which tree each row was taken on.
   and it is the gate that must pass before a release. Its last run, on
   commit 907eb78 (before the result memory rows), passed 96 runs and failed
   3 in 10,080 s of wall time on a machine shared with other builds: `node_alloc
-  formal random` failed ("allocation did not complete"), and `top large
-  route_delete_full_memory` and `top small route_churn_full` hit the
-  runner's 2,400 s wall-clock limit before their end, so they were not
-  decided. The three are in `dv/known_failures.txt`. The reserve sequences
+  formal random` failed ("allocation did not complete"; it passes on 385a740
+  and first fails on d34cf10), and `top large route_delete_full_memory` and
+  `top small route_churn_full` hit the runner's 2,400 s wall-clock limit.
+  Run again alone with no limit, those two passed in 3,745 s and 4,368 s, so
+  the gate now gives each run 10,800 s, as `make measure` does. So the gate
+  has not yet passed: the allocator run is in `dv/known_failures.txt`. The reserve sequences
   passed at the shipped depth. `make test-long` has not been run on the
   result memory rows.
 - The allocator bench's `small random.1` run (`+BUSY=2`) draws its background
