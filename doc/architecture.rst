@@ -143,8 +143,8 @@ Most nodes have no children, so a childless node is stored as a leaf of half a
 row. A node's child array is either all full nodes or all leaves, marked by a
 flag in the node, and child pointers count half rows. A result word holds two
 entries, and result pointers count entries. The result memory holds its words
-eight to a row, as Result memory rows below describes. Result words sit eight to a row
-of the result memory (see Result memory rows below).
+eight to a row, and the node banks below the root hold their rows eight to a
+line, as Result memory rows and Node bank lines below describe.
 
 The low half of a full node, its prefix part, is laid out exactly like a
 leaf, and the child bitmap, child base and leaf flag sit above it. The prefix
@@ -1145,10 +1145,10 @@ whole words. Two arrays and a free record can share a row, and a write of one
 never needs a read of the others. Every word keeps its own parity bit at its
 top.
 
-A lookup reads the row of its word. The merge stage keeps the word address
-that it asked for and selects the lane in the clock that uses the word, after
-the wrapper's select between groups, and then checks the word's parity as
-before. The request and the read latency do not change.
+A lookup reads the row of its word. The wrapper selects the word's lane in
+the clock after the access, as Node bank lines below describes for the node
+banks, so the merge finds its word in lane 0 and checks its parity as before.
+The request and the read latency do not change.
 
 A maintenance request carries a lane mask beside its address.
 
@@ -1218,12 +1218,113 @@ before. Its pool is kept at the size that its measured use sets, so the
 macros' other 1,280 rows are not used. A lookup reads eight macros where it
 read one.
 
-The node banks keep one row an access. A child-array copy, a removal's survey
-and a reconversion still take one access for each row or node that they read
-or write, up to 64 for a full array, so an update that copies, surveys or
-reconverts a large child array under full lookup load can still take more
-than 666 clocks. An add of a new /20 under a /14 whose array is full is such
-an update. This is listed in the known issues.
+Node bank lines
+~~~~~~~~~~~~~~~
+
+A child-array copy, a removal's survey and a reconversion each touch every
+node of an array. With one row an access, an array of 64 full nodes took 64
+reads and 64 writes to copy, and a removal's survey read the 64 nodes once
+more. Under full lookup load a bank gives maintenance one cycle in 16, so an
+add below one of 64 leaves with its delete took 2,458 clocks an update, and a
+delete that empties one of 64 full nodes with its re-add 1,925, where 666 are
+allowed. The node banks of levels 1 to 10 therefore hold their rows
+``NodeLanes`` to a line, and these jobs move a whole line in one access. The
+large and small builds have eight lanes. The root table keeps one row a line,
+because it only takes single root entries, and so does the formal build.
+
+Row ``r`` of a bank is lane ``r mod NodeLanes`` of line ``r / NodeLanes``.
+Everything outside the RAM wrapper, its arbiter and the engine's array jobs
+still counts rows: child and result pointers, the allocator's half-row units
+and records, the walk, raw access and the scrubber. Nothing at the block's
+ports changes. Each lane is its own column of macros with its own enable, so
+a write takes any set of a line's lanes and leaves the others as they were.
+
+The line banks are built from the PDK's 256-row by 34-bit macro. A lane of a
+row (166 bits in the large build, 160 in the small) takes five of them, so a
+line takes 40, and a tile of 256 lines holds 2,048 rows, as a tile of the
+2,048-row macros did. The tile-row bits of a row address, the lookup's carry
+into them, the groups of tile rows and their registers therefore stay as they
+are. Initialization fills 256 lines in every line bank, each fill writing
+every lane of that line in every tile row. A tile row of 40 small macros
+covers 15,002 um², where the five 2,048-row macros that held the same rows
+covered 16,935 um², because a lane wastes 4 or 10 bits of 170 where it wasted
+29 or 35 of 195. The large build's node banks take 6,400 macros where they
+took 800, and the small build's 720 where they took 90. No bank of full size
+has been laid out in either form.
+
+A lookup reads the line of its row. The lane is the low bits of the row,
+which the previous level's compute clock adds as before, and each group
+registers them with the row. In the clock after the access each group selects
+its tile row and then the lane, and puts the lane's word in lane 0 of its
+group register, beside lanes 1 to 7 as they were read. The level's compute
+clock takes its word from lane 0 after the select between groups, so that
+clock gains no gate. The result memory uses the same select. The cost is the
+group registers, which hold a whole line where they held a row: 44 groups of
+1,328 bits in the large build (51,128 more flops) and 10 groups of 1,280 bits
+in the small (11,200 more).
+
+A maintenance request carries a lane mask, as on the result memory. With a
+zero mask it is a row access: it goes to the line of its row address, a write
+enables that row's lane alone, and a read returns that row on the
+requester's response. Initialization, raw access, the scrubber, the
+allocator, the walk and the engine's single-row writes and read-modify-writes
+use row accesses, so their addresses, data and timing are as before. With a
+mask that is not zero it is a line access. Its address is the row of lane 0,
+a write takes the marked lanes from a line-wide data bus beside the request,
+and a read returns the whole line on a line-wide response bus. Only the
+route engine's copier, survey and reconversion make line accesses, and only
+on banks of levels 1 to 10. Each bank has its own pair of line buses between
+its arbiter and the engine, which pass the engine's share and the route
+unit's share with the allocator unchanged, as on the result memory.
+
+Each bank's copier (``gbl_route_node_copy``) runs a child-array job as before,
+in child-bit order, with the same rules for dropped, copied, new and
+converted children. It reads the old array line by line, from the line of
+its first row to the line of its last, into a buffer of one line, and takes
+each kept child from its lane and half of the buffer. The next line is read
+when the job needs a child past the buffer. The new rows are packed into a
+line register with a lane mask. When the next new row falls in another line,
+or the job's last child has been packed, the register's rows and mask become
+a line write request, held with their data until the grant, and packing goes
+on once the grant has come. A leaf array whose first or last leaf sits alone
+in a row, the other half belonging to another block or a free record, still
+writes that row by a read-modify-write under the table lock, as before. So a
+job over ``n`` old rows and ``m`` new rows takes at most ``ceil(n /
+NodeLanes) + 1`` line reads, ``ceil(m / NodeLanes) + 1`` line writes and two
+read-modify-writes. An array of 64 full nodes now takes at most 9 line reads
+and 9 line writes. The walk of the next command still goes ahead of the
+copy's reads, one row at a time. A single new node is a job of one row and
+writes it as a line write with one lane marked, or by read-modify-write when
+it is a half row.
+
+The survey (``gbl_route_survey``) and the reconversion's check
+(``gbl_route_reconvert``) read their array the same way, line by line into a
+buffer of one line, and check one node a clock from it with the rules
+above. So a survey of ``n`` rows takes at most ``ceil(n / NodeLanes) + 1``
+reads, and the 64 full nodes 9.
+
+Line accesses meet other work on the same bank as follows.
+
+* A line read may return rows of other blocks, free records, rows that the
+  allocator is writing and rows with bad parity. A job uses only the lanes
+  of its own array, and checks the parity of a row only when it takes that
+  row, as before.
+* A line write marks only rows that lie wholly inside the job's new block,
+  which the allocator handed out and writes no record into until it is freed.
+  A record or a half row that the allocator or a read-modify-write writes in
+  another lane of the same line, in any clock, is kept, because a write leaves
+  the lanes outside its mask as they were.
+* A lookup reads a line either before or after a line write of the same
+  line, so it finds its row old or new, as with one row, and the new array is
+  reachable only after its commit.
+* The old array stays in place until the commit's drain mark has passed, as
+  before, so a copy's reads never see it change.
+
+Each copier of levels 1 to 10 keeps one line buffer and one line register
+(26,560 flops in the large build, 25,600 in the small), and the survey and the
+reconversion one line buffer each. Only one array job runs at a time, so one
+pair could serve every bank, but then one pair of 1,328-bit buses would reach
+all ten banks, and we keep the wide buses beside their bank instead.
 
 Layout of one trie level
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1285,7 +1386,6 @@ it from the held request rather than from the arbiter's mux, and to cap the
 span of a bank or split the level-4 bank.
 
 Builds
-------Builds
 ------
 
 Every size is a parameter of one configuration package per build, and each
