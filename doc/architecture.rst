@@ -1215,8 +1215,10 @@ used. The five extra macros hold 399,360 bits, 1.5 bits for each of the
 not yet include. Memory in use does not change. The small build's 6,144
 words take 768 rows of one tile row of eight macros, against three macros
 before. Its pool is kept at the size that its measured use sets, so the
-macros' other 1,280 rows are not used. A lookup reads eight macros where it
-read one.
+macros' other 1,280 rows are not used. The five more macros hold 399,360
+bits, about 24 bits for each of the small build's 16K IPv4 prefixes, and the
+sizing document does not count them either. A lookup reads eight macros where
+it read one.
 
 Node bank lines
 ~~~~~~~~~~~~~~~
@@ -1245,7 +1247,9 @@ line takes 40, and a tile of 256 lines holds 2,048 rows, as a tile of the
 2,048-row macros did. The tile-row bits of a row address, the lookup's carry
 into them, the groups of tile rows and their registers therefore stay as they
 are. Initialization fills 256 lines in every line bank, each fill writing
-every lane of that line in every tile row. A tile row of 40 small macros
+every lane of that line in every tile row, so a line bank is written in 256
+clocks where it took 2,048. A fill is neither of the two maintenance accesses
+below. A tile row of 40 small macros
 covers 15,002 um², where the five 2,048-row macros that held the same rows
 covered 16,935 um², because a lane wastes 4 or 10 bits of 170 where it wasted
 29 or 35 of 195. The large build's node banks take 6,400 macros where they
@@ -1263,19 +1267,19 @@ group registers, which hold a whole line where they held a row: 44 groups of
 1,328 bits in the large build (51,128 more flops) and 10 groups of 1,280 bits
 in the small (11,200 more).
 
-A maintenance request carries a lane mask, as on the result memory. With a
-zero mask it is a row access: it goes to the line of its row address, a write
-enables that row's lane alone, and a read returns that row on the
-requester's response. Initialization, raw access, the scrubber, the
-allocator, the walk and the engine's single-row writes and read-modify-writes
-use row accesses, so their addresses, data and timing are as before. With a
-mask that is not zero it is a line access. Its address is the row of lane 0,
-a write takes the marked lanes from a line-wide data bus beside the request,
-and a read returns the whole line on a line-wide response bus. Only the
-route engine's copier, survey and reconversion make line accesses, and only
-on banks of levels 1 to 10. Each bank has its own pair of line buses between
-its arbiter and the engine, which pass the engine's share and the route
-unit's share with the allocator unchanged, as on the result memory.
+Apart from the fill, a maintenance request carries a lane mask, as on the
+result memory. With a zero mask it is a row access: it goes to the line of its
+row address, a write enables that row's lane alone, and a read returns that
+row on the requester's response. Raw access, the scrubber, the allocator, the
+walk, the reclaim walk and the engine's single-row writes and
+read-modify-writes use row accesses, so their addresses, data and timing are
+as before. With a mask that is not zero it is a line access. Its address is
+the row of lane 0, a write takes the marked lanes from a line-wide data bus
+beside the request, and a read returns the whole line on a line-wide response
+bus. Only the copier of each bank makes line accesses, and only on banks of
+levels 1 to 10. Each bank has its own pair of line buses between its arbiter
+and its copier, which pass the engine's share and the route unit's share with
+the allocator unchanged, as on the result memory.
 
 Each bank's copier (``gbl_route_node_copy``) runs a child-array job as before,
 in child-bit order, with the same rules for dropped, copied, new and
@@ -1288,7 +1292,9 @@ or the job's last child has been packed, the register's rows and mask become
 a line write request, held with their data until the grant, and packing goes
 on once the grant has come. A leaf array whose first or last leaf sits alone
 in a row, the other half belonging to another block or a free record, still
-writes that row by a read-modify-write under the table lock, as before. So a
+writes that row by a read-modify-write under the table lock, as before. When
+the row it reads has bad parity, the merged row is written with its parity
+inverted, so an error in the other half is not hidden. So a
 job over ``n`` old rows and ``m`` new rows takes at most ``ceil(n /
 NodeLanes) + 1`` line reads, ``ceil(m / NodeLanes) + 1`` line writes and two
 read-modify-writes. An array of 64 full nodes now takes at most 9 line reads
@@ -1298,10 +1304,16 @@ writes it as a line write with one lane marked, or by read-modify-write when
 it is a half row.
 
 The survey (``gbl_route_survey``) and the reconversion's check
-(``gbl_route_reconvert``) read their array the same way, line by line into a
-buffer of one line, and check one node a clock from it with the rules
-above. So a survey of ``n`` rows takes at most ``ceil(n / NodeLanes) + 1``
-reads, and the 64 full nodes 9.
+(``gbl_route_reconvert``) no longer read the bank themselves. Each hands the
+bank's copier a scan job, which reads the array line by line like a copy and,
+in place of writing, passes every node that the job names to the engine, one
+node a clock with its child position, on a narrow stream. The survey and the
+check take the nodes from that stream and judge each with the rules above.
+So a survey of ``n`` rows takes at most ``ceil(n / NodeLanes) + 1`` reads, and
+the 64 full nodes 9, and no line bus leaves a bank's copier. A scan runs only
+while its bank's copier has no other job: the survey runs before the copy
+asks for its block, and the check after the first commit's jobs have ended.
+The walk of the next command still goes ahead of a scan's reads.
 
 Line accesses meet other work on the same bank as follows.
 
@@ -1321,10 +1333,16 @@ Line accesses meet other work on the same bank as follows.
   before, so a copy's reads never see it change.
 
 Each copier of levels 1 to 10 keeps one line buffer and one line register
-(26,560 flops in the large build, 25,600 in the small), and the survey and the
-reconversion one line buffer each. Only one array job runs at a time, so one
-pair could serve every bank, but then one pair of 1,328-bit buses would reach
-all ten banks, and we keep the wide buses beside their bank instead.
+(26,560 flops in the large build, 25,600 in the small). Only one array job runs
+at a time, so one pair could serve every bank, but then a pair of 1,328-bit
+buses would reach all ten banks, and we keep the wide buses beside their bank
+instead. The select between groups, which chose one row, now chooses a whole
+line for the line reads, 1,328 bits from up to 13 groups at level 4.
+
+The proofs run on the formal build, whose banks keep one row a line, so they
+reach no two blocks in one line. Masks are checked in simulation instead: a
+checker bound to each copier asserts that every line write marks only rows
+inside the job's new array.
 
 Layout of one trie level
 ~~~~~~~~~~~~~~~~~~~~~~~~
