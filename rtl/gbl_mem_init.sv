@@ -2,9 +2,10 @@
 //
 // Every table that exists in the build gets its own row counter, and all of
 // them write the all-zero word through their port arbiters in parallel, one row
-// per grant. A table deeper than 2,048 rows is written with fills, which clear
-// the same row of every 2,048-row tile at once, so its counter stops at 2,048
-// (gbl_init_rows names the tables still written row by row). init_done_o
+// per grant. A table of more than one tile, or of lanes, is written with
+// fills, which clear every lane of the same RAM row in every tile at once, so
+// its counter stops at a tile's depth (gbl_init_rows gives each table's count).
+// init_done_o
 // rises once every table has been written and stays high until the next reset.
 module gbl_mem_init
   import gbl_pkg::*;

@@ -171,6 +171,17 @@ package gbl_pkg;
 
   typedef logic [ResultRowWidth-1:0] gbl_result_row_t;
 
+  // Node bank lines: NodeLanes rows side by side in the banks of levels 1 and
+  // up, row r in lane r mod NodeLanes. The root table keeps one row a line.
+  localparam int unsigned NodeLaneBits = (NodeLanes > 1) ? $clog2(NodeLanes) : 1;
+  localparam int unsigned NodeLineWidth = NodeLanes * RowWidth;
+
+  typedef logic [NodeLineWidth-1:0] gbl_node_line_t;
+
+  function automatic int unsigned gbl_node_lanes(input int unsigned level);
+    return (level == 0) ? 1 : NodeLanes;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Group, bucket, activity, next-hop and seed words
   // ---------------------------------------------------------------------------
@@ -297,8 +308,13 @@ package gbl_pkg;
   localparam int unsigned SramReadLatency = 2;
   localparam int unsigned SramGroupRows = 4;
 
-  // Rows of one RAM macro tile
+  // Rows of one RAM macro tile, and lines of a tile in the node line banks,
+  // whose macros are 256 rows deep
   localparam int unsigned SramTileDepth = 2048;
+  localparam int unsigned SramLineTileDepth = 256;
+
+  // Lanes of a row or line access, the wider of the two laned tables
+  localparam int unsigned MntLanes = (NodeLanes > ResultLanes) ? NodeLanes : ResultLanes;
 
   // Requesters at every table's port arbiter, in priority order for initialization
   localparam int unsigned MntReqs = 4;
@@ -307,15 +323,16 @@ package gbl_pkg;
   localparam int unsigned MntRaw = 2;
   localparam int unsigned MntScrub = 3;
 
-  // A fill writes the row at addr in every 2,048-row tile of the table, and
-  // only initialization may set it. A lane mask that is not zero makes a row
-  // access of the result memory, whose data and response are row-wide buses
-  // beside the request, and only the route engine's array job sets it.
+  // A fill writes the row at addr in every tile of the table, every lane of
+  // it, and only initialization may set it. A lane mask that is not zero makes
+  // a row access of the result memory or a line access of a node bank, whose
+  // data and response are wide buses beside the request, and only the route
+  // engine's array jobs set it.
   typedef struct packed {
     logic                    valid;
     logic                    we;
     logic                    fill;
-    logic [ ResultLanes-1:0] lanes;
+    logic [    MntLanes-1:0] lanes;
     logic [MntAddrWidth-1:0] addr;
     logic [MntDataWidth-1:0] wdata;
   } gbl_mnt_req_t;
@@ -374,13 +391,24 @@ package gbl_pkg;
   endfunction
 
   // Rows that initialization writes, with a fill wherever this is below the
-  // table's rows. The ternary entries are flops and are written row by row.
+  // table's rows. A laned table counts its RAM rows or lines, at most one
+  // tile's, and every fill writes all lanes. The ternary entries are flops and
+  // are written row by row.
   function automatic int unsigned gbl_init_rows(input logic [TableIdWidth-1:0] table_id);
-    localparam int unsigned TileRows = 2048;
+    int unsigned id;
     int unsigned rows;
-    rows = gbl_table_rows(table_id);
+    int unsigned tile_rows;
+    id        = 32'(table_id);
+    rows      = gbl_table_rows(table_id);
+    tile_rows = SramTileDepth;
     if (table_id == TblTernary) return rows;
-    return (rows > TileRows) ? TileRows : rows;
+    if (table_id == TblResult && ResultLanes > 1) begin
+      rows = ResultRows;
+    end else if (id > 32'(TblNode0) && id < 32'(TblResult) && NodeLanes > 1) begin
+      rows      = (rows + NodeLanes - 1) / NodeLanes;
+      tile_rows = SramLineTileDepth;
+    end
+    return (rows > tile_rows) ? tile_rows : rows;
   endfunction
 
   // Word width including the parity bit, which is always the top bit

@@ -14,12 +14,12 @@
 //
 // With Lanes above one the table is a RAM of rows of Lanes words, word w in
 // lane w mod Lanes. A lookup or a maintenance word access goes to the row of
-// its word address with its own lane alone marked, and a word read returns the
-// word of that lane. A maintenance request with lanes set is a row access, made
-// only by the engine: its address names lane 0 of the row, a write takes the
-// marked lanes from mnt_row_wdata_i, and a read returns the whole row on
-// mnt_row_rdata_o beside the engine's response. A fill names a row and writes
-// every lane.
+// its word address with its own lane alone marked, and the wrapper returns
+// that lane's word in lane 0. A maintenance request with lanes set is a row
+// access, made only by the engine: its address names lane 0 of the row, a
+// write takes the marked lanes from mnt_row_wdata_i, and a read returns the
+// whole row on mnt_row_rdata_o beside the engine's response. A fill names a
+// row and writes every lane.
 module gbl_port_arbiter
   import gbl_pkg::*;
 #(
@@ -31,7 +31,8 @@ module gbl_port_arbiter
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int unsigned SramWidth = Lanes * Width,
     localparam int unsigned Rows = (Depth + Lanes - 1) / Lanes,
-    localparam int unsigned RowAddrBits = (Rows > 1) ? $clog2(Rows) : 1
+    localparam int unsigned RowAddrBits = (Rows > 1) ? $clog2(Rows) : 1,
+    localparam int unsigned LaneBits = (Lanes > 1) ? $clog2(Lanes) : 1
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -49,6 +50,7 @@ module gbl_port_arbiter
     output logic                           sram_fill_o,
     output logic         [RowAddrBits-1:0] sram_addr_o,
     output logic         [      Lanes-1:0] sram_lanes_o,
+    output logic         [   LaneBits-1:0] sram_lane_o,
     output logic         [  SramWidth-1:0] sram_wdata_o,
     input  logic         [  SramWidth-1:0] sram_rdata_i
 );
@@ -59,7 +61,6 @@ module gbl_port_arbiter
 
   // Lane bits at the bottom of a word address
   localparam int unsigned LaneShift = (Lanes > 1) ? $clog2(Lanes) : 0;
-  localparam int unsigned LaneBits = (Lanes > 1) ? LaneShift : 1;
 
   if ((Lanes == 0) || ((1 << LaneShift) != Lanes)) begin : g_lane_count
     $error("the lanes of a row must be a power of two");
@@ -141,10 +142,15 @@ module gbl_port_arbiter
     return Lanes'(1) << (addr & MntAddrWidth'(Lanes - 1));
   endfunction
 
+  function automatic logic [LaneBits-1:0] word_lane_index(input logic [MntAddrWidth-1:0] addr);
+    return (Lanes > 1) ? LaneBits'(addr & MntAddrWidth'(Lanes - 1)) : '0;
+  endfunction
+
   logic                                engine_row;
   logic                                row_write;
   logic [MntReqs-1:0][RowAddrBits-1:0] req_row;
   logic [MntReqs-1:0][      Lanes-1:0] req_lanes;
+  logic [MntReqs-1:0][   LaneBits-1:0] req_lane;
 
   assign engine_row = mnt_req_i[MntEngine].lanes[Lanes-1:0] != '0;
   assign row_write  = grant[MntEngine] && engine_row;
@@ -153,13 +159,16 @@ module gbl_port_arbiter
     for (int req = 0; req < MntReqs; req++) begin
       req_row[req]   = word_row(mnt_req_i[req].addr);
       req_lanes[req] = word_lane(mnt_req_i[req].addr);
+      req_lane[req]  = word_lane_index(mnt_req_i[req].addr);
     end
     if (mnt_req_i[MntInit].fill) begin
       req_row[MntInit]   = mnt_req_i[MntInit].addr[RowAddrBits-1:0];
       req_lanes[MntInit] = '1;
+      req_lane[MntInit]  = '0;
     end
     if (engine_row) begin
       req_lanes[MntEngine] = mnt_req_i[MntEngine].lanes[Lanes-1:0];
+      req_lane[MntEngine]  = '0;
     end
   end
 
@@ -171,6 +180,7 @@ module gbl_port_arbiter
       sram_fill_o  = 1'b0;
       sram_addr_o  = word_row(MntAddrWidth'(lk_addr_i));
       sram_lanes_o = word_lane(MntAddrWidth'(lk_addr_i));
+      sram_lane_o  = word_lane_index(MntAddrWidth'(lk_addr_i));
       sram_wdata_o = {Lanes{lk_wdata_i}};
     end else begin
       sram_req_o   = grant != '0;
@@ -178,6 +188,7 @@ module gbl_port_arbiter
       sram_fill_o  = grant[MntInit] && mnt_req_i[MntInit].fill;
       sram_addr_o  = req_row[grant_idx];
       sram_lanes_o = req_lanes[grant_idx];
+      sram_lane_o  = req_lane[grant_idx];
       sram_wdata_o = row_write ? mnt_row_wdata_i : {Lanes{mnt_req_i[grant_idx].wdata[Width-1:0]}};
     end
   end
@@ -226,48 +237,8 @@ module gbl_port_arbiter
     assign rsp_row   = sram_rdata_i;
   end
 
-  // Word of a read's own lane, selected in the clock of the response
-  if (Lanes > 1) begin : g_read_lane
-    logic [ReadStages-1:0][LaneBits-1:0] read_lane_q;
-    logic [  LaneBits-1:0]               rsp_lane;
-    logic [     Lanes-1:0][   Width-1:0] rsp_words;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        read_lane_q <= '0;
-      end else begin
-        if ((grant != '0) && !mnt_req_i[grant_idx].we) begin
-          read_lane_q[0] <= mnt_req_i[grant_idx].addr[LaneBits-1:0];
-        end
-        for (int stage = 1; stage < ReadStages; stage++) begin
-          if (read_grant_q[stage-1] != '0) begin
-            read_lane_q[stage] <= read_lane_q[stage-1];
-          end
-        end
-      end
-    end
-
-    if (ResponseRegister) begin : g_lane_reg
-      logic [LaneBits-1:0] rsp_lane_q;
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          rsp_lane_q <= '0;
-        end else if (read_grant_q[ReadStages-1] != '0) begin
-          rsp_lane_q <= read_lane_q[ReadStages-1];
-        end
-      end
-
-      assign rsp_lane = rsp_lane_q;
-    end else begin : g_lane_direct
-      assign rsp_lane = read_lane_q[ReadStages-1];
-    end
-
-    assign rsp_words = rsp_row;
-    assign rsp_word  = rsp_words[rsp_lane];
-  end else begin : g_one_lane
-    assign rsp_word = rsp_row;
-  end
+  // The wrapper puts a word read's lane in lane 0
+  assign rsp_word = rsp_row[Width-1:0];
 
   for (genvar req = 0; req < MntReqs; req++) begin : g_rsp
     assign mnt_rsp_o[req].rvalid = rsp_valid[req];

@@ -4,8 +4,8 @@
 // state, and ask the result memory, a clock ahead of its access in clock 36,
 // only when the trie's match will be used and is in the array form. An inline
 // match carries its own forwarding index. The memory returns the row of the
-// word, and in clock 38 the word is taken from its lane, checked, its entry is
-// chosen and decoded, and the context leaves registered in clock 39.
+// word with the word in lane 0, and in clock 38 the word is checked, its
+// entry is chosen and decoded, and the context leaves registered in clock 39.
 module gbl_result_merge
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -74,6 +74,7 @@ module gbl_result_merge
   logic                               arb_sram_fill;
   logic            [ RowAddrBits-1:0] arb_sram_addr;
   logic            [ ResultLanes-1:0] arb_sram_lanes;
+  logic            [ResultLaneBits-1:0] arb_sram_lane;
   gbl_result_row_t                    arb_sram_wdata;
   gbl_result_row_t                    sram_arb_rdata;
 
@@ -106,6 +107,7 @@ module gbl_result_merge
       .sram_fill_o    (arb_sram_fill),
       .sram_addr_o    (arb_sram_addr),
       .sram_lanes_o   (arb_sram_lanes),
+      .sram_lane_o    (arb_sram_lane),
       .sram_wdata_o   (arb_sram_wdata),
       .sram_rdata_i   (sram_arb_rdata)
   );
@@ -123,6 +125,7 @@ module gbl_result_merge
       .fill_i (arb_sram_fill),
       .addr_i (arb_sram_addr),
       .lanes_i(arb_sram_lanes),
+      .lane_i (arb_sram_lane),
       .wdata_i(arb_sram_wdata),
       .rdata_o(sram_arb_rdata)
   );
@@ -222,21 +225,12 @@ module gbl_result_merge
   assign read_trie_c38 = read_valid_c38 && read_trie_held_c38;
 
   // ---------------------------------------------------------------------------
-  // Clock 38: the word's lane, check, select and decode
+  // Clock 38: check, select and decode
   // ---------------------------------------------------------------------------
 
-  // The lane select follows the wrapper's select between groups, from the
-  // word address that the lookup carried beside its request
   logic [ResultWordWidth-1:0] result_word_c38;
 
-  if (ResultLanes > 1) begin : g_lane_select
-    logic [ResultLanes-1:0][ResultWordWidth-1:0] row_words_c38;
-
-    assign row_words_c38   = sram_arb_rdata;
-    assign result_word_c38 = row_words_c38[read_word_c38[ResultLaneBits-1:0]];
-  end else begin : g_one_lane
-    assign result_word_c38 = sram_arb_rdata;
-  end
+  assign result_word_c38 = sram_arb_rdata[ResultWordWidth-1:0];
 
   gbl_fwd_t                       result_fwd_c38;
   logic                           result_perr_c38;

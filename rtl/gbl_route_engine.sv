@@ -52,6 +52,8 @@ module gbl_route_engine
     input  gbl_mnt_rsp_t    [           Levels:0] mnt_rsp_i,
     output gbl_result_row_t                       res_row_wdata_o,
     input  gbl_result_row_t                       res_row_rdata_i,
+    output gbl_node_line_t  [           Levels-1:0] node_line_wdata_o,
+    input  gbl_node_line_t  [           Levels-1:0] node_line_rdata_i,
     output gbl_perr_t                             perr_o,
     output logic            [               31:0] leak_count_o
 );
@@ -389,7 +391,18 @@ module gbl_route_engine
 
   // Node banks
   for (genvar level = 0; level < Levels; level++) begin : g_node
-    gbl_route_node_copy u_copy (
+    localparam int unsigned LineWidth = gbl_node_lanes(level) * RowWidth;
+
+    logic [LineWidth-1:0] line_wdata;
+    logic                 scan_valid;
+    logic [   Stride-1:0] scan_pos;
+    logic [ RowWidth-1:0] scan_word;
+
+    assign node_line_wdata_o[level] = NodeLineWidth'(line_wdata);
+
+    gbl_route_node_copy #(
+        .Lanes(gbl_node_lanes(level))
+    ) u_copy (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .walk_req_i   (walk_req[level]),
@@ -404,7 +417,12 @@ module gbl_route_engine
         .mnt_req_o    (copy_mnt_req[level]),
         .mnt_lock_o   (copy_mnt_lock[level]),
         .mnt_gnt_i    (copy_mnt_gnt[level]),
-        .mnt_rsp_i    (copy_mnt_rsp[level])
+        .mnt_rsp_i    (copy_mnt_rsp[level]),
+        .line_wdata_o (line_wdata),
+        .line_rdata_i (node_line_rdata_i[level][LineWidth-1:0]),
+        .scan_valid_o (scan_valid),
+        .scan_pos_o   (scan_pos),
+        .scan_word_o  (scan_word)
     );
   end
 

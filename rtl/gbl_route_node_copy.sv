@@ -14,7 +14,10 @@ module gbl_route_node_copy
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
   import gbl_route_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = 1,
+    localparam int unsigned LineWidth = Lanes * RowWidth
+) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
     input  logic                                   walk_req_i,
@@ -29,8 +32,22 @@ module gbl_route_node_copy
     output gbl_mnt_req_t                           mnt_req_o,
     output logic                                   mnt_lock_o,
     input  logic                                   mnt_gnt_i,
-    input  gbl_mnt_rsp_t                           mnt_rsp_i
+    input  gbl_mnt_rsp_t                           mnt_rsp_i,
+    output logic                [   LineWidth-1:0] line_wdata_o,
+    input  logic                [   LineWidth-1:0] line_rdata_i,
+    output logic                                   scan_valid_o,
+    output logic                [      Stride-1:0] scan_pos_o,
+    output logic                [    RowWidth-1:0] scan_word_o
 );
+
+  // Line accesses and scans are not yet made: every access is a row access
+  logic unused_line_rdata;
+
+  assign unused_line_rdata = ^line_rdata_i;
+  assign line_wdata_o      = '0;
+  assign scan_valid_o      = 1'b0;
+  assign scan_pos_o        = '0;
+  assign scan_word_o       = '0;
 
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned FifoPtrWidth = $clog2(FifoDepth);

@@ -23,8 +23,12 @@ package gbl_route_pkg;
   // in at new_pos, replacing the old child there if it had one. A lone word
   // is an array of one at its own half-row address. new_single says new_bits
   // holds one bit; it comes from a registered count so that the copier need
-  // not decode the bitmap as it takes the job.
+  // not decode the bitmap as it takes the job. A scan job writes nothing: it
+  // reads the old array and passes every old child whose bit is set in
+  // new_bits on the copier's scan stream, in child-bit order, and the fields
+  // of the new array are ignored.
   typedef struct packed {
+    logic                    scan;
     logic [NodePtrWidth-1:0] old_base;
     logic                    old_leaf;
     logic [ChildBits-1:0]    old_bits;

@@ -25,6 +25,8 @@ module gbl_route_unit
     input  gbl_mnt_rsp_t    [         Levels:0]     mnt_rsp_i,
     output gbl_result_row_t                         res_row_wdata_o,
     input  gbl_result_row_t                         res_row_rdata_i,
+    output gbl_node_line_t  [       Levels-1:0]     node_line_wdata_o,
+    input  gbl_node_line_t  [       Levels-1:0]     node_line_rdata_i,
     output gbl_perr_t                               route_perr_o,
     output gbl_perr_t                               alloc_perr_o,
     output gbl_pool_stat_t  [      PoolCount-1:0]   pool_stat_o,
@@ -74,6 +76,8 @@ module gbl_route_unit
       .mnt_rsp_i      (engine_mnt_rsp),
       .res_row_wdata_o(res_row_wdata_o),
       .res_row_rdata_i(res_row_rdata_i),
+      .node_line_wdata_o(node_line_wdata_o),
+      .node_line_rdata_i(node_line_rdata_i),
       .perr_o         (route_perr_o),
       .leak_count_o   (leak_count_o)
   );

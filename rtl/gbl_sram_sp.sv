@@ -14,10 +14,12 @@
 // registered, and the carry's own register selects between them in the access
 // clock. No reset on the array: every word is
 // written by the initialization engine before first use. A fill write puts
-// wdata_i into row addr_i of every 2,048-row tile in one clock. With Lanes above
-// one a row holds Lanes words side by side, each lane its own column of macros,
-// and a write or fill writes only the lanes that lanes_i marks. A read always
-// reads the whole row.
+// wdata_i into row addr_i of every tile in one clock. With Lanes above one a
+// row holds Lanes words side by side, each lane its own column of macros, and
+// a write or fill writes only the lanes that lanes_i marks. A read reads the
+// whole row, and in the clock after the access each group puts the word of
+// lane lane_i into lane 0, beside the other lanes as read. Tiles are
+// 2,048-row macros of 39 bits, or with MacroRows of 256 macros of 34 bits.
 module gbl_sram_sp
   import gbl_pkg::*;
 #(
@@ -26,7 +28,9 @@ module gbl_sram_sp
     parameter bit RequestEarly = 1'b0,
     parameter bit TileCarry = 1'b0,
     parameter int unsigned Lanes = 1,
-    localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
+    parameter int unsigned MacroRows = SramTileDepth,
+    localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned LaneBits = (Lanes > 1) ? $clog2(Lanes) : 1
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
@@ -37,12 +41,13 @@ module gbl_sram_sp
     input  logic [AddrBits-1:0] tile_addr_i = '0,
     input  logic                tile_carry_i = 1'b0,
     input  logic [   Lanes-1:0] lanes_i = '1,
+    input  logic [LaneBits-1:0] lane_i = '0,
     input  logic [   Width-1:0] wdata_i,
     output logic [   Width-1:0] rdata_o
 );
 
-  localparam int unsigned MacroDepth = SramTileDepth;
-  localparam int unsigned MacroWidth = 39;
+  localparam int unsigned MacroDepth = MacroRows;
+  localparam int unsigned MacroWidth = (MacroRows == SramLineTileDepth) ? 34 : 39;
   localparam int unsigned FlopBitsMax = 4096;
 `ifdef SYNTHESIS
   localparam bit MacroMapping = 1'b1;
@@ -68,6 +73,14 @@ module gbl_sram_sp
 
   if ((Lanes == 0) || (LaneWidth * Lanes != Width)) begin : g_lane_width
     $error("a row must hold a whole number of lanes");
+  end
+
+  if ((Lanes > 1) && ((1 << LaneBits) != Lanes)) begin : g_lane_count
+    $error("the lanes of a row must be a power of two");
+  end
+
+  if ((MacroRows != SramTileDepth) && (MacroRows != SramLineTileDepth)) begin : g_macro_rows
+    $error("no macro of this depth");
   end
 
   // Tile row of an address, and the enable of each tile row
@@ -121,6 +134,7 @@ module gbl_sram_sp
   logic [Groups-1:0]                group_we;
   logic [Groups-1:0]                group_fill;
   logic [Groups-1:0][    Lanes-1:0] group_lane_en;
+  logic [Groups-1:0][ LaneBits-1:0] group_lane;
   logic [Groups-1:0][ AddrBits-1:0] group_addr;
   logic [Groups-1:0][    Width-1:0] group_wdata;
 
@@ -193,19 +207,24 @@ module gbl_sram_sp
       end
 
       if (Lanes > 1) begin : g_lanes
-        (* keep *) logic [Lanes-1:0] lane_en_q;
+        (* keep *) logic [   Lanes-1:0] lane_en_q;
+        (* keep *) logic [LaneBits-1:0] lane_q;
 
         always_ff @(posedge clk_i or negedge rst_ni) begin
           if (!rst_ni) begin
             lane_en_q <= '0;
+            lane_q    <= '0;
           end else begin
             lane_en_q <= lane_en;
+            lane_q    <= lane_i;
           end
         end
 
         assign group_lane_en[group] = lane_en_q;
+        assign group_lane[group]    = lane_q;
       end else begin : g_one_lane
         assign group_lane_en[group] = lane_en;
+        assign group_lane[group]    = lane_i;
       end
 
       assign group_we[group]    = we_q;
@@ -226,6 +245,7 @@ module gbl_sram_sp
       assign group_we[group]      = we_i;
       assign group_fill[group]    = fill_i;
       assign group_lane_en[group] = lane_en;
+      assign group_lane[group]    = lane_i;
       assign group_addr[group]    = addr_i;
       assign group_wdata[group]   = wdata_i;
     end
@@ -236,6 +256,12 @@ module gbl_sram_sp
   logic unused_group_copies;
 
   assign unused_group_copies = ^{group_fill, group_lane_en, group_wdata, group_addr};
+
+  if (Lanes == 1) begin : g_no_lane
+    logic unused_lane;
+
+    assign unused_lane = ^group_lane;
+  end
 
   // ---------------------------------------------------------------------------
   // Clock after the access: tile words
@@ -260,14 +286,25 @@ module gbl_sram_sp
             assign lane_ce   = group_row_en[group][row] && group_lane_en[group][lane];
 
             for (genvar col = 0; col < LaneCols; col++) begin : g_col
-              fakeram7_2048x39 u_macro (
-                  .clk    (clk_i),
-                  .ce_in  (lane_ce),
-                  .we_in  (group_we[group]),
-                  .addr_in(TileAddrBits'(group_addr[group])),
-                  .wd_in  (pad_wdata[col*MacroWidth+:MacroWidth]),
-                  .rd_out (pad_rdata[col*MacroWidth+:MacroWidth])
-              );
+              if (MacroRows == SramLineTileDepth) begin : g_shallow
+                fakeram7_256x34 u_macro (
+                    .clk    (clk_i),
+                    .ce_in  (lane_ce),
+                    .we_in  (group_we[group]),
+                    .addr_in(TileAddrBits'(group_addr[group])),
+                    .wd_in  (pad_wdata[col*MacroWidth+:MacroWidth]),
+                    .rd_out (pad_rdata[col*MacroWidth+:MacroWidth])
+                );
+              end else begin : g_deep
+                fakeram7_2048x39 u_macro (
+                    .clk    (clk_i),
+                    .ce_in  (lane_ce),
+                    .we_in  (group_we[group]),
+                    .addr_in(TileAddrBits'(group_addr[group])),
+                    .wd_in  (pad_wdata[col*MacroWidth+:MacroWidth]),
+                    .rd_out (pad_rdata[col*MacroWidth+:MacroWidth])
+                );
+              end
             end
 
             assign tile_rdata_c1[group][row][lane*LaneWidth+:LaneWidth] = pad_rdata[LaneWidth-1:0];
@@ -374,14 +411,18 @@ module gbl_sram_sp
 
   for (genvar group = 0; group < Groups; group++) begin : g_read
     logic [GroupRows-1:0] row_c1;
+    logic [ LaneBits-1:0] lane_c1;
     logic [    Width-1:0] row_word_c1;
+    logic [    Width-1:0] lane_word_c1;
     logic [    Width-1:0] word_c2;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        row_c1 <= '0;
+        row_c1  <= '0;
+        lane_c1 <= '0;
       end else begin
-        row_c1 <= group_we[group] ? '0 : group_row_en[group];
+        row_c1  <= group_we[group] ? '0 : group_row_en[group];
+        lane_c1 <= group_lane[group];
       end
     end
 
@@ -395,11 +436,28 @@ module gbl_sram_sp
       end
     end
 
+    // The asked lane's word into lane 0, the other lanes as read
+    if (Lanes > 1) begin : g_lane_select
+      logic [Lanes-1:0][LaneWidth-1:0] lane_words_c1;
+
+      assign lane_words_c1 = row_word_c1;
+
+      always_comb begin
+        lane_word_c1                = row_word_c1;
+        lane_word_c1[LaneWidth-1:0] = lane_words_c1[lane_c1];
+      end
+    end else begin : g_one_lane
+      logic unused_lane_c1;
+
+      assign unused_lane_c1 = ^lane_c1;
+      assign lane_word_c1   = row_word_c1;
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         word_c2 <= '0;
       end else if (row_c1 != '0) begin
-        word_c2 <= row_word_c1;
+        word_c2 <= lane_word_c1;
       end
     end
 

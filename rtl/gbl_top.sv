@@ -319,6 +319,10 @@ module gbl_top
   logic          walk_merge_valid_c35;
   gbl_walk_res_t walk_merge_res_c35;
 
+  // Line-wide data and response of each node bank's engine requester
+  gbl_node_line_t [Levels-1:0] route_node_line_wdata;
+  gbl_node_line_t [Levels-1:0] node_route_line_rdata;
+
   gbl_trie_walk u_trie_walk (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
@@ -329,6 +333,8 @@ module gbl_top
       .node_mnt_req_i(mnt_req[TblNode0+:Levels]),
       .node_mnt_gnt_o(mnt_gnt[TblNode0+:Levels]),
       .node_mnt_rsp_o(mnt_rsp[TblNode0+:Levels]),
+      .node_line_wdata_i(route_node_line_wdata),
+      .node_line_rdata_o(node_route_line_rdata),
       .perr_o        (unit_regs_perr[PerrSrcWalk]),
       .walk_valid_o  (walk_merge_valid_c35),
       .walk_res_o    (walk_merge_res_c35)
@@ -548,6 +554,8 @@ module gbl_top
       .mnt_rsp_i      (tbl_route_rsp),
       .res_row_wdata_o(route_result_row_wdata),
       .res_row_rdata_i(result_route_row_rdata),
+      .node_line_wdata_o(route_node_line_wdata),
+      .node_line_rdata_i(node_route_line_rdata),
       .route_perr_o   (unit_regs_perr[PerrSrcRoute]),
       .alloc_perr_o   (unit_regs_perr[PerrSrcAlloc]),
       .pool_stat_o    (route_regs_pool_stat),

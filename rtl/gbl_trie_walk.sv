@@ -20,6 +20,8 @@ module gbl_trie_walk
     input  gbl_mnt_req_t  [   Levels-1:0][MntReqs-1:0] node_mnt_req_i,
     output logic          [   Levels-1:0][MntReqs-1:0] node_mnt_gnt_o,
     output gbl_mnt_rsp_t  [   Levels-1:0][MntReqs-1:0] node_mnt_rsp_o,
+    input  gbl_node_line_t [  Levels-1:0]              node_line_wdata_i,
+    output gbl_node_line_t [  Levels-1:0]              node_line_rdata_o,
     output gbl_perr_t                                  perr_o,
     output logic                                       walk_valid_o,
     output gbl_walk_res_t                              walk_res_o
@@ -171,6 +173,13 @@ module gbl_trie_walk
       assign bank_tile_carry = g_level[level-1].early_tile_carry;
     end
 
+    // The root table keeps one row a line
+    localparam int unsigned LineWidth = gbl_node_lanes(level) * RowWidth;
+
+    logic [LineWidth-1:0] line_rdata;
+
+    assign node_line_rdata_o[level] = NodeLineWidth'(line_rdata);
+
     gbl_trie_stage #(
         .Level(level)
     ) u_stage (
@@ -183,6 +192,8 @@ module gbl_trie_walk
         .mnt_req_i           (node_mnt_req_i[level]),
         .mnt_gnt_o           (node_mnt_gnt_o[level]),
         .mnt_rsp_o           (node_mnt_rsp_o[level]),
+        .mnt_line_wdata_i    (node_line_wdata_i[level][LineWidth-1:0]),
+        .mnt_line_rdata_o    (line_rdata),
         .lk_valid_i          (lk_valid_c0),
         .lk_active_i         (lk_active_c0),
         .lk_family_i         (lk_family_c0),

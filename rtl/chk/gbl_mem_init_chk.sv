@@ -1,6 +1,7 @@
 // Assertions for gbl_mem_init
 module gbl_mem_init_chk
   import gbl_pkg::*;
+  import gbl_cfg_pkg::*;
 (
     input logic                          clk_i,
     input logic                          rst_ni,
@@ -27,6 +28,13 @@ module gbl_mem_init_chk
     localparam int unsigned TableRows = gbl_table_rows(TableIdWidth'(tbl));
     localparam int unsigned Rows = gbl_init_rows(TableIdWidth'(tbl));
     localparam bit Fill = Rows < TableRows;
+    // RAM rows of the table and of one of its tiles: the node banks below the
+    // root hold lines of NodeLanes rows in tiles of 256, the result memory
+    // rows of ResultLanes words
+    localparam bit NodeLine = tbl > TblNode0 && tbl < TblNode0 + Levels && NodeLanes > 1;
+    localparam int unsigned Lanes = NodeLine ? NodeLanes : (tbl == TblResult) ? ResultLanes : 1;
+    localparam int unsigned RamRows = (TableRows + Lanes - 1) / Lanes;
+    localparam int unsigned TileRamRows = NodeLine ? 256 : TileRows;
 
     if (Rows == 0) begin : g_absent
       assign table_complete[tbl] = 1'b1;
@@ -60,10 +68,11 @@ module gbl_mem_init_chk
           (init_mnt_req_o[tbl].addr == MntAddrWidth'(written_q)))
       else $error("table %0d: request is not a zero write of the next row", tbl);
 
-      // Fills of the first tile's rows must reach every row of the table
+      // Fills of the first tile's rows, every lane of each, must reach every
+      // row of the table
       a_rows_covered :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          Fill ? (Rows == TileRows) : (Rows == TableRows))
+          Fill ? (Rows == ((RamRows < TileRamRows) ? RamRows : TileRamRows)) : (Rows == TableRows))
       else $error("table %0d: %0d rows written do not cover %0d", tbl, Rows, TableRows);
 
       // Sampled values come from the ports themselves, because Verilator 5.052 samples

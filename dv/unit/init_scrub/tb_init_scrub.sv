@@ -81,7 +81,8 @@ module tb_init_scrub;
       localparam int unsigned AddrBits = (Rows > 1) ? $clog2(Rows) : 1;
       // The tables that gbl_top asks a clock early, and the result memory's rows
       localparam bit Early = gbl_request_early(TableIdWidth'(tbl));
-      localparam int unsigned Lanes = (tbl == TblResult) ? ResultLanes : 1;
+      localparam int unsigned Lanes = (tbl == TblResult) ? ResultLanes
+          : (tbl > TblNode0 && tbl < TblNode0 + Levels) ? NodeLanes : 1;
       localparam int unsigned RamRows = (Rows + Lanes - 1) / Lanes;
       localparam int unsigned RamAddrBits = (RamRows > 1) ? $clog2(RamRows) : 1;
       gbl_mnt_req_t [MntReqs-1:0] req;
@@ -93,6 +94,7 @@ module tb_init_scrub;
       logic [RamAddrBits-1:0] sram_addr;
       logic [Lanes-1:0] sram_lanes;
       logic [Lanes*Width-1:0] sram_wdata, sram_rdata, row_rdata;
+      logic [((Lanes > 1) ? $clog2(Lanes) : 1)-1:0] sram_lane;
 
       assign req[MntInit] = init_req[tbl];
       assign req[MntEngine] = '0;
@@ -130,6 +132,7 @@ module tb_init_scrub;
           .sram_fill_o    (sram_fill),
           .sram_addr_o    (sram_addr),
           .sram_lanes_o   (sram_lanes),
+          .sram_lane_o    (sram_lane),
           .sram_wdata_o   (sram_wdata),
           .sram_rdata_i   (sram_rdata)
       );
@@ -138,7 +141,8 @@ module tb_init_scrub;
           .Depth       (RamRows),
           .Width       (Lanes * Width),
           .RequestEarly(Early),
-          .Lanes       (Lanes)
+          .Lanes       (Lanes),
+          .MacroRows   ((Lanes > 1 && tbl != TblResult) ? SramLineTileDepth : SramTileDepth)
       ) u_sram (
           .clk_i  (clk),
           .rst_ni (rst_n),
@@ -147,6 +151,7 @@ module tb_init_scrub;
           .fill_i (sram_fill),
           .addr_i (sram_addr),
           .lanes_i(sram_lanes),
+          .lane_i (sram_lane),
           .wdata_i(sram_wdata),
           .rdata_o(sram_rdata)
       );
@@ -205,6 +210,7 @@ module tb_init_scrub;
     logic sram_req, sram_we, sram_fill;
     logic [RowAddrBits-1:0] sram_addr;
     logic [ResultLanes-1:0] sram_lanes;
+    logic [ResultLaneBits-1:0] sram_lane;
     lane_row_t sram_wdata, sram_rdata;
 
     initial begin
@@ -241,6 +247,7 @@ module tb_init_scrub;
         .sram_fill_o    (sram_fill),
         .sram_addr_o    (sram_addr),
         .sram_lanes_o   (sram_lanes),
+        .sram_lane_o    (sram_lane),
         .sram_wdata_o   (sram_wdata),
         .sram_rdata_i   (sram_rdata)
     );
@@ -258,6 +265,7 @@ module tb_init_scrub;
         .fill_i (sram_fill),
         .addr_i (sram_addr),
         .lanes_i(sram_lanes),
+        .lane_i (sram_lane),
         .wdata_i(sram_wdata),
         .rdata_o(sram_rdata)
     );

@@ -69,6 +69,8 @@ module tb_route_engine;
   logic           [               31:0]                   leak_count;
   gbl_result_row_t                                        res_row_wdata;
   gbl_result_row_t                                        res_row_rdata;
+  gbl_node_line_t [           Levels-1:0]                 node_line_wdata;
+  gbl_node_line_t [           Levels-1:0]                 node_line_rdata;
 
   gbl_mnt_req_t   [           Levels:0]                   init_req;
   logic           [           Levels:0]                   init_gnt;
@@ -77,6 +79,8 @@ module tb_route_engine;
   logic           [           Levels:0][MntAddrWidth-1:0] sram_addr;
   logic           [           Levels:0][MntDataWidth-1:0] sram_wdata;
   logic           [      ResultLanes-1:0]                 res_sram_lanes;
+  logic           [           Levels-1:0][ NodeLanes-1:0] node_sram_lanes;
+  gbl_node_line_t [           Levels-1:0]                 node_sram_wdata;
   gbl_result_row_t                                        res_sram_wdata;
 
   gbl_route_engine u_dut (
@@ -104,6 +108,8 @@ module tb_route_engine;
       .mnt_rsp_i      (eng_rsp),
       .res_row_wdata_o(res_row_wdata),
       .res_row_rdata_i(res_row_rdata),
+      .node_line_wdata_o(node_line_wdata),
+      .node_line_rdata_i(node_line_rdata),
       .perr_o         (perr),
       .leak_count_o   (leak_count)
   );
@@ -120,12 +126,15 @@ module tb_route_engine;
     slot = (slot + 1) % 16;
   end
 
-  // The result memory is a RAM of rows of ResultLanes words, as in gbl_result_merge
+  // The result memory is a RAM of rows of ResultLanes words, as in
+  // gbl_result_merge, and each node bank below the root one of lines of
+  // NodeLanes rows, as in gbl_trie_stage
   for (genvar tbl = 0; tbl < Tables; tbl++) begin : g_tbl
     localparam int unsigned Depth = (tbl < Levels) ? NodeRows[(tbl<Levels)?tbl : 0] : ResultWords;
     localparam int unsigned Width = (tbl < Levels) ? RowWidth : ResultWordWidth;
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1;
-    localparam int unsigned Lanes = (tbl < Levels) ? 1 : ResultLanes;
+    localparam int unsigned Lanes = (tbl < Levels) ? gbl_node_lanes(tbl) : ResultLanes;
+    localparam int unsigned LaneBits = (Lanes > 1) ? $clog2(Lanes) : 1;
     localparam int unsigned RamRows = (Depth + Lanes - 1) / Lanes;
     localparam int unsigned RamAddrBits = (RamRows > 1) ? $clog2(RamRows) : 1;
     localparam int unsigned Phase = (3 * tbl + 1) % 16;
@@ -137,6 +146,7 @@ module tb_route_engine;
     logic                           sram_we;
     logic         [RamAddrBits-1:0] addr;
     logic         [      Lanes-1:0] lanes;
+    logic         [   LaneBits-1:0] lane;
     logic         [Lanes*Width-1:0] wdata;
     logic         [Lanes*Width-1:0] rdata;
     logic         [Lanes*Width-1:0] row_wdata;
@@ -157,8 +167,13 @@ module tb_route_engine;
     assign eng_rsp[tbl]  = rsp[MntEngine];
     assign init_gnt[tbl] = gnt[MntInit];
 
-    // Row accesses come from the engine's result copy alone
-    assign row_wdata = (tbl < Levels) ? '0 : (Lanes * Width)'(res_row_wdata);
+    // Row and line accesses come from the engine alone
+    if (tbl < Levels) begin : g_node_line
+      assign row_wdata = node_line_wdata[(tbl<Levels)?tbl : 0][Lanes*Width-1:0];
+      assign node_line_rdata[(tbl<Levels)?tbl : 0] = NodeLineWidth'(row_rdata);
+    end else begin : g_result_row
+      assign row_wdata = (Lanes * Width)'(res_row_wdata);
+    end
 
     gbl_port_arbiter #(
         .Depth(Depth),
@@ -180,14 +195,16 @@ module tb_route_engine;
         .sram_we_o      (sram_we),
         .sram_addr_o    (addr),
         .sram_lanes_o   (lanes),
+        .sram_lane_o    (lane),
         .sram_wdata_o   (wdata),
         .sram_rdata_i   (rdata)
     );
 
     gbl_sram_sp #(
-        .Depth(RamRows),
-        .Width(Lanes * Width),
-        .Lanes(Lanes)
+        .Depth    (RamRows),
+        .Width    (Lanes * Width),
+        .Lanes    (Lanes),
+        .MacroRows((tbl < Levels && Lanes > 1) ? SramLineTileDepth : SramTileDepth)
     ) u_sram (
         .clk_i  (clk),
         .rst_ni (rst_n),
@@ -195,6 +212,7 @@ module tb_route_engine;
         .we_i   (sram_we),
         .addr_i (addr),
         .lanes_i(lanes),
+        .lane_i (lane),
         .wdata_i(wdata),
         .rdata_o(rdata)
     );
@@ -202,6 +220,11 @@ module tb_route_engine;
     assign sram_write[tbl] = sram_req && sram_we;
     assign sram_addr[tbl]  = MntAddrWidth'(addr);
     assign sram_wdata[tbl] = MntDataWidth'(wdata);
+
+    if (tbl < Levels) begin : g_lines
+      assign node_sram_lanes[(tbl<Levels)?tbl : 0] = NodeLanes'(lanes);
+      assign node_sram_wdata[(tbl<Levels)?tbl : 0] = NodeLineWidth'(wdata);
+    end
 
     if (tbl == TblRes) begin : g_rows
       assign res_row_rdata  = gbl_result_row_t'(row_rdata);
@@ -232,8 +255,16 @@ module tb_route_engine;
   endfunction
 
   always @(posedge clk) begin
-    for (int tbl = 0; tbl < Levels; tbl++) begin
-      if (sram_write[tbl] === 1'b1) mirror[mem_key(tbl, sram_addr[tbl])] = sram_wdata[tbl];
+    if (sram_write[0] === 1'b1) mirror[mem_key(0, sram_addr[0])] = sram_wdata[0];
+    for (int tbl = 1; tbl < Levels; tbl++) begin
+      if (sram_write[tbl] === 1'b1) begin
+        for (int lane = 0; lane < NodeLanes; lane++) begin
+          if (node_sram_lanes[tbl][lane] === 1'b1) begin
+            mirror[mem_key(tbl, sram_addr[tbl] * NodeLanes + lane)] =
+                MntDataWidth'(node_sram_wdata[tbl][lane*RowWidth+:RowWidth]);
+          end
+        end
+      end
     end
     if (sram_write[TblRes] === 1'b1) begin
       for (int lane = 0; lane < ResultLanes; lane++) begin

@@ -19,6 +19,7 @@ package gbl_cfg_pkg;
   localparam int unsigned ResultWords = 64;
   localparam int unsigned ResultPtrWidth = 7;
   localparam int unsigned ResultLanes = 1;
+  localparam int unsigned NodeLanes = 1;
 
   // Long-prefix unit
   localparam int unsigned HostSets = 2;

@@ -21,6 +21,7 @@ package gbl_cfg_pkg;
   localparam int unsigned ResultWords = 71680;
   localparam int unsigned ResultPtrWidth = 19;
   localparam int unsigned ResultLanes = 8;
+  localparam int unsigned NodeLanes = 8;
 
   // Long-prefix unit
   localparam int unsigned HostSets = 4096;

@@ -21,6 +21,7 @@ package gbl_cfg_pkg;
   localparam int unsigned ResultWords = 6144;
   localparam int unsigned ResultPtrWidth = 16;
   localparam int unsigned ResultLanes = 8;
+  localparam int unsigned NodeLanes = 8;
 
   // Long-prefix unit
   localparam int unsigned HostSets = 512;
