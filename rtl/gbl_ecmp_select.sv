@@ -90,6 +90,7 @@ module gbl_ecmp_select
   logic [    GroupWidth-1:0] group_arb_ram_wdata;
   logic [    GroupWidth-1:0] group_ram_rdata;
   logic                      group_arb_ram_lanes;
+  logic                      group_arb_ram_lane;
   logic [    GroupWidth-1:0] unused_group_row_rdata;
 
   gbl_port_arbiter #(
@@ -111,6 +112,7 @@ module gbl_ecmp_select
       .sram_fill_o    (group_arb_ram_fill),
       .sram_addr_o    (group_arb_ram_addr),
       .sram_lanes_o   (group_arb_ram_lanes),
+      .sram_lane_o    (group_arb_ram_lane),
       .sram_wdata_o   (group_arb_ram_wdata),
       .sram_rdata_i   (group_ram_rdata)
   );
@@ -126,6 +128,7 @@ module gbl_ecmp_select
       .fill_i (group_arb_ram_fill),
       .addr_i (group_arb_ram_addr),
       .lanes_i(group_arb_ram_lanes),
+      .lane_i (group_arb_ram_lane),
       .wdata_i(group_arb_ram_wdata),
       .rdata_o(group_ram_rdata)
   );
@@ -295,6 +298,7 @@ module gbl_ecmp_select
   logic [    BucketWidth-1:0] bucket_arb_ram_wdata;
   logic [    BucketWidth-1:0] bucket_ram_rdata;
   logic                       bucket_arb_ram_lanes;
+  logic                       bucket_arb_ram_lane;
   logic [    BucketWidth-1:0] unused_bucket_row_rdata;
 
   gbl_port_arbiter #(
@@ -316,6 +320,7 @@ module gbl_ecmp_select
       .sram_fill_o    (bucket_arb_ram_fill),
       .sram_addr_o    (bucket_arb_ram_addr),
       .sram_lanes_o   (bucket_arb_ram_lanes),
+      .sram_lane_o    (bucket_arb_ram_lane),
       .sram_wdata_o   (bucket_arb_ram_wdata),
       .sram_rdata_i   (bucket_ram_rdata)
   );
@@ -331,6 +336,7 @@ module gbl_ecmp_select
       .fill_i (bucket_arb_ram_fill),
       .addr_i (bucket_arb_ram_addr),
       .lanes_i(bucket_arb_ram_lanes),
+      .lane_i (bucket_arb_ram_lane),
       .wdata_i(bucket_arb_ram_wdata),
       .rdata_o(bucket_ram_rdata)
   );
@@ -343,6 +349,7 @@ module gbl_ecmp_select
   logic [  ActivityWidth-1:0] activity_arb_ram_wdata;
   logic [  ActivityWidth-1:0] activity_ram_rdata;
   logic                       activity_arb_ram_lanes;
+  logic                       activity_arb_ram_lane;
   logic [  ActivityWidth-1:0] unused_activity_row_rdata;
 
   gbl_port_arbiter #(
@@ -364,6 +371,7 @@ module gbl_ecmp_select
       .sram_fill_o    (activity_arb_ram_fill),
       .sram_addr_o    (activity_arb_ram_addr),
       .sram_lanes_o   (activity_arb_ram_lanes),
+      .sram_lane_o    (activity_arb_ram_lane),
       .sram_wdata_o   (activity_arb_ram_wdata),
       .sram_rdata_i   (activity_ram_rdata)
   );
@@ -379,6 +387,7 @@ module gbl_ecmp_select
       .fill_i (activity_arb_ram_fill),
       .addr_i (activity_arb_ram_addr),
       .lanes_i(activity_arb_ram_lanes),
+      .lane_i (activity_arb_ram_lane),
       .wdata_i(activity_arb_ram_wdata),
       .rdata_o(activity_ram_rdata)
   );

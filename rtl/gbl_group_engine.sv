@@ -443,6 +443,7 @@ module gbl_group_engine
     logic         [MemberWordWidth-1:0] ram_wdata;
     logic         [MemberWordWidth-1:0] ram_rdata;
     logic                               ram_lanes;
+    logic                               ram_lane;
     logic         [MemberWordWidth-1:0] unused_row_rdata;
 
     always_comb begin
@@ -483,6 +484,7 @@ module gbl_group_engine
         .sram_fill_o    (ram_fill),
         .sram_addr_o    (ram_addr),
         .sram_lanes_o   (ram_lanes),
+        .sram_lane_o    (ram_lane),
         .sram_wdata_o   (ram_wdata),
         .sram_rdata_i   (ram_rdata)
     );
@@ -499,6 +501,7 @@ module gbl_group_engine
         .fill_i (ram_fill),
         .addr_i (ram_addr),
         .lanes_i(ram_lanes),
+        .lane_i (ram_lane),
         .wdata_i(ram_wdata),
         .rdata_o(ram_rdata)
     );

@@ -49,6 +49,7 @@ module gbl_host_table
     logic [ SetWidth-1:0] arb_sram_addr;
     logic [WordWidth-1:0] arb_sram_wdata;
     logic                 arb_sram_lanes;
+    logic                 arb_sram_lane;
     logic [WordWidth-1:0] unused_arb_row_rdata;
 
     gbl_port_arbiter #(
@@ -72,6 +73,7 @@ module gbl_host_table
         .sram_fill_o    (arb_sram_fill),
         .sram_addr_o    (arb_sram_addr),
         .sram_lanes_o   (arb_sram_lanes),
+        .sram_lane_o    (arb_sram_lane),
         .sram_wdata_o   (arb_sram_wdata),
         .sram_rdata_i   (ram_rdata[way])
     );
@@ -88,6 +90,7 @@ module gbl_host_table
         .fill_i (arb_sram_fill),
         .addr_i (arb_sram_addr),
         .lanes_i(arb_sram_lanes),
+        .lane_i (arb_sram_lane),
         .wdata_i(arb_sram_wdata),
         .rdata_o(ram_rdata[way])
     );

@@ -170,6 +170,7 @@ module gbl_key_hash
   logic [SeedWordWidth-1:0] arb_sram_wdata;
   logic [SeedWordWidth-1:0] sram_arb_rdata;
   logic                     arb_sram_lanes;
+  logic                     arb_sram_lane;
   logic [SeedWordWidth-1:0] unused_arb_row_rdata;
 
   // Rows at or above VrfCount do not exist, so those keys leave the port free
@@ -195,6 +196,7 @@ module gbl_key_hash
       .sram_fill_o    (arb_sram_fill),
       .sram_addr_o    (arb_sram_addr),
       .sram_lanes_o   (arb_sram_lanes),
+      .sram_lane_o    (arb_sram_lane),
       .sram_wdata_o   (arb_sram_wdata),
       .sram_rdata_i   (sram_arb_rdata)
   );
@@ -210,6 +212,7 @@ module gbl_key_hash
       .fill_i (arb_sram_fill),
       .addr_i (arb_sram_addr),
       .lanes_i(arb_sram_lanes),
+      .lane_i (arb_sram_lane),
       .wdata_i(arb_sram_wdata),
       .rdata_o(sram_arb_rdata)
   );

@@ -100,6 +100,7 @@ module gbl_nexthop
   logic [Copies-1:0][    NexthopWidth-1:0] nh_arb_ram_wdata;
   logic [Copies-1:0][    NexthopWidth-1:0] nh_ram_rdata;
   logic [Copies-1:0]                       nh_arb_ram_lanes;
+  logic [Copies-1:0]                       nh_arb_ram_lane;
   logic [Copies-1:0][    NexthopWidth-1:0] unused_nh_row_rdata;
 
   for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
@@ -123,6 +124,7 @@ module gbl_nexthop
         .sram_fill_o    (nh_arb_ram_fill[copy]),
         .sram_addr_o    (nh_arb_ram_addr[copy]),
         .sram_lanes_o   (nh_arb_ram_lanes[copy]),
+        .sram_lane_o    (nh_arb_ram_lane[copy]),
         .sram_wdata_o   (nh_arb_ram_wdata[copy]),
         .sram_rdata_i   (nh_ram_rdata[copy])
     );
@@ -139,6 +141,7 @@ module gbl_nexthop
         .fill_i (nh_arb_ram_fill[copy]),
         .addr_i (nh_arb_ram_addr[copy]),
         .lanes_i(nh_arb_ram_lanes[copy]),
+        .lane_i (nh_arb_ram_lane[copy]),
         .wdata_i(nh_arb_ram_wdata[copy]),
         .rdata_o(nh_ram_rdata[copy])
     );

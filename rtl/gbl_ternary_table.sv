@@ -89,6 +89,7 @@ module gbl_ternary_table
   logic [WordWidth-1:0] arb_array_wdata;
   logic [WordWidth-1:0] array_arb_rdata;
   logic                 unused_arb_array_lanes;
+  logic                 unused_arb_array_lane;
   logic [WordWidth-1:0] unused_arb_row_rdata;
 
   gbl_port_arbiter #(
@@ -110,6 +111,7 @@ module gbl_ternary_table
       .sram_fill_o    (unused_arb_array_fill),
       .sram_addr_o    (arb_array_addr),
       .sram_lanes_o   (unused_arb_array_lanes),
+      .sram_lane_o    (unused_arb_array_lane),
       .sram_wdata_o   (arb_array_wdata),
       .sram_rdata_i   (array_arb_rdata)
   );
