@@ -16,11 +16,11 @@
 // a command behind a prune waits for the prune's reclaim walk, one read of each
 // detached word and the frees of what they name. A delete or prune that leaves
 // its keeper without children also runs the reconversion before it completes:
-// one read of each node of the parent's array (64 accesses at most), a leaf
-// copy (96), the first commit's drain mark, the second commit and its own
-// mark, so about 2,700 clocks more with one free cycle in 16. A removal
-// first reads its keeper's array (64 reads, about 1,030 clocks), once more
-// for each keeper that the survey removes in turn.
+// a scan of the parent's array by its bank's copier (nine line reads at
+// most), a leaf copy (96), the first commit's drain mark, the second commit
+// and its own mark, so about 1,800 clocks more with one free cycle in 16. A
+// removal first scans its keeper's array (nine line reads at most, about 160
+// clocks), once more for each keeper that the survey removes in turn.
 module gbl_route_engine
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -134,9 +134,6 @@ module gbl_route_engine
   logic                                                    update_alloc_done;
   logic                  [       Levels-1:0]               update_job_valid;
   gbl_route_node_job_t   [       Levels-1:0]               update_job;
-  gbl_mnt_req_t          [       Levels-1:1]               share_mnt_req;
-  logic                  [       Levels-1:1]               share_mnt_gnt;
-  gbl_mnt_rsp_t          [       Levels-1:1]               share_mnt_rsp;
 
   logic                                                    walk_commit_valid;
   logic                  [   LevelWidth-1:0]               walk_commit_level;
@@ -147,16 +144,14 @@ module gbl_route_engine
   logic                                                    survey_done;
   logic                  [    ChildBits-1:0]               survey_empty;
   logic                                                    survey_child;
-  gbl_mnt_req_t          [       Levels-1:0]               survey_mnt_req;
-  logic                  [       Levels-1:0]               survey_mnt_gnt;
-  gbl_mnt_rsp_t          [       Levels-1:0]               survey_mnt_rsp;
+  logic                  [       Levels-1:0]               survey_job_valid;
+  gbl_route_node_job_t                                     survey_job;
+  gbl_route_level_idx_t                                    survey_scan_level;
   logic                                                    reconvert_arm;
   logic                                                    reconvert_start;
   gbl_route_path_t                                         reconvert_parent;
   logic                                                    reconvert_busy;
-  gbl_mnt_req_t          [       Levels-1:0]               reconvert_mnt_req;
-  logic                  [       Levels-1:0]               reconvert_mnt_gnt;
-  gbl_mnt_rsp_t          [       Levels-1:0]               reconvert_mnt_rsp;
+  gbl_route_level_idx_t                                    reconvert_scan_level;
   logic                                                    reconvert_alloc_valid;
   gbl_alloc_req_t                                          reconvert_alloc_req;
   logic                  [       Levels-1:0]               reconvert_job_valid;
@@ -167,6 +162,14 @@ module gbl_route_engine
   logic                                                    reconvert_free_valid;
   gbl_free_t                                               reconvert_free;
   gbl_perr_t                                               reconvert_perr;
+
+  logic                  [       Levels-1:0]               scan_valid;
+  logic                  [       Levels-1:0][  Stride-1:0] scan_pos;
+  logic                  [       Levels-1:0][RowWidth-1:0] scan_word;
+  gbl_route_level_idx_t                                    scan_level;
+  logic                                                    scan_valid_sel;
+  logic                  [           Stride-1:0]           scan_pos_sel;
+  logic                  [         RowWidth-1:0]           scan_word_sel;
 
   gbl_route_walk u_walk (
       .clk_i         (clk_i),
@@ -319,9 +322,13 @@ module gbl_route_engine
       .done_o      (survey_done),
       .empty_bits_o(survey_empty),
       .child_seen_o(survey_child),
-      .mnt_req_o   (survey_mnt_req),
-      .mnt_gnt_i   (survey_mnt_gnt),
-      .mnt_rsp_i   (survey_mnt_rsp)
+      .job_valid_o (survey_job_valid),
+      .job_o       (survey_job),
+      .job_busy_i  (node_busy),
+      .scan_level_o(survey_scan_level),
+      .scan_valid_i(scan_valid_sel && survey_busy),
+      .scan_pos_i  (scan_pos_sel),
+      .scan_word_i (scan_word_sel)
   );
 
   // Reconversion of a childless keeper's parent array, inside the command
@@ -346,9 +353,6 @@ module gbl_route_engine
       .busy_o        (reconvert_busy),
       .admit_count_i (admit_count_i),
       .retire_count_i(retire_count_i),
-      .mnt_req_o     (reconvert_mnt_req),
-      .mnt_gnt_i     (reconvert_mnt_gnt),
-      .mnt_rsp_i     (reconvert_mnt_rsp),
       .alloc_valid_o (reconvert_alloc_valid),
       .alloc_ready_i (alloc_ready_i),
       .alloc_req_o   (reconvert_alloc_req),
@@ -358,6 +362,10 @@ module gbl_route_engine
       .job_o         (reconvert_job),
       .job_busy_i    (node_busy),
       .write_gnt_i   (node_write_gnt),
+      .scan_level_o  (reconvert_scan_level),
+      .scan_valid_i  (scan_valid_sel && reconvert_busy),
+      .scan_pos_i    (scan_pos_sel),
+      .scan_word_i   (scan_word_sel),
       .commit_valid_o(reconvert_commit_valid),
       .commit_level_o(reconvert_commit_level),
       .commit_row_o  (reconvert_commit_row),
@@ -384,9 +392,31 @@ module gbl_route_engine
   assign free_o = reclaim_free_valid ? reclaim_free
       : reconvert_free_valid ? reconvert_free : update_free;
 
+  // Jobs of each bank's copier. The back end offers none while the survey
+  // or the reconversion runs, and the survey and the reconversion never run
+  // together, so at most one of the three offers a job in a clock.
   for (genvar level = 0; level < Levels; level++) begin : g_job
-    assign node_job_valid[level] = update_job_valid[level] || reconvert_job_valid[level];
-    assign node_job[level] = reconvert_job_valid[level] ? reconvert_job : update_job[level];
+    assign node_job_valid[level] = update_job_valid[level] || reconvert_job_valid[level]
+        || survey_job_valid[level];
+    assign node_job[level] = reconvert_job_valid[level] ? reconvert_job
+        : survey_job_valid[level] ? survey_job : update_job[level];
+  end
+
+  // Scan stream of the bank under survey or check. Only one copier scans at
+  // a time, and the two users register the node before they judge it.
+  assign scan_level = survey_busy ? survey_scan_level : reconvert_scan_level;
+
+  always_comb begin
+    scan_valid_sel = 1'b0;
+    scan_pos_sel   = '0;
+    scan_word_sel  = '0;
+    for (int unsigned level = 0; level < Levels; level++) begin
+      if (LevelIdxBits'(level) == scan_level) begin
+        scan_valid_sel = scan_valid[level];
+        scan_pos_sel   = scan_pos[level];
+        scan_word_sel  = scan_word[level];
+      end
+    end
   end
 
   // Node banks
@@ -394,9 +424,6 @@ module gbl_route_engine
     localparam int unsigned LineWidth = gbl_node_lanes(level) * RowWidth;
 
     logic [LineWidth-1:0] line_wdata;
-    logic                 scan_valid;
-    logic [   Stride-1:0] scan_pos;
-    logic [ RowWidth-1:0] scan_word;
 
     assign node_line_wdata_o[level] = NodeLineWidth'(line_wdata);
 
@@ -420,14 +447,15 @@ module gbl_route_engine
         .mnt_rsp_i    (copy_mnt_rsp[level]),
         .line_wdata_o (line_wdata),
         .line_rdata_i (node_line_rdata_i[level][LineWidth-1:0]),
-        .scan_valid_o (scan_valid),
-        .scan_pos_o   (scan_pos),
-        .scan_word_o  (scan_word)
+        .scan_valid_o (scan_valid[level]),
+        .scan_pos_o   (scan_pos[level]),
+        .scan_word_o  (scan_word[level])
     );
   end
 
   // The root table is never detached, so its copier has the port alone. The
-  // reclaim walk shares every other bank's port with the copier.
+  // reclaim walk runs between commands and shares every other bank's port
+  // with the copier.
   assign mnt_req_o[0]    = copy_mnt_req[0];
   assign mnt_lock_o[0]   = copy_mnt_lock[0];
   assign copy_mnt_gnt[0] = mnt_gnt_i[0];
@@ -438,33 +466,14 @@ module gbl_route_engine
   assign reclaim_mnt_gnt[0] = 1'b0;
   assign reclaim_mnt_rsp[0] = '0;
 
-  // The reclaim walk runs between commands, and the survey and the
-  // reconversion inside one at different steps, so the three take turns on
-  // the share's second requester
-  logic unused_root_reconvert;
-  assign unused_root_reconvert = ^{reconvert_mnt_req[0], survey_mnt_req[0]};
-  assign reconvert_mnt_gnt[0] = 1'b0;
-  assign reconvert_mnt_rsp[0] = '0;
-  assign survey_mnt_gnt[0] = 1'b0;
-  assign survey_mnt_rsp[0] = '0;
-
   for (genvar level = 1; level < Levels; level++) begin : g_share
-    assign share_mnt_req[level] = reconvert_busy ? reconvert_mnt_req[level]
-        : survey_busy ? survey_mnt_req[level] : reclaim_mnt_req[level];
-    assign reclaim_mnt_gnt[level] = share_mnt_gnt[level] && !reconvert_busy && !survey_busy;
-    assign reclaim_mnt_rsp[level] = (reconvert_busy || survey_busy) ? '0 : share_mnt_rsp[level];
-    assign reconvert_mnt_gnt[level] = share_mnt_gnt[level] && reconvert_busy;
-    assign reconvert_mnt_rsp[level] = reconvert_busy ? share_mnt_rsp[level] : '0;
-    assign survey_mnt_gnt[level] = share_mnt_gnt[level] && survey_busy && !reconvert_busy;
-    assign survey_mnt_rsp[level] = (survey_busy && !reconvert_busy) ? share_mnt_rsp[level] : '0;
-
     gbl_mnt_share u_share (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
-        .req_i ({share_mnt_req[level], copy_mnt_req[level]}),
+        .req_i ({reclaim_mnt_req[level], copy_mnt_req[level]}),
         .lock_i({1'b0, copy_mnt_lock[level]}),
-        .gnt_o ({share_mnt_gnt[level], copy_mnt_gnt[level]}),
-        .rsp_o ({share_mnt_rsp[level], copy_mnt_rsp[level]}),
+        .gnt_o ({reclaim_mnt_gnt[level], copy_mnt_gnt[level]}),
+        .rsp_o ({reclaim_mnt_rsp[level], copy_mnt_rsp[level]}),
         .req_o (mnt_req_o[level]),
         .gnt_i (mnt_gnt_i[level]),
         .rsp_i (mnt_rsp_i[level])

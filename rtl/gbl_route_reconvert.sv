@@ -1,10 +1,11 @@
 // Route engine reconversion: an array of childless full nodes copied as leaves
 //
 // When a delete or prune commit leaves its keeper without children, the back
-// end starts us before its completion. We read every node of the keeper's
-// parent's array through the bank's maintenance port, and if none has a child
-// and every word is good, we copy the array as leaves into a block taken with
-// the reserve bit, wait for the first commit's mark, and commit at the parent
+// end starts us before its completion. Once every copier has ended the first
+// commit's jobs, we hand the keeper's bank a scan job over the keeper's
+// parent's array and check each node it streams. If none has a child and every
+// word is good, we copy the array as leaves into a block taken with the
+// reserve bit, wait for the first commit's mark, and commit at the parent
 // with the leaf flag and the new base. The old array is freed with that
 // second commit's mark, and we stay busy until the mark has passed, so the
 // command completes after it. A bad word, a child or no space ends the job
@@ -14,43 +15,44 @@ module gbl_route_reconvert
   import gbl_cfg_pkg::*;
   import gbl_route_pkg::*;
 (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  logic                                      load_i,
-    input  logic                [     LevelWidth-1:0] load_level_i,
-    input  gbl_route_path_t                           load_parent_i,
-    input  logic                                      arm_i,
-    input  logic                [     LevelWidth-1:0] arm_level_i,
-    input  logic                                      start_i,
-    output logic                                      busy_o,
-    input  logic                [DrainCountWidth-1:0] admit_count_i,
-    input  logic                [DrainCountWidth-1:0] retire_count_i,
-    output gbl_mnt_req_t        [         Levels-1:0] mnt_req_o,
-    input  logic                [         Levels-1:0] mnt_gnt_i,
-    input  gbl_mnt_rsp_t        [         Levels-1:0] mnt_rsp_i,
-    output logic                                      alloc_valid_o,
-    input  logic                                      alloc_ready_i,
-    output gbl_alloc_req_t                            alloc_req_o,
-    input  logic                                      alloc_done_i,
-    input  gbl_alloc_rsp_t                            alloc_rsp_i,
-    output logic                [         Levels-1:0] job_valid_o,
-    output gbl_route_node_job_t                       job_o,
-    input  logic                [         Levels-1:0] job_busy_i,
-    input  logic                [         Levels-1:0] write_gnt_i,
-    output logic                                      commit_valid_o,
-    output logic                [     LevelWidth-1:0] commit_level_o,
-    output logic                [   MntAddrWidth-1:0] commit_row_o,
-    output logic                                      free_valid_o,
-    input  logic                                      free_ready_i,
-    output gbl_free_t                                 free_o,
-    output gbl_perr_t                                 perr_o
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       load_i,
+    input  logic                 [     LevelWidth-1:0] load_level_i,
+    input  gbl_route_path_t                            load_parent_i,
+    input  logic                                       arm_i,
+    input  logic                 [     LevelWidth-1:0] arm_level_i,
+    input  logic                                       start_i,
+    output logic                                       busy_o,
+    input  logic                 [DrainCountWidth-1:0] admit_count_i,
+    input  logic                 [DrainCountWidth-1:0] retire_count_i,
+    output logic                                       alloc_valid_o,
+    input  logic                                       alloc_ready_i,
+    output gbl_alloc_req_t                             alloc_req_o,
+    input  logic                                       alloc_done_i,
+    input  gbl_alloc_rsp_t                             alloc_rsp_i,
+    output logic                 [         Levels-1:0] job_valid_o,
+    output gbl_route_node_job_t                        job_o,
+    input  logic                 [         Levels-1:0] job_busy_i,
+    input  logic                 [         Levels-1:0] write_gnt_i,
+    output gbl_route_level_idx_t                       scan_level_o,
+    input  logic                                       scan_valid_i,
+    input  logic                 [         Stride-1:0] scan_pos_i,
+    input  logic                 [       RowWidth-1:0] scan_word_i,
+    output logic                                       commit_valid_o,
+    output logic                 [     LevelWidth-1:0] commit_level_o,
+    output logic                 [   MntAddrWidth-1:0] commit_row_o,
+    output logic                                       free_valid_o,
+    input  logic                                       free_ready_i,
+    output gbl_free_t                                  free_o,
+    output gbl_perr_t                                  perr_o
 );
 
   localparam int unsigned LevelTable = 1 << LevelIdxBits;
 
   typedef enum logic [3:0] {
     RecIdle   = 4'd0,
-    RecRead   = 4'd1,
+    RecScan   = 4'd1,
     RecCheck  = 4'd2,
     RecAlloc  = 4'd3,
     RecWait   = 4'd4,
@@ -76,11 +78,9 @@ module gbl_route_reconvert
   logic      [DrainCountWidth-1:0] mark_q;
   logic                            passed_q;
 
-  // Sibling reads
-  logic      [ChildCountWidth-1:0] issued_q;
+  // Sibling scan
+  logic                            scan_sent_q;
   logic      [ChildCountWidth-1:0] returned_q;
-  logic                            req_valid_q;
-  logic      [   MntAddrWidth-1:0] req_row_q;
   logic                            rdata_valid_q;
   logic      [       RowWidth-1:0] rdata_q;
   logic      [   MntAddrWidth-1:0] rdata_row_q;
@@ -96,10 +96,8 @@ module gbl_route_reconvert
   logic                            load_job;
   logic      [     LevelWidth-1:0] parent_level;
   logic      [   MntAddrWidth-1:0] array_row;
-  logic                            req_taken;
-  logic                            rsp_valid;
-  logic      [       RowWidth-1:0] rsp_data;
-  logic                            reads_done;
+  logic                            scan_offer;
+  logic                            scan_done;
   gbl_node_t                       rdata_node;
   logic                            word_bad;
   logic                            word_child;
@@ -165,7 +163,12 @@ module gbl_route_reconvert
   // Control
   // ---------------------------------------------------------------------------
 
-  assign reads_done = returned_q == count_q && !rdata_valid_q;
+  // The scan is offered once no copier has a job, so it follows every job of
+  // the first commit, and it has ended once the keeper's copier is idle again
+  // and its last node has been checked
+  assign scan_offer = state_q == RecScan && !scan_sent_q && job_busy_i == '0;
+  assign scan_done = state_q == RecScan && scan_sent_q && !job_pulse_q && !array_busy
+      && !scan_valid_i && !rdata_valid_q;
   assign commit_gnt = state_q == RecCommit && !committed_q && write_table[LevelIdxBits'(parent_level)];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -176,10 +179,10 @@ module gbl_route_reconvert
       settle_q <= 1'b0;
       unique case (state_q)
         RecIdle: begin
-          if (start_i && armed_q) state_q <= RecRead;
+          if (start_i && armed_q) state_q <= RecScan;
         end
-        RecRead: begin
-          if (reads_done) state_q <= RecCheck;
+        RecScan: begin
+          if (scan_done) state_q <= RecCheck;
         end
         RecCheck: begin
           state_q <= (child_seen_q || bad_seen_q) ? RecIdle : RecAlloc;
@@ -238,7 +241,7 @@ module gbl_route_reconvert
         RecDrain: begin
           if (passed_q) busy_q <= 1'b0;
         end
-        RecRead, RecAlloc, RecCopy, RecMark, RecCommit, RecFree: ;
+        RecScan, RecAlloc, RecCopy, RecMark, RecCommit, RecFree: ;
         default: busy_q <= 1'b0;
       endcase
     end
@@ -265,61 +268,50 @@ module gbl_route_reconvert
   end
 
   // ---------------------------------------------------------------------------
-  // Sibling reads
+  // Sibling scan
   // ---------------------------------------------------------------------------
-
-  // Every node of the array is read back to back. The keeper is read too and
-  // has no child any more.
-  assign req_taken = req_valid_q && mnt_gnt_i[LevelIdxBits'(keeper_q)];
-  assign rsp_valid = mnt_rsp_i[LevelIdxBits'(keeper_q)].rvalid && state_q == RecRead;
-  assign rsp_data  = mnt_rsp_i[LevelIdxBits'(keeper_q)].rdata[RowWidth-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issued_q    <= '0;
-      req_valid_q <= 1'b0;
-      req_row_q   <= '0;
+      scan_sent_q <= 1'b0;
     end else if (state_q == RecIdle) begin
-      issued_q    <= '0;
-      req_valid_q <= 1'b0;
-    end else if (state_q == RecRead && (!req_valid_q || req_taken)) begin
-      req_valid_q <= issued_q != count_q;
-      req_row_q   <= array_row + MntAddrWidth'(issued_q);
-      if (issued_q != count_q) issued_q <= issued_q + 1'b1;
+      scan_sent_q <= 1'b0;
+    end else if (scan_offer) begin
+      scan_sent_q <= 1'b1;
     end
   end
 
-  for (genvar level = 0; level < Levels; level++) begin : g_req
-    always_comb begin
-      mnt_req_o[level]       = '0;
-      mnt_req_o[level].valid = req_valid_q && LevelIdxBits'(level) == LevelIdxBits'(keeper_q);
-      mnt_req_o[level].addr  = req_row_q;
-    end
-  end
+  assign scan_level_o = LevelIdxBits'(keeper_q);
 
-  // Rows return in request order
+  // Every node of the array is streamed in child order, so the count of nodes
+  // so far gives each one's row. The keeper is streamed too and has no child
+  // any more.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       returned_q    <= '0;
       rdata_valid_q <= 1'b0;
     end else begin
-      rdata_valid_q <= rsp_valid;
+      rdata_valid_q <= scan_valid_i && state_q == RecScan;
       if (state_q == RecIdle) returned_q <= '0;
-      else if (rsp_valid) returned_q <= returned_q + 1'b1;
+      else if (scan_valid_i && state_q == RecScan) returned_q <= returned_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rsp_valid) begin
-      rdata_q     <= rsp_data;
+    if (scan_valid_i) begin
+      rdata_q     <= scan_word_i;
       rdata_row_q <= array_row + MntAddrWidth'(returned_q);
     end
   end
 
+  // Only the order of the stream is used
+  logic unused_scan_pos;
+  assign unused_scan_pos = ^scan_pos_i;
+
   // A word is not trusted with bad parity or as a free record, and a node on
   // a level below the family's last has a child when its bitmap is not zero
   assign rdata_node = gbl_node_t'(rdata_q[NodeWidth-1:0]);
-  assign word_bad   = ^rdata_q || &rdata_node.result_base;
+  assign word_bad = ^rdata_q || &rdata_node.result_base;
   assign word_child = rdata_node.child_bitmap != '0;
 
   logic unused_node;
@@ -382,7 +374,7 @@ module gbl_route_reconvert
     if (!rst_ni) begin
       job_pulse_q <= 1'b0;
     end else begin
-      job_pulse_q <= settle_q && (state_q == RecCopy || state_q == RecCommit);
+      job_pulse_q <= scan_offer || (settle_q && (state_q == RecCopy || state_q == RecCommit));
     end
   end
 
@@ -395,7 +387,14 @@ module gbl_route_reconvert
   always_comb begin
     job_valid_o = '0;
     job_o = '0;
-    if (state_q == RecCopy) begin
+    if (state_q == RecScan) begin
+      job_valid_o[LevelIdxBits'(keeper_q)] = scan_offer;
+      job_o.scan = 1'b1;
+      job_o.old_base = parent_word_q.child_base;
+      job_o.old_leaf = 1'b0;
+      job_o.old_bits = parent_word_q.child_bitmap;
+      job_o.new_bits = parent_word_q.child_bitmap;
+    end else if (state_q == RecCopy) begin
       job_valid_o[LevelIdxBits'(keeper_q)] = settle_q;
       job_o.old_base = parent_word_q.child_base;
       job_o.old_leaf = 1'b0;

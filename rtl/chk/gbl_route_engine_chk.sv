@@ -4,51 +4,59 @@ module gbl_route_engine_chk
   import gbl_cfg_pkg::*;
   import gbl_route_pkg::*;
 (
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
-    input logic                                 cmd_valid_i,
-    input logic                                 cmd_ready_o,
-    input logic                                 cpl_valid_o,
-    input logic                                 cpl_ready_i,
-    input gbl_eng_cpl_t                         cpl_o,
-    input logic           [DrainCountWidth-1:0] admit_count_i,
-    input logic           [DrainCountWidth-1:0] retire_count_i,
-    input logic                                 alloc_valid_o,
-    input logic                                 alloc_ready_i,
-    input gbl_alloc_req_t                       alloc_req_o,
-    input logic                                 alloc_done_i,
-    input gbl_alloc_rsp_t                       alloc_rsp_i,
-    input logic                                 free_valid_o,
-    input logic                                 free_ready_i,
-    input gbl_free_t                            free_o,
-    input gbl_mnt_req_t   [           Levels:0] mnt_req_o,
-    input logic           [           Levels:0] mnt_lock_o,
-    input logic           [           Levels:0] mnt_gnt_i,
-    input gbl_mnt_rsp_t   [           Levels:0] mnt_rsp_i,
-    input logic                                 commit_gnt,
-    input logic                                 reclaim_busy,
-    input logic                                 reclaim_run,
-    input logic                                 update_free_valid,
-    input logic                                 reclaim_free_valid,
-    input logic                                 update_perr_valid,
-    input logic                                 reclaim_perr_valid,
-    input logic                                 leak_add,
-    input logic                                 update_idle,
-    input logic                                 mark_live,
-    input logic           [DrainCountWidth-1:0] mark,
-    input logic           [         Levels-1:0] walk_req,
-    input logic           [         Levels-1:0] walk_gnt,
-    input logic           [   MntAddrWidth-1:0] walk_row,
-    input logic                                 walk_ready,
-    input logic                                 walk_take,
-    input logic                                 commit_valid,
-    input logic           [     LevelWidth-1:0] commit_level,
-    input logic           [   MntAddrWidth-1:0] commit_row,
-    input logic                                 update_whole,
-    input logic                                 update_second,
-    input logic                                 update_reserve_free,
-    input logic                                 update_committed,
-    input logic                                 update_cpl_valid
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input logic                                      cmd_valid_i,
+    input logic                                      cmd_ready_o,
+    input logic                                      cpl_valid_o,
+    input logic                                      cpl_ready_i,
+    input gbl_eng_cpl_t                              cpl_o,
+    input logic                [DrainCountWidth-1:0] admit_count_i,
+    input logic                [DrainCountWidth-1:0] retire_count_i,
+    input logic                                      alloc_valid_o,
+    input logic                                      alloc_ready_i,
+    input gbl_alloc_req_t                            alloc_req_o,
+    input logic                                      alloc_done_i,
+    input gbl_alloc_rsp_t                            alloc_rsp_i,
+    input logic                                      free_valid_o,
+    input logic                                      free_ready_i,
+    input gbl_free_t                                 free_o,
+    input gbl_mnt_req_t        [           Levels:0] mnt_req_o,
+    input logic                [           Levels:0] mnt_lock_o,
+    input logic                [           Levels:0] mnt_gnt_i,
+    input gbl_mnt_rsp_t        [           Levels:0] mnt_rsp_i,
+    input logic                                      commit_gnt,
+    input logic                                      reclaim_busy,
+    input logic                                      reclaim_run,
+    input logic                                      update_free_valid,
+    input logic                                      reclaim_free_valid,
+    input logic                                      update_perr_valid,
+    input logic                                      reclaim_perr_valid,
+    input logic                                      leak_add,
+    input logic                                      update_idle,
+    input logic                                      mark_live,
+    input logic                [DrainCountWidth-1:0] mark,
+    input logic                [         Levels-1:0] walk_req,
+    input logic                [         Levels-1:0] walk_gnt,
+    input logic                [   MntAddrWidth-1:0] walk_row,
+    input logic                                      walk_ready,
+    input logic                                      walk_take,
+    input logic                                      commit_valid,
+    input logic                [     LevelWidth-1:0] commit_level,
+    input logic                [   MntAddrWidth-1:0] commit_row,
+    input logic                                      update_whole,
+    input logic                                      update_second,
+    input logic                                      update_reserve_free,
+    input logic                                      update_committed,
+    input logic                                      update_cpl_valid,
+    input logic                [         Levels-1:0] node_job_valid,
+    input gbl_route_node_job_t [         Levels-1:0] node_job,
+    input logic                [         Levels-1:0] node_busy,
+    input logic                [         Levels-1:0] update_job_valid,
+    input logic                [         Levels-1:0] reconvert_job_valid,
+    input logic                [         Levels-1:0] survey_job_valid,
+    input logic                                      survey_busy,
+    input logic                                      reconvert_busy
 );
 
   logic [       7:0]                   open_q;
@@ -341,6 +349,25 @@ module gbl_route_engine_chk
   a_alloc_answered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_done_i |-> alloc_wait_q.size() != 0 || (alloc_valid_o && alloc_ready_i));
+
+  // Copier jobs. Each bank's job comes from one user at a time and only to
+  // an idle copier, and a scan job only while no copier has a job, as the
+  // survey and the reconversion's check start after every build has ended.
+  for (genvar level = 0; level < Levels; level++) begin : g_job
+    a_job_one_user :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+        {update_job_valid[level], reconvert_job_valid[level], survey_job_valid[level]}
+    ));
+
+    a_job_idle_copier :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      node_job_valid[level] |-> !node_busy[level]);
+
+    a_scan_alone :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      node_job_valid[level] && node_job[level].scan |-> node_busy == '0
+          && (node_job_valid & ~(Levels'(1) << level)) == '0 && (survey_busy || reconvert_busy));
+  end
 
   // Table requests and the lock around a read-modify-write
   for (genvar tbl = 0; tbl <= Levels; tbl++) begin : g_table

@@ -4,42 +4,41 @@ module gbl_route_reconvert_chk
   import gbl_cfg_pkg::*;
   import gbl_route_pkg::*;
 (
-    input logic                                      clk_i,
-    input logic                                      rst_ni,
-    input logic                                      start_i,
-    input logic                                      busy_o,
-    input logic                [DrainCountWidth-1:0] retire_count_i,
-    input gbl_mnt_req_t        [         Levels-1:0] mnt_req_o,
-    input logic                [         Levels-1:0] mnt_gnt_i,
-    input logic                                      alloc_valid_o,
-    input logic                                      alloc_ready_i,
-    input gbl_alloc_req_t                            alloc_req_o,
-    input logic                [         Levels-1:0] job_valid_o,
-    input gbl_route_node_job_t                       job_o,
-    input logic                [         Levels-1:0] job_busy_i,
-    input logic                                      commit_valid_o,
-    input logic                [     LevelWidth-1:0] commit_level_o,
-    input logic                                      free_valid_o,
-    input logic                                      free_ready_i,
-    input gbl_free_t                                 free_o,
-    input gbl_perr_t                                 perr_o,
-    input logic                                      reading,
-    input logic                                      copying,
-    input logic                                      committing,
-    input logic                                      idle,
-    input logic                [DrainCountWidth-1:0] mark,
-    input logic                                      passed,
-    input logic                [     LevelWidth-1:0] keeper,
-    input logic                [ChildCountWidth-1:0] count,
-    input logic                [ChildCountWidth-1:0] issued,
-    input logic                [ChildCountWidth-1:0] returned
+    input logic                                       clk_i,
+    input logic                                       rst_ni,
+    input logic                                       start_i,
+    input logic                                       busy_o,
+    input logic                 [DrainCountWidth-1:0] retire_count_i,
+    input logic                                       alloc_valid_o,
+    input logic                                       alloc_ready_i,
+    input gbl_alloc_req_t                             alloc_req_o,
+    input logic                 [         Levels-1:0] job_valid_o,
+    input gbl_route_node_job_t                        job_o,
+    input logic                 [         Levels-1:0] job_busy_i,
+    input gbl_route_level_idx_t                       scan_level_o,
+    input logic                                       scan_valid_i,
+    input logic                 [         Stride-1:0] scan_pos_i,
+    input logic                                       commit_valid_o,
+    input logic                 [     LevelWidth-1:0] commit_level_o,
+    input logic                                       free_valid_o,
+    input logic                                       free_ready_i,
+    input gbl_free_t                                  free_o,
+    input gbl_perr_t                                  perr_o,
+    input logic                                       scanning,
+    input logic                                       scan_sent,
+    input logic                                       checking,
+    input logic                                       copying,
+    input logic                                       committing,
+    input logic                                       idle,
+    input logic                 [DrainCountWidth-1:0] mark,
+    input logic                                       passed,
+    input logic                 [     LevelWidth-1:0] keeper,
+    input logic                 [ChildCountWidth-1:0] count,
+    input logic                 [ChildCountWidth-1:0] returned,
+    input gbl_node_t                                  parent_word
 );
 
-  logic [Levels-1:0] req_valid;
-
-  for (genvar bank = 0; bank < Levels; bank++) begin : g_valid
-    assign req_valid[bank] = mnt_req_o[bank].valid;
-  end
+  logic [Stride:0] next_pos_q;
 
   // The job starts from idle, on a keeper below the root whose parent's
   // array it has counted
@@ -50,28 +49,46 @@ module gbl_route_reconvert_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !idle |-> keeper != '0 && 32'(keeper) < Levels && count != '0);
 
-  // Sibling reads: one bank, reads only, never more than the array holds
-  a_read_state :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid != '0 |-> reading);
-
-  a_read_one_bank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      req_valid
-  ) && (req_valid == '0 || req_valid == Levels'(1) << keeper));
-
-  a_read_only :
+  // Sibling scan: one job on the keeper's bank over the whole parent array,
+  // offered only once every copier has ended the first commit's jobs, and a
+  // stream of every node of that array in child-bit order
+  a_scan_level :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_valid != '0 |-> !mnt_req_o[keeper].we && !mnt_req_o[keeper].fill);
+    !idle |-> 32'(scan_level_o) == 32'(keeper));
 
-  a_read_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) returned <= issued && issued <= count);
+  a_scan_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_valid_o != '0 && scanning |-> job_valid_o == Levels'(1) << keeper && job_o.scan
+        && !scan_sent && !job_o.old_leaf && job_o.old_bits == parent_word.child_bitmap
+        && job_o.new_bits == job_o.old_bits && job_o.old_base == parent_word.child_base);
 
-  for (genvar bank = 0; bank < Levels; bank++) begin : g_bank
-    a_req_hold :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mnt_req_o[bank].valid && !mnt_gnt_i[bank] |=> mnt_req_o[bank].valid && $stable(
-        mnt_req_o[bank]
-    ));
+  a_scan_after_jobs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_valid_o != '0 && scanning |-> job_busy_i == '0);
+
+  a_scan_only_in_scan :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_o != '0 && job_o.scan |-> scanning);
+
+  a_scan_stream :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    scan_valid_i && scanning |-> scan_sent && parent_word.child_bitmap[scan_pos_i]
+        && (Stride + 1)'(scan_pos_i) >= next_pos_q);
+
+  a_scan_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) returned <= count);
+
+  // The check judges the array only once every node has come
+  a_scan_all :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) checking |-> returned == count);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_pos_q <= '0;
+    end else if (idle) begin
+      next_pos_q <= '0;
+    end else if (scan_valid_i && scanning) begin
+      next_pos_q <= (Stride + 1)'(scan_pos_i) + 1'b1;
+    end
   end
 
   // One leaf-sized block from the parent's pool, with the reserve bit
@@ -143,14 +160,16 @@ endmodule
 
 bind gbl_route_reconvert gbl_route_reconvert_chk u_route_reconvert_chk (
     .*,
-    .reading   (state_q == RecRead),
-    .copying   (state_q == RecCopy),
-    .committing(state_q == RecCommit),
-    .idle      (state_q == RecIdle),
-    .mark      (mark_q),
-    .passed    (passed_q),
-    .keeper    (keeper_q),
-    .count     (count_q),
-    .issued    (issued_q),
-    .returned  (returned_q)
+    .scanning   (state_q == RecScan),
+    .scan_sent  (scan_sent_q),
+    .checking   (state_q == RecCheck),
+    .copying    (state_q == RecCopy),
+    .committing (state_q == RecCommit),
+    .idle       (state_q == RecIdle),
+    .mark       (mark_q),
+    .passed     (passed_q),
+    .keeper     (keeper_q),
+    .count      (count_q),
+    .returned   (returned_q),
+    .parent_word(parent_word_q)
 );
