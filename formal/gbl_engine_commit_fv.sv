@@ -113,6 +113,8 @@ module gbl_engine_commit_fv
   logic                                                         take_pair;
   gbl_result_row_t                                              engine_row_wdata;
   gbl_result_row_t                                              engine_row_rdata;
+  gbl_node_line_t [                Levels-1:0]                  engine_line_wdata;
+  gbl_node_line_t [                Levels-1:0]                  engine_line_rdata;
 
   gbl_route_engine u_engine (
       .clk_i         (clk_i),
@@ -139,6 +141,8 @@ module gbl_engine_commit_fv
       .mnt_rsp_i      (engine_mnt_rsp),
       .res_row_wdata_o(engine_row_wdata),
       .res_row_rdata_i(engine_row_rdata),
+      .node_line_wdata_o(engine_line_wdata),
+      .node_line_rdata_i(engine_line_rdata),
       .perr_o         (route_perr),
       .leak_count_o   (leak_count)
   );
@@ -274,12 +278,14 @@ module gbl_engine_commit_fv
       mnt_req[MntEngine] = table_mnt_req[table_idx];
     end
 
-    // The engine's row bus reaches the result memory alone
+    // The engine's row bus reaches the result memory, and each node bank
+    // has its own line bus, of one row in this build
     if (table_idx == TableResult) begin : g_row
       assign row_wdata        = Width'(engine_row_wdata);
       assign engine_row_rdata = gbl_result_row_t'(row_rdata);
-    end else begin : g_no_row
-      assign row_wdata = '0;
+    end else begin : g_line
+      assign row_wdata                    = Width'(engine_line_wdata[table_idx]);
+      assign engine_line_rdata[table_idx] = NodeLineWidth'(row_rdata);
     end
     assign table_mnt_gnt[table_idx] = mnt_gnt[MntEngine];
     assign table_mnt_rsp[table_idx] = mnt_rsp[MntEngine];

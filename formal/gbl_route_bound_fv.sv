@@ -149,6 +149,12 @@ module gbl_route_bound_fv
   gbl_perr_t                 perr;
   logic           [    31:0] leak_count;
   logic                      cmd_valid;
+  gbl_node_line_t [Levels-1:0] node_line_rdata;
+
+  // A node bank's line response is its free read data, one row a line here
+  for (genvar level = 0; level < Levels; level++) begin : g_line
+    assign node_line_rdata[level] = NodeLineWidth'(mnt_rdata_i[level]);
+  end
 
   gbl_route_engine u_engine (
       .clk_i         (clk_i),
@@ -175,6 +181,8 @@ module gbl_route_bound_fv
       .mnt_rsp_i     (mnt_rsp),
       .res_row_wdata_o(),
       .res_row_rdata_i(gbl_result_row_t'(mnt_rdata_i[Levels])),
+      .node_line_wdata_o(),
+      .node_line_rdata_i(node_line_rdata),
       .perr_o        (perr),
       .leak_count_o  (leak_count)
   );

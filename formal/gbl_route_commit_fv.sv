@@ -146,6 +146,8 @@ module gbl_route_commit_fv
   gbl_mnt_rsp_t   [           Levels:0]              route_mnt_rsp;
   gbl_result_row_t                                   route_row_wdata;
   gbl_result_row_t                                   route_row_rdata;
+  gbl_node_line_t [         Levels-1:0]              route_line_wdata;
+  gbl_node_line_t [         Levels-1:0]              route_line_rdata;
   logic                                              route_ready;
   gbl_perr_t                                         route_perr;
   gbl_perr_t                                         alloc_perr;
@@ -178,6 +180,8 @@ module gbl_route_commit_fv
         .mnt_rsp_i     (route_mnt_rsp),
         .res_row_wdata_o(route_row_wdata),
         .res_row_rdata_i(route_row_rdata),
+        .node_line_wdata_o(route_line_wdata),
+        .node_line_rdata_i(route_line_rdata),
         .route_perr_o  (route_perr),
         .alloc_perr_o  (alloc_perr),
         .pool_stat_o   (pool_stat),
@@ -242,6 +246,8 @@ module gbl_route_commit_fv
         .mnt_rsp_i     (engine_mnt_rsp),
         .res_row_wdata_o(route_row_wdata),
         .res_row_rdata_i(route_row_rdata),
+        .node_line_wdata_o(route_line_wdata),
+        .node_line_rdata_i(route_line_rdata),
         .perr_o        (route_perr),
         .leak_count_o  (leak_count)
     );
@@ -370,6 +376,8 @@ module gbl_route_commit_fv
       .node_mnt_req_i(node_mnt_req),
       .node_mnt_gnt_o(node_mnt_gnt),
       .node_mnt_rsp_o(node_mnt_rsp),
+      .node_line_wdata_i(route_line_wdata),
+      .node_line_rdata_o(route_line_rdata),
       .perr_o        (walk_perr),
       .walk_valid_o  (walk_valid),
       .walk_res_o    (walk_res)

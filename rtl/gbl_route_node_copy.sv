@@ -1,15 +1,12 @@
-// Route engine port on one node bank: walk reads, child-array copies and words
+// Route engine port on one node bank: walk reads, child-array copies, scans and words
 //
-// We take one job at a time and stream it: a read iterator walks the old
-// child bits and reads every child that survives, a consume iterator walks old
-// and new bits together, drops or copies each old child and puts the new word
-// in its place, and the words go out through a small write queue. Reads are
-// pipelined, so a job runs at one port access per free cycle. A leaf that goes
-// alone into a row, a lone leaf or the last of an odd leaf array, is merged
-// into the row by a read-modify-write under the table lock, because the other
-// half belongs to someone else. A leaf copied
-// into an array of full nodes becomes the prefix part of a childless node, and
-// a childless node copied into an array of leaves keeps only its prefix part.
+// We take one job at a time and walk its old and new child bits together, one
+// child a clock, reading the old array a line at a time into a one-line buffer
+// when the walk first needs a child of a line, and packing the new rows into a
+// line register that is written with a lane mask. A leaf that goes alone into
+// a row is merged into it by a read-modify-write under the table lock, because
+// the other half belongs to another block or a free record. A scan job writes
+// nothing and passes the nodes it names on the scan stream instead.
 module gbl_route_node_copy
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;
@@ -40,20 +37,22 @@ module gbl_route_node_copy
     output logic                [    RowWidth-1:0] scan_word_o
 );
 
-  // Line accesses and scans are not yet made: every access is a row access
-  logic unused_line_rdata;
-
-  assign unused_line_rdata = ^line_rdata_i;
-  assign line_wdata_o      = '0;
-  assign scan_valid_o      = 1'b0;
-  assign scan_pos_o        = '0;
-  assign scan_word_o       = '0;
-
-  localparam int unsigned FifoDepth = 4;
-  localparam int unsigned FifoPtrWidth = $clog2(FifoDepth);
-  localparam int unsigned FifoCountWidth = $clog2(FifoDepth + 1);
-  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned LaneShift = (Lanes > 1) ? $clog2(Lanes) : 0;
+  localparam int unsigned LaneBits = (Lanes > 1) ? LaneShift : 1;
+  localparam logic [LaneBits-1:0] LastLane = LaneBits'(Lanes - 1);
+  localparam logic [MntAddrWidth-1:0] LaneMask = MntAddrWidth'(Lanes - 1);
+  localparam logic [MntLanes-1:0] LineLanes = MntLanes'({Lanes{1'b1}});
+  localparam int unsigned LoneDepth = 2;
+  localparam int unsigned LoneCountWidth = $clog2(LoneDepth + 1);
   localparam int unsigned PosWidth = $clog2(ChildBits);
+
+  if ((Lanes == 0) || ((1 << LaneShift) != Lanes) || (Lanes > MntLanes)) begin : g_lane_count
+    $error("a line holds a power of two of rows, no more than a request's lane mask");
+  end
+
+  if (RowWidth != 2 * HalfWidth) begin : g_row_halves
+    $error("a row must hold exactly two half rows");
+  end
 
   typedef enum logic [1:0] {
     TagWalk = 2'd0,
@@ -68,94 +67,110 @@ module gbl_route_node_copy
     RmwGrant = 2'd3
   } rmw_e;
 
+  // A leaf that goes alone into a row, in the half that sel names
   typedef struct packed {
     logic [MntAddrWidth-1:0] row;
-    logic [RowWidth-1:0]     data;
-    logic                    half_only;
     logic                    sel;
-  } out_t;
+    logic [HalfWidth-1:0]    half;
+  } lone_t;
 
   typedef struct packed {
     logic valid;
     tag_e tag;
-    logic sel;
   } read_tag_t;
 
-  gbl_route_node_job_t                       job_q;
-  logic                                      active_q;
+  typedef logic [Lanes-1:0][RowWidth-1:0] line_rows_t;
 
-  logic                [      ChildBits-1:0] rd_mask_q;
-  logic                [ChildCountWidth-1:0] rd_index_q;
-  logic                [      ChildBits-1:0] cs_mask_q;
-  logic                [ChildCountWidth-1:0] out_index_q;
-  logic                                      lo_valid_q;
-  logic                [      HalfWidth-1:0] lo_half_q;
+  gbl_route_node_job_t                      job_q;
+  logic                                     active_q;
 
-  logic                [       RowWidth-1:0] fifo_data_q      [ FifoDepth];
-  logic                [      FifoDepth-1:0] fifo_sel_q;
-  logic                [   FifoPtrWidth-1:0] fifo_wr_q;
-  logic                [   FifoPtrWidth-1:0] fifo_rd_q;
-  logic                [ FifoCountWidth-1:0] fifo_count_q;
-  logic                [ FifoCountWidth-1:0] rd_pending_q;
+  logic                [     ChildBits-1:0] cs_mask_q;
+  logic                [  NodePtrWidth-1:0] old_half_q;
+  logic                [  NodePtrWidth-1:0] new_half_q;
+  logic                                     lo_valid_q;
+  logic                [     HalfWidth-1:0] lo_half_q;
 
-  out_t                                      queue_q          [QueueDepth];
-  logic                                      queue_wr_q;
-  logic                                      queue_rd_q;
-  logic                [                1:0] queue_count_q;
+  line_rows_t                               buf_rows_q;
+  logic                [  MntAddrWidth-1:0] buf_line_q;
+  logic                                     buf_valid_q;
+  logic                                     read_open_q;
+  logic                [  MntAddrWidth-1:0] read_line_q;
 
-  rmw_e                                      rmw_state_q;
-  logic                [       RowWidth-1:0] rmw_row_q;
-  logic                                      lock_q;
+  line_rows_t                               pack_rows_q;
+  logic                [         Lanes-1:0] pack_mask_q;
+  logic                [  MntAddrWidth-1:0] pack_line_q;
+  logic                                     pack_full_q;
 
-  gbl_mnt_req_t                              req_q;
-  tag_e                                      req_tag_q;
-  logic                                      req_sel_q;
-  read_tag_t                                 tag_c1;
-  read_tag_t                                 tag_c2;
+  lone_t                                    lone_q          [LoneDepth];
+  logic                                     lone_wr_q;
+  logic                                     lone_rd_q;
+  logic                [LoneCountWidth-1:0] lone_count_q;
 
-  logic                                      slot_free;
-  logic                                      req_granted;
-  logic                                      load_rmw_read;
-  logic                                      load_rmw_write;
-  logic                                      load_write;
-  logic                                      load_walk;
-  logic                                      load_copy;
+  rmw_e                                     rmw_state_q;
+  logic                [      RowWidth-1:0] rmw_row_q;
+  logic                                     lock_q;
 
-  logic                [       PosWidth-1:0] rd_pos;
-  logic                                      rd_any;
-  logic                                      rd_kept;
-  logic                                      rd_step;
-  logic                [   NodePtrWidth-1:0] rd_half_addr;
-  logic                [   MntAddrWidth-1:0] rd_row;
-  logic                                      rd_sel;
+  gbl_mnt_req_t                             req_q;
+  tag_e                                     req_tag_q;
+  line_rows_t                               req_line_q;
+  read_tag_t                                tag_c1;
+  read_tag_t                                tag_c2;
 
-  logic                [       PosWidth-1:0] cs_pos;
-  logic                                      cs_any;
-  logic                                      cs_is_new;
-  logic                                      cs_copy;
-  logic                                      cs_emit;
-  logic                                      cs_step;
-  logic                                      fifo_pop;
-  logic                                      fifo_push;
-  logic                [       RowWidth-1:0] fifo_row;
-  logic                                      fifo_sel;
-  logic                [      HalfWidth-1:0] fifo_half;
+  logic                                     scan_valid_q;
+  logic                [        Stride-1:0] scan_pos_q;
+  logic                [      RowWidth-1:0] scan_word_q;
 
-  logic                [       RowWidth-1:0] emit_row;
-  logic                [      HalfWidth-1:0] emit_half;
-  logic                                      queue_space;
-  logic                                      queue_push;
-  out_t                                      queue_push_entry;
-  logic                                      queue_pop;
-  logic                                      flush_lo;
-  logic                [   MntAddrWidth-1:0] new_row_base;
-  logic                                      job_done;
-  logic                                      rsp_walk;
-  logic                                      rsp_copy;
-  logic                                      rsp_rmw;
+  logic                                     job_start;
+  logic                                     job_done;
+
+  logic                [      PosWidth-1:0] cs_pos;
+  logic                                     cs_any;
+  logic                                     cs_old;
+  logic                                     cs_is_new;
+  logic                                     cs_take;
+  logic                                     cs_write;
+  logic                                     cs_step;
+
+  logic                [  MntAddrWidth-1:0] old_row;
+  logic                [  MntAddrWidth-1:0] old_line;
+  logic                [      LaneBits-1:0] old_lane;
+  logic                                     buf_hit;
+  logic                [      RowWidth-1:0] take_row;
+  logic                [     HalfWidth-1:0] take_half;
+  logic                                     line_need;
+
+  logic                [  MntAddrWidth-1:0] new_row;
+  logic                [      LaneBits-1:0] new_lane;
+  logic                                     to_pack;
+  logic                                     to_lone;
+  logic                                     to_lo;
+  logic                                     write_ready;
+  logic                [      RowWidth-1:0] emit_row;
+  logic                [     HalfWidth-1:0] emit_half;
+  logic                [      RowWidth-1:0] pack_data;
+  logic                                     pack_push;
+  logic                                     pack_go;
+  logic                                     lone_push;
+  logic                                     flush_lo;
+  lone_t                                    lone_push_entry;
+  lone_t                                    lone_head;
+  logic                                     lone_pop;
+
+  logic                                     slot_free;
+  logic                                     req_granted;
+  logic                                     rmw_idle;
+  logic                                     load_rmw_read;
+  logic                                     load_rmw_write;
+  logic                                     load_write;
+  logic                                     load_walk;
+  logic                                     load_read;
+  logic                                     rsp_walk;
+  logic                                     rsp_copy;
+  logic                                     rsp_rmw;
+  logic                                     unused_job;
 
   // ---------------------------------------------------------------------------
-  // Iterators
+  // Word forms
   // ---------------------------------------------------------------------------
 
   function automatic logic [RowWidth-1:0] node_row(input gbl_node_t node, input logic bad);
@@ -186,27 +201,96 @@ module gbl_route_node_copy
     return {^leaf ^ ^row, leaf};
   endfunction
 
-  assign rd_pos = PosWidth'(gbl_route_first_set(128'(rd_mask_q)));
-  assign rd_any = |rd_mask_q;
-  assign rd_kept = job_q.new_bits[rd_pos] && !(job_q.new_valid && rd_pos == job_q.new_pos);
-  assign rd_half_addr = job_q.old_base + NodePtrWidth'(rd_index_q);
-  assign rd_row = job_q.old_leaf ? MntAddrWidth'(rd_half_addr >> 1)
-                                 : MntAddrWidth'(job_q.old_base >> 1) + MntAddrWidth'(rd_index_q);
-  assign rd_sel = job_q.old_leaf && rd_half_addr[0];
-  assign rd_step = active_q && rd_any && (!rd_kept || load_copy);
+  // ---------------------------------------------------------------------------
+  // Rows, lines and lanes
+  // ---------------------------------------------------------------------------
 
-  assign cs_pos = PosWidth'(gbl_route_first_set(128'(cs_mask_q)));
-  assign cs_any = |cs_mask_q;
-  assign cs_is_new = job_q.new_valid && cs_pos == job_q.new_pos;
-  assign cs_copy = !cs_is_new && job_q.old_bits[cs_pos] && job_q.new_bits[cs_pos];
-  assign cs_emit = cs_is_new || cs_copy;
-  assign queue_space = queue_count_q < 2'(QueueDepth);
-  assign cs_step = active_q && cs_any
-      && (!cs_emit || (queue_space && (!cs_copy || fifo_count_q != 0)));
-  assign fifo_pop = cs_step && cs_copy;
+  function automatic logic [MntAddrWidth-1:0] row_of(input logic [NodePtrWidth-1:0] half_addr);
+    return MntAddrWidth'(half_addr >> 1);
+  endfunction
+
+  // A line is named by the row of its lane 0
+  function automatic logic [MntAddrWidth-1:0] line_of(input logic [MntAddrWidth-1:0] row);
+    return row & ~LaneMask;
+  endfunction
+
+  function automatic logic [LaneBits-1:0] lane_of(input logic [MntAddrWidth-1:0] row);
+    return (Lanes > 1) ? LaneBits'(row & LaneMask) : '0;
+  endfunction
 
   // ---------------------------------------------------------------------------
-  // Read data
+  // Child walk
+  // ---------------------------------------------------------------------------
+
+  assign job_start = job_valid_i && !active_q;
+
+  // A copy steps over old and new bits, a scan over the old ones alone
+  assign cs_pos = PosWidth'(gbl_route_first_set(128'(cs_mask_q)));
+  assign cs_any = |cs_mask_q;
+  assign cs_old = job_q.old_bits[cs_pos];
+  assign cs_is_new = !job_q.scan && job_q.new_valid && cs_pos == job_q.new_pos;
+  assign cs_take = cs_old && job_q.new_bits[cs_pos] && !cs_is_new;
+  assign cs_write = !job_q.scan && (cs_is_new || cs_take);
+
+  // Old child in the buffer
+  assign old_row = row_of(old_half_q);
+  assign old_line = line_of(old_row);
+  assign old_lane = lane_of(old_row);
+  assign buf_hit = buf_valid_q && buf_line_q == old_line;
+  assign take_row = buf_rows_q[old_lane];
+  assign take_half = old_half_q[0] ? take_row[2*HalfWidth-1:HalfWidth] : take_row[HalfWidth-1:0];
+  assign line_need = active_q && cs_any && cs_take && !buf_hit && !read_open_q;
+
+  // Where the new child goes. A leaf at an even half waits in the low-half
+  // register for its pair, a leaf at an odd half joins it, and an odd leaf
+  // with no pair is the first of an array that starts on an odd half.
+  assign new_row = row_of(new_half_q);
+  assign new_lane = lane_of(new_row);
+  assign to_pack = !job_q.new_leaf || (new_half_q[0] && lo_valid_q);
+  assign to_lone = job_q.new_leaf && new_half_q[0] && !lo_valid_q;
+  assign to_lo = job_q.new_leaf && !new_half_q[0];
+  assign write_ready = to_pack ? !pack_full_q
+      : to_lone ? lone_count_q != LoneCountWidth'(LoneDepth) : 1'b1;
+
+  assign cs_step = active_q && cs_any && (!cs_take || buf_hit) && (!cs_write || write_ready);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cs_mask_q  <= '0;
+      old_half_q <= '0;
+      new_half_q <= '0;
+      lo_valid_q <= 1'b0;
+    end else if (job_start) begin
+      cs_mask_q  <= job_i.scan ? job_i.old_bits : (job_i.old_bits | job_i.new_bits);
+      old_half_q <= job_i.old_base;
+      new_half_q <= job_i.new_base;
+      lo_valid_q <= 1'b0;
+    end else begin
+      if (cs_step) begin
+        cs_mask_q[cs_pos] <= 1'b0;
+      end
+      if (cs_step && cs_old) begin
+        old_half_q <= old_half_q + (job_q.old_leaf ? NodePtrWidth'(1) : NodePtrWidth'(2));
+      end
+      if (cs_step && cs_write) begin
+        new_half_q <= new_half_q + (job_q.new_leaf ? NodePtrWidth'(1) : NodePtrWidth'(2));
+      end
+      if (cs_step && cs_write && to_lo) begin
+        lo_valid_q <= 1'b1;
+      end else if ((cs_step && cs_write && to_pack) || flush_lo) begin
+        lo_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cs_step && cs_write && to_lo) begin
+      lo_half_q <= emit_half;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Line buffer
   // ---------------------------------------------------------------------------
 
   assign rsp_walk = mnt_rsp_i.rvalid && tag_c2.valid && tag_c2.tag == TagWalk;
@@ -215,112 +299,120 @@ module gbl_route_node_copy
 
   assign walk_rvalid_o = rsp_walk;
   assign walk_rdata_o = mnt_rsp_i.rdata[RowWidth-1:0];
-  assign fifo_push = rsp_copy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fifo_sel_q <= '0;
-    end else if (fifo_push) begin
-      fifo_sel_q[fifo_wr_q] <= tag_c2.sel;
+      buf_valid_q <= 1'b0;
+      buf_line_q  <= '0;
+      read_open_q <= 1'b0;
+      read_line_q <= '0;
+    end else begin
+      if (job_start) begin
+        buf_valid_q <= 1'b0;
+      end else if (rsp_copy) begin
+        buf_valid_q <= 1'b1;
+        buf_line_q  <= read_line_q;
+      end
+      if (load_read) begin
+        read_open_q <= 1'b1;
+        read_line_q <= old_line;
+      end else if (rsp_copy) begin
+        read_open_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (fifo_push) begin
-      fifo_data_q[fifo_wr_q] <= mnt_rsp_i.rdata[RowWidth-1:0];
+    if (rsp_copy) begin
+      buf_rows_q <= line_rows_t'(line_rdata_i);
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fifo_wr_q    <= '0;
-      fifo_rd_q    <= '0;
-      fifo_count_q <= '0;
-      rd_pending_q <= '0;
-    end else begin
-      if (fifo_push) fifo_wr_q <= fifo_wr_q + 1'b1;
-      if (fifo_pop) fifo_rd_q <= fifo_rd_q + 1'b1;
-      fifo_count_q <= fifo_count_q + FifoCountWidth'(fifo_push) - FifoCountWidth'(fifo_pop);
-      rd_pending_q <= rd_pending_q + FifoCountWidth'(load_copy) - FifoCountWidth'(fifo_push);
-    end
-  end
-
-  assign fifo_row  = fifo_data_q[fifo_rd_q];
-  assign fifo_sel  = fifo_sel_q[fifo_rd_q];
-  assign fifo_half = fifo_sel ? fifo_row[2*HalfWidth-1:HalfWidth] : fifo_row[HalfWidth-1:0];
   // ---------------------------------------------------------------------------
-  // Output words
+  // New rows
   // ---------------------------------------------------------------------------
 
   always_comb begin
     if (cs_is_new) begin
       emit_row = node_row(job_q.new_word, 1'b0);
     end else if (job_q.old_leaf) begin
-      emit_row = leaf_to_row(fifo_half);
+      emit_row = leaf_to_row(take_half);
     end else begin
-      emit_row = fifo_row;
+      emit_row = take_row;
     end
     if (cs_is_new) begin
       emit_half = node_half(job_q.new_word.internal_bitmap, job_q.new_word.result_base);
     end else if (!job_q.old_leaf) begin
-      emit_half = row_to_leaf(fifo_row);
+      emit_half = row_to_leaf(take_row);
     end else begin
-      emit_half = fifo_half;
+      emit_half = take_half;
     end
   end
 
-  assign new_row_base = MntAddrWidth'(job_q.new_base >> 1);
-  assign flush_lo = active_q && !cs_any && lo_valid_q && queue_space;
+  assign pack_data = job_q.new_leaf ? {emit_half, lo_half_q} : emit_row;
+  assign pack_push = cs_step && cs_write && to_pack;
+
+  // The line register goes out when its last lane is filled, and after the
+  // walk has ended
+  assign pack_go   = pack_mask_q != '0 && (pack_full_q || !cs_any);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pack_mask_q <= '0;
+      pack_line_q <= '0;
+      pack_full_q <= 1'b0;
+    end else if (job_start || load_write) begin
+      pack_mask_q <= '0;
+      pack_full_q <= 1'b0;
+    end else if (pack_push) begin
+      pack_mask_q[new_lane] <= 1'b1;
+      pack_line_q           <= line_of(new_row);
+      pack_full_q           <= new_lane == LastLane;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pack_push) begin
+      pack_rows_q[new_lane] <= pack_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lone leaves
+  // ---------------------------------------------------------------------------
+
+  // The last leaf of an array that ends on an even half has no pair
+  assign flush_lo = active_q && !cs_any && lo_valid_q && lone_count_q != LoneCountWidth'(LoneDepth);
+  assign lone_push = (cs_step && cs_write && to_lone) || flush_lo;
 
   always_comb begin
-    queue_push                 = 1'b0;
-    queue_push_entry           = '0;
-    queue_push_entry.row       = new_row_base;
-    queue_push_entry.sel       = job_q.new_base[0];
-    queue_push_entry.half_only = 1'b0;
-    if (cs_step && cs_emit) begin
-      if (!job_q.new_leaf) begin
-        queue_push            = 1'b1;
-        queue_push_entry.row  = new_row_base + MntAddrWidth'(out_index_q);
-        queue_push_entry.data = emit_row;
-      end else if (job_q.new_single) begin
-        queue_push                 = 1'b1;
-        queue_push_entry.half_only = 1'b1;
-        queue_push_entry.data      = RowWidth'(emit_half);
-      end else if (out_index_q[0]) begin
-        queue_push            = 1'b1;
-        queue_push_entry.row  = new_row_base + MntAddrWidth'(out_index_q >> 1);
-        queue_push_entry.data = {emit_half, lo_half_q};
-      end
-    end else if (flush_lo) begin
-      // The row's upper half lies past the block, on a free list or in another block
-      queue_push                 = 1'b1;
-      queue_push_entry.row       = new_row_base + MntAddrWidth'(out_index_q >> 1);
-      queue_push_entry.sel       = 1'b0;
-      queue_push_entry.half_only = 1'b1;
-      queue_push_entry.data      = RowWidth'(lo_half_q);
-    end
+    lone_push_entry.row  = new_row;
+    lone_push_entry.sel  = !flush_lo;
+    lone_push_entry.half = flush_lo ? lo_half_q : emit_half;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned entry = 0; entry < QueueDepth; entry++) begin
-        queue_q[entry] <= '0;
+      for (int unsigned entry = 0; entry < LoneDepth; entry++) begin
+        lone_q[entry] <= '0;
       end
-    end else if (queue_push) begin
-      queue_q[queue_wr_q] <= queue_push_entry;
+    end else if (lone_push) begin
+      lone_q[lone_wr_q] <= lone_push_entry;
     end
   end
 
+  assign lone_head = lone_q[lone_rd_q];
+  assign lone_pop  = rmw_state_q == RmwGrant && req_granted;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_wr_q    <= 1'b0;
-      queue_rd_q    <= 1'b0;
-      queue_count_q <= '0;
+      lone_wr_q    <= 1'b0;
+      lone_rd_q    <= 1'b0;
+      lone_count_q <= '0;
     end else begin
-      if (queue_push) queue_wr_q <= !queue_wr_q;
-      if (queue_pop) queue_rd_q <= !queue_rd_q;
-      queue_count_q <= queue_count_q + 2'(queue_push) - 2'(queue_pop);
+      if (lone_push) lone_wr_q <= !lone_wr_q;
+      if (lone_pop) lone_rd_q <= !lone_rd_q;
+      lone_count_q <= lone_count_q + LoneCountWidth'(lone_push) - LoneCountWidth'(lone_pop);
     end
   end
 
@@ -328,54 +420,63 @@ module gbl_route_node_copy
   // Port requests
   // ---------------------------------------------------------------------------
 
-  // Read-modify-write first, then queued writes, then the walk, then copy reads
+  // Read-modify-write first, then line writes, then the walk, then line reads
   assign req_granted = req_q.valid && mnt_gnt_i;
   assign slot_free = !req_q.valid || mnt_gnt_i;
-  assign load_rmw_read = slot_free && rmw_state_q == RmwIdle && queue_count_q != 0
-      && queue_q[queue_rd_q].half_only;
+  assign rmw_idle = rmw_state_q == RmwIdle;
+  assign load_rmw_read = slot_free && rmw_idle && lone_count_q != '0;
   assign load_rmw_write = slot_free && rmw_state_q == RmwWrite;
-  assign load_write = slot_free && rmw_state_q == RmwIdle && queue_count_q != 0
-      && !queue_q[queue_rd_q].half_only;
-  assign load_walk = slot_free && rmw_state_q == RmwIdle && queue_count_q == 0 && walk_req_i;
-  assign load_copy = slot_free && rmw_state_q == RmwIdle && queue_count_q == 0 && !walk_req_i
-      && active_q && rd_any && rd_kept
-      && (rd_pending_q + fifo_count_q) < FifoCountWidth'(FifoDepth);
-  assign queue_pop = load_write || (rmw_state_q == RmwGrant && req_granted);
+  assign load_write = slot_free && rmw_idle && lone_count_q == '0 && pack_go;
+  assign load_walk = slot_free && rmw_idle && lone_count_q == '0 && !pack_go && walk_req_i;
+  assign load_read = slot_free && rmw_idle && lone_count_q == '0 && !pack_go && !walk_req_i
+      && line_need;
 
   assign walk_gnt_o = load_walk;
   assign write_gnt_o = req_granted && req_q.we;
 
+  // A line access names the row of its lane 0 with a mask that is not zero;
+  // the walk and the read-modify-write are row accesses
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_q     <= '0;
       req_tag_q <= TagWalk;
-      req_sel_q <= 1'b0;
     end else if (slot_free) begin
-      req_q.valid <= load_rmw_read || load_rmw_write || load_write || load_walk || load_copy;
+      req_q.valid <= load_rmw_read || load_rmw_write || load_write || load_walk || load_read;
       req_q.we    <= load_rmw_write || load_write;
-      req_sel_q   <= rd_sel;
       if (load_rmw_read) begin
-        req_q.addr <= queue_q[queue_rd_q].row;
-        req_tag_q  <= TagRmw;
+        req_q.lanes <= '0;
+        req_q.addr  <= lone_head.row;
+        req_tag_q   <= TagRmw;
       end else if (load_rmw_write) begin
-        req_q.addr  <= queue_q[queue_rd_q].row;
+        req_q.lanes <= '0;
+        req_q.addr  <= lone_head.row;
         req_q.wdata <= MntDataWidth'(rmw_row_q);
       end else if (load_write) begin
-        req_q.addr  <= queue_q[queue_rd_q].row;
-        req_q.wdata <= MntDataWidth'(queue_q[queue_rd_q].data);
+        req_q.lanes <= MntLanes'(pack_mask_q);
+        req_q.addr  <= pack_line_q;
         req_tag_q   <= TagCopy;
       end else if (load_walk) begin
-        req_q.addr <= walk_row_i;
-        req_tag_q  <= TagWalk;
-      end else if (load_copy) begin
-        req_q.addr <= rd_row;
-        req_tag_q  <= TagCopy;
+        req_q.lanes <= '0;
+        req_q.addr  <= walk_row_i;
+        req_tag_q   <= TagWalk;
+      end else if (load_read) begin
+        req_q.lanes <= LineLanes;
+        req_q.addr  <= old_line;
+        req_tag_q   <= TagCopy;
       end
     end
   end
 
-  assign mnt_req_o  = req_q;
-  assign mnt_lock_o = lock_q;
+  // Line data beside the request, held with it until the grant
+  always_ff @(posedge clk_i) begin
+    if (load_write) begin
+      req_line_q <= pack_rows_q;
+    end
+  end
+
+  assign mnt_req_o    = req_q;
+  assign mnt_lock_o   = lock_q;
+  assign line_wdata_o = LineWidth'(req_line_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -384,7 +485,6 @@ module gbl_route_node_copy
     end else begin
       tag_c1.valid <= req_granted && !req_q.we;
       tag_c1.tag   <= req_tag_q;
-      tag_c1.sel   <= req_sel_q;
       tag_c2       <= tag_c1;
     end
   end
@@ -423,29 +523,62 @@ module gbl_route_node_copy
     end
   end
 
+  // The other half goes back as it was read, its parity bit with it, so a bad
+  // other half leaves the merged row's parity inverted and the error in view
   always_ff @(posedge clk_i) begin
     if (rsp_rmw) begin
       rmw_row_q <= mnt_rsp_i.rdata[RowWidth-1:0];
-      if (queue_q[queue_rd_q].sel) begin
-        rmw_row_q[2*HalfWidth-1:HalfWidth] <= queue_q[queue_rd_q].data[HalfWidth-1:0];
+      if (lone_head.sel) begin
+        rmw_row_q[2*HalfWidth-1:HalfWidth] <= lone_head.half;
       end else begin
-        rmw_row_q[HalfWidth-1:0] <= queue_q[queue_rd_q].data[HalfWidth-1:0];
+        rmw_row_q[HalfWidth-1:0] <= lone_head.half;
       end
     end
   end
 
   // ---------------------------------------------------------------------------
+  // Scan stream
+  // ---------------------------------------------------------------------------
+
+  // A leaf comes in the low half with its own parity, the high half zero
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_valid_q <= 1'b0;
+      scan_pos_q   <= '0;
+    end else begin
+      scan_valid_q <= cs_step && job_q.scan && cs_take;
+      if (cs_step && job_q.scan && cs_take) begin
+        scan_pos_q <= Stride'(cs_pos);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cs_step && job_q.scan && cs_take) begin
+      scan_word_q <= job_q.old_leaf ? RowWidth'(take_half) : take_row;
+    end
+  end
+
+  assign scan_valid_o = scan_valid_q;
+  assign scan_pos_o = scan_pos_q;
+  assign scan_word_o = scan_word_q;
+
+  // ---------------------------------------------------------------------------
   // Job state
   // ---------------------------------------------------------------------------
 
-  assign job_done = active_q && !cs_any && !lo_valid_q && queue_count_q == 0
-      && rmw_state_q == RmwIdle && !(req_q.valid && req_tag_q != TagWalk);
+  // The cursors take the bases as the job starts, and a lone leaf goes
+  // wherever the half cursor stands, so the count of new children is not needed
+  assign unused_job = ^{job_q.old_base, job_q.new_base, job_q.new_single};
+
+  assign job_done = active_q && !cs_any && !lo_valid_q && pack_mask_q == '0
+      && lone_count_q == '0 && rmw_idle && !(req_q.valid && req_tag_q != TagWalk);
   assign job_busy_o = active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
-    end else if (job_valid_i && !active_q) begin
+    end else if (job_start) begin
       active_q <= 1'b1;
     end else if (job_done) begin
       active_q <= 1'b0;
@@ -455,48 +588,8 @@ module gbl_route_node_copy
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_q <= '0;
-    end else if (job_valid_i && !active_q) begin
+    end else if (job_start) begin
       job_q <= job_i;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_mask_q   <= '0;
-      rd_index_q  <= '0;
-      cs_mask_q   <= '0;
-      out_index_q <= '0;
-      lo_valid_q  <= 1'b0;
-    end else if (job_valid_i && !active_q) begin
-      rd_mask_q   <= job_i.old_bits;
-      rd_index_q  <= '0;
-      cs_mask_q   <= job_i.old_bits | job_i.new_bits;
-      out_index_q <= '0;
-      lo_valid_q  <= 1'b0;
-    end else begin
-      if (rd_step) begin
-        rd_mask_q[rd_pos] <= 1'b0;
-        rd_index_q        <= rd_index_q + 1'b1;
-      end else if (job_done) begin
-        rd_mask_q <= '0;
-      end
-      if (cs_step) begin
-        cs_mask_q[cs_pos] <= 1'b0;
-      end
-      if (cs_step && cs_emit) begin
-        out_index_q <= out_index_q + 1'b1;
-      end
-      if (cs_step && cs_emit && job_q.new_leaf && !job_q.new_single) begin
-        lo_valid_q <= !out_index_q[0];
-      end else if (flush_lo) begin
-        lo_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cs_step && cs_emit && job_q.new_leaf && !out_index_q[0]) begin
-      lo_half_q <= emit_half;
     end
   end
 

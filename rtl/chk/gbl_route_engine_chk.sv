@@ -74,12 +74,23 @@ module gbl_route_engine_chk
   // other half as it was, so only the commit among them counts.
   assign walk_read = walk_req & walk_gnt;
 
+  // A line write names the row of its lane 0 and rewrites the rows it marks
+  function automatic logic line_marks(input gbl_mnt_req_t req, input int unsigned level,
+                                      input logic [MntAddrWidth-1:0] row);
+    int unsigned lanes;
+    lanes = gbl_node_lanes(level);
+    return req.lanes != '0 && (row & ~MntAddrWidth'(lanes - 1)) == req.addr
+        && req.lanes[32'(row) & (lanes - 1)];
+  endfunction
+
   always_comb begin
     for (int unsigned level = 0; level < Levels; level++) begin
       row_written[level] = (commit_valid && 32'(commit_level) == level
                             && commit_row == read_row_q[level])
           || (mnt_req_o[level].valid && mnt_req_o[level].we && mnt_gnt_i[level]
-              && !mnt_lock_o[level] && mnt_req_o[level].addr == read_row_q[level]);
+              && !mnt_lock_o[level]
+              && (mnt_req_o[level].lanes == '0 ? mnt_req_o[level].addr == read_row_q[level]
+                  : line_marks(mnt_req_o[level], level, read_row_q[level])));
     end
   end
 
@@ -238,7 +249,9 @@ module gbl_route_engine_chk
   // into a row whose other half has another owner. A row write of the result
   // memory counts as a build when a lane it marks is fresh, and it must mark
   // fresh lanes alone, because the other words of its row belong to live
-  // arrays or free records.
+  // arrays or free records. A line write of a node bank counts as a build
+  // when every row it marks is fresh in both halves. One that marks a row
+  // with a unit that is not fresh is a commit, and it marks that row alone.
   typedef struct packed {
     logic [PoolIdWidth-1:0]   pool;
     logic [PoolAddrWidth-1:0] base;
@@ -251,6 +264,7 @@ module gbl_route_engine_chk
   logic           [           Levels:0] table_fresh;
   logic                                 row_lane_fresh;
   logic                                 row_lane_stale;
+  logic           [         Levels-1:0] line_stale;
   logic                                 commit_write;
   logic                                 commit_live_q;
   logic           [DrainCountWidth-1:0] commit_mark_q;
@@ -276,6 +290,8 @@ module gbl_route_engine_chk
         table_fresh[tbl] = row_lane_fresh;
       end else if (tbl == Levels) begin
         table_fresh[tbl] = unit_fresh(PoolResult, 32'(mnt_req_o[tbl].addr));
+      end else if (mnt_req_o[tbl].lanes != '0) begin
+        table_fresh[tbl] = !line_stale[tbl];
       end else begin
         table_fresh[tbl] = unit_fresh(tbl - 1, 2 * 32'(mnt_req_o[tbl].addr)) ||
             unit_fresh(tbl - 1, 2 * 32'(mnt_req_o[tbl].addr) + 1);
@@ -294,7 +310,31 @@ module gbl_route_engine_chk
     end
   end
 
+  // Rows of a node line write with a unit that is not fresh
+  always_comb begin
+    line_stale = '0;
+    for (int unsigned tbl = 1; tbl < Levels; tbl++) begin
+      for (int unsigned lane = 0; lane < gbl_node_lanes(tbl); lane++) begin
+        if (mnt_req_o[tbl].lanes[lane] && !(unit_fresh(
+                tbl - 1, 2 * (32'(mnt_req_o[tbl].addr) + lane)
+            ) && unit_fresh(
+                tbl - 1, 2 * (32'(mnt_req_o[tbl].addr) + lane) + 1
+            ))) begin
+          line_stale[tbl] = 1'b1;
+        end
+      end
+    end
+  end
+
   assign commit_write = (table_write & ~table_fresh) != '0;
+
+  for (genvar tbl = 1; tbl < Levels; tbl++) begin : g_line_commit
+    a_line_commit_alone :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      table_write[tbl] && mnt_req_o[tbl].lanes != '0 && line_stale[tbl] |-> $onehot(
+        mnt_req_o[tbl].lanes
+    ));
+  end
 
   a_row_write_fresh :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
