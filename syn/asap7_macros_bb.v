@@ -8,3 +8,13 @@ module fakeram7_2048x39 (
     input         ce_in
 );
 endmodule
+
+module fakeram7_256x34 (
+    output [33:0] rd_out,
+    input  [ 7:0] addr_in,
+    input         we_in,
+    input  [33:0] wd_in,
+    input         clk,
+    input         ce_in
+);
+endmodule
