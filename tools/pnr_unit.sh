@@ -43,7 +43,8 @@ gatesyn --run-record "$out/syn/run.json" tools/syn.tcl "$unit" "$file_list" "$ou
 # Reference for the checker: the RTL as read, macros as boxes
 mkdir -p "$out/ref"
 gatesyn ref --top "$unit" --lib "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" \
-  --blackbox fakeram7_2048x39 --findings "$out/ref/findings.txt" -o "$out/ref/ref.v" \
+  --blackbox fakeram7_2048x39 --blackbox fakeram7_256x34 \
+  --findings "$out/ref/findings.txt" -o "$out/ref/ref.v" \
   syn/asap7_macros_bb.v -f "$file_list" > "$out/ref.log" 2>&1 || fail ref
 
 # Layout under the stock flow, laypnr standing in for openroad

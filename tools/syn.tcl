@@ -42,28 +42,37 @@ foreach name {
   lappend cell_libs [require_file $lib_dir/$name]
 }
 
-# SRAM macro
+# SRAM macros, the 2,048-row tiles and the 256-row tiles of the node bank lines
 #
-# The platform ships one Liberty view of the macro, at the typical corner, so
+# The platform ships one Liberty view of each macro, at the typical corner, so
 # a slow view is taken only if one turns up beside it.
-set macro_lib ""
-foreach candidate [lsort [glob -nocomplain -directory $lib_dir fakeram7_2048x39*.lib]] {
-  if {[regexp -nocase {_(ss|slow|wc)[_.]} [file tail $candidate]]} {
-    set macro_lib $candidate
+set macros {fakeram7_2048x39 fakeram7_256x34}
+set macro_libs {}
+foreach macro $macros {
+  set macro_lib ""
+  foreach candidate [lsort [glob -nocomplain -directory $lib_dir ${macro}_*.lib]] {
+    if {[regexp -nocase {_(ss|slow|wc)[_.]} [file tail $candidate]]} {
+      set macro_lib $candidate
+    }
   }
+  if {$macro_lib eq ""} {
+    set macro_lib [require_file $lib_dir/$macro.lib]
+  }
+  puts "macro library: $macro_lib"
+  lappend macro_libs $macro_lib
 }
-if {$macro_lib eq ""} {
-  set macro_lib [require_file $lib_dir/fakeram7_2048x39.lib]
-}
-puts "macro library: $macro_lib"
 
-# The first library sets the units, so the cells go ahead of the macro
+# The first library sets the units, so the cells go ahead of the macros
 read_liberty {*}$cell_libs
-read_liberty $macro_lib
+foreach macro_lib $macro_libs {
+  read_liberty $macro_lib
+}
 
 read_lef [require_file $lef_dir/asap7_tech_1x_201209.lef]
 read_lef [require_file $lef_dir/asap7sc7p5t_28_R_1x_220121a.lef]
-read_lef [require_file $lef_dir/fakeram7_2048x39.lef]
+foreach macro $macros {
+  read_lef [require_file $lef_dir/$macro.lef]
+}
 flow_source [require_file $platform_dir/setRC.tcl]
 
 # Cells the layout flow keeps out
