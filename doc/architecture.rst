@@ -1263,9 +1263,9 @@ its tile row and then the lane, and puts the lane's word in lane 0 of its
 group register, beside lanes 1 to 7 as they were read. The level's compute
 clock takes its word from lane 0 after the select between groups, so that
 clock gains no gate. The result memory uses the same select. The cost is the
-group registers, which hold a whole line where they held a row: 44 groups of
-1,328 bits in the large build (51,128 more flops) and 10 groups of 1,280 bits
-in the small (11,200 more).
+group registers, whose read word and write data hold a whole line where they
+held a row: 44 groups of twice 1,328 bits in the large build (102,256 more
+flops) and 10 groups of twice 1,280 bits in the small (22,400 more).
 
 Apart from the fill, a maintenance request carries a lane mask, as on the
 result memory. With a zero mask it is a row access: it goes to the line of its
@@ -1292,9 +1292,9 @@ or the job's last child has been packed, the register's rows and mask become
 a line write request, held with their data until the grant, and packing goes
 on once the grant has come. A leaf array whose first or last leaf sits alone
 in a row, the other half belonging to another block or a free record, still
-writes that row by a read-modify-write under the table lock, as before. When
-the row it reads has bad parity, the merged row is written with its parity
-inverted, so an error in the other half is not hidden. So a
+writes that row by a read-modify-write under the table lock, as before. Each
+half row carries its own parity bit, and the other half goes back with its
+parity as read, so a bad other half stays bad. So a
 job over ``n`` old rows and ``m`` new rows takes at most ``ceil(n /
 NodeLanes) + 1`` line reads, ``ceil(m / NodeLanes) + 1`` line writes and two
 read-modify-writes. An array of 64 full nodes now takes at most 9 line reads

@@ -1096,13 +1096,13 @@ of both builds.
        node in a full child array, still copies that array one node an
        access.
      - medium
-     - Not fixed. Rows in the node banks would need eight nodes a row to
-       bring a removal from a full array under the limit, about a quarter
-       more node-bank macros in the large build and over four times as many
-       in the small build, and a lane select on the trie's tightest path.
-       The miss is measured and listed in the known issues.
+     - Fixed later by the node bank lines (see Review of the node bank
+       lines). The banks of levels 1 to 10 hold eight rows a line in
+       256-row macros, so the macro area does not grow, and the lookup's
+       lane is selected in the clock after the access, off the trie's
+       compute clock.
      - ``top route_rate_child_copy`` and ``top route_rate_survey`` (both
-       builds, known failures)
+       builds)
    * - DR-88
      - If result pointers counted entries at any alignment, two arrays
        could share a word and a row write of one would overwrite the
@@ -1146,3 +1146,104 @@ of both builds.
        with the scrubber stopped, its reset state, so their figures leave
        out its share.
      - ``top small route_rate_dense``, ``top large route_rate_full_node``
+
+Review of the node bank lines
+-----------------------------
+
+The node banks' lines of eight rows, the lane select in the RAM wrapper and
+the line accesses of each bank's copier were written into the architecture,
+and that text was given with the requirements to a reviewer who had no part
+in it and read no RTL. In that first text the survey and the reconversion
+read lines themselves. We checked each finding against the text and the RTL,
+and the text was fixed before the RTL was written. The update time under
+full lookup load is measured by ``top route_rate_child_copy`` and ``top
+route_rate_survey`` in both builds, 426.2 and at most 417.4 clocks per
+update.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-93
+     - The engine shares the free cycles round-robin with raw access and the
+       scrubber. With ``SCRUB_INTERVAL`` set low, the scrubber takes every
+       other free cycle of a bank and an update that needs 36 free cycles
+       takes about 1,150 clocks. A reconversion's check adds up to nine
+       more reads.
+     - high
+     - Not changed in the RTL. The round-robin is the block's rule that no
+       requester starves another, and the scrubber is paced by its interval
+       register, stopped after reset. The rate figures are taken with the
+       scrubber stopped, and the runs with the scrubber at an interval of 64
+       clocks measure its cost.
+     - ``top route_rate_child_copy``, ``top route_rate_survey``, and
+       ``top route_rate_child_copy_scrub`` and
+       ``top route_rate_survey_scrub``
+   * - DR-94
+     - The text put initialization among the row accesses, which write one
+       row's lane, while it also said 256 fills cover a line bank. Read the
+       first way, lines 32 to 255 of every tile row keep power-up contents
+       and the first scrub pass reports them.
+     - medium
+     - A fill is its own access, named apart from row and line accesses in
+       the text. It writes every lane of its line in every tile row, and
+       ``gbl_init_rows`` counts 256 fills for each line bank. The
+       initialization checker asserts that the fills cover every row.
+     - ``init_scrub small lanes``, every top-level test's initialization
+       (``gbl_mem_init_chk``)
+   * - DR-95
+     - The formal build keeps one row a line, so a mask that marked lanes of
+       a neighbouring block would never show in a proof.
+     - medium
+     - A checker bound to each copier asserts in every simulation that a
+       line write marks only rows wholly inside its job's new array. A
+       formal build of two lanes was not built, and the known issues say
+       that no proof covers the masks.
+     - ``route_engine small lines_sizes``, ``route_engine small
+       lines_place`` and every route test through ``gbl_route_node_copy_chk``
+   * - DR-96
+     - The flop count left out the survey's and the reconversion's line
+       buffers. With one of each they would take every bank's 1,328-bit
+       line, which the text said it avoided.
+     - low
+     - The survey and the reconversion's check now hand the bank's copier a
+       scan job and take its nodes from a narrow stream, so no line leaves a
+       copier. The text also gives the wider select between groups, and
+       the group write registers, which synthesis showed hold a whole line
+       as well and which the first count had missed too.
+     - ``route_engine small remove_siblings``, ``route_engine small
+       lines_scan``
+   * - DR-97
+     - The area figure counts bare macros. A halo of 1 um around each of the
+       40 small macros of a tile row takes their area above that of the five
+       large ones.
+     - low
+     - Not measured. No bank of full size has been laid out in either form,
+       and the known issues say so.
+     - none (an area figure)
+   * - DR-98
+     - The lane select moves into the clock after the access, which carries
+       the macro's read, the tile-row select and now an 8:1 select of
+       166-bit lanes across a line of 40 macros. That clock had not been
+       timed.
+     - low
+     - Synthesis of the level-4 stage alone (``make synth-units``, large
+       build) puts that clock at +1,795 ps or more by ideal-clock timing,
+       and its compute clock's worst path is the same as before. The whole
+       top is timed by ``make synth``.
+     - ``make synth``
+   * - DR-99
+     - A read-modify-write of a half row would hide a flipped bit in the
+       other half by giving the row new parity.
+     - low
+     - Does not hold for the node banks. Each half row has its own parity
+       bit, and the read-modify-write writes the other half back with its
+       parity as read. A modify in place in the result memory checks the
+       word it reads and completes with status parity, writing nothing, when
+       it is bad.
+     - ``route_engine small parity``

@@ -96,12 +96,17 @@ large build is sized for, and the IPv4 column divides the same bits by the
 262,144 IPv4 prefixes alone. The target is met by the memory in use. The
 provisioned memory per IPv4 prefix is more than twice the target, because the
 banks also hold the IPv6 table and keep a quarter of headroom. In macros the
-rows take five columns of 39 bits, 195 bits a row. The result memory holds
-eight words a row, one macro column for each, so its 71,680 words take five
-tile rows of eight macros, 40 where one word a row took 35. The tiles then
-hold 67,491,840 bits with the root table. The small build's result memory
-takes one tile row of eight macros, of whose 2,048 rows its 6,144 words use
-768.
+node banks of levels 1 to 10 hold eight rows a line in the 256-row macros of
+34 bits, five columns and 170 bits a row, so a tile of 256 lines holds 2,048
+rows and the banks take 6,400 macros, where five columns of the 2,048-row
+macros, 195 bits a row, took 800. The root table keeps five 2,048-row macros.
+The result memory holds eight words a row, one macro column for each, so its
+71,680 words take five tile rows of eight macros, 40 where one word a row took
+35. The tiles then hold 59,299,840 bits with the root table (67,491,840 with
+the node banks in 2,048-row macros). The small build's node banks take 720
+of the 256-row macros where they took 90 of the larger ones, and its result
+memory takes one tile row of eight macros, of whose 2,048 rows its 6,144
+words use 768.
 
 Small build
 -----------
