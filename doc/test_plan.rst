@@ -186,6 +186,10 @@ and an aborted delete gives it back
 whole
 reset with the hold full and the         node_alloc reserve_hold_reset
 reserve block out
+in mixed traffic, a reserve request      node_alloc reserve_mix (formal build)
+that waits while the reserve block
+taken whole is out, until the engine
+model gives that block back
 every delete with a smaller result       route_engine lengths, boundaries (with
 array through the whole-take path: kept  +STALL) and random, each with +WHOLE;
 free, held request, copy and second      checker a_held_in_second_pass,

@@ -545,6 +545,11 @@ module tb_node_alloc;
 
   limbo_block_t model_limbo[$];
 
+  // Base of the block a pool handed out whole from its reserve, or -1. The
+  // whole block is live in the model until a free of that base, which frees
+  // it whole whatever size it names.
+  int reserve_out_base[PoolCount];
+
   typedef struct {
     int unsigned     pool;
     int unsigned     unit_count;
@@ -558,6 +563,7 @@ module tb_node_alloc;
   gbl_perr_t      perr_seen         [$];
   int unsigned    done_count;
   int unsigned    fail_count;
+  int unsigned    whole_count;
   bit             strict_all = 1'b0;
   int unsigned    last_base;
   bit             last_ok;
@@ -768,6 +774,28 @@ module tb_node_alloc;
              expect_zone
              ));
       end
+    end
+    // Reserve block taken whole
+    if (rsp.whole) begin
+      if (!has_reserve(pool) || !request.reserve || order >= largest_order(pool)) begin
+        fail($sformatf(
+             "pool %0d units %0d reserve %0d taken whole", pool, request.unit_count, request.reserve
+             ));
+      end
+      if (reserve_out_base[pool] >= 0) begin
+        fail($sformatf(
+             "pool %0d reserve taken whole at %0d while %0d is out",
+             pool,
+             base,
+             reserve_out_base[pool]
+             ));
+      end
+      unit_count = max_request(pool);
+      if ((base & (unit_count - 1)) != 0 || base + unit_count > usable_units(pool)) begin
+        fail($sformatf("pool %0d whole block %0d misaligned or out of range", pool, base));
+      end
+      reserve_out_base[pool] = base;
+      whole_count++;
     end
     for (int unsigned unit = base; unit < base + unit_count; unit++) begin
       unique case (unit_state[pool][unit])
@@ -1941,6 +1969,36 @@ module tb_node_alloc;
     end
   end
 
+  // The engine gives a reserve block taken whole back before its command
+  // completes, whatever else waits. A reserve request that finds nothing
+  // waits for that block, so the mix cannot leave its return to a random pick.
+  int unsigned reserve_returns = 0;
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (auto_fill && rst_n) begin
+        for (int pool = 0; pool < PoolCount; pool++) begin
+          int idx;
+          if (reserve_out_base[pool] < 0) continue;
+          idx = find_live(pool, reserve_out_base[pool]);
+          if (idx >= 0 && !live[pool][idx].freeing) begin
+            automatic int unsigned return_pool = pool;
+            automatic int unsigned return_base = live[pool][idx].base;
+            live[pool][idx].freeing = 1'b1;
+            reserve_returns++;
+            fork
+              begin
+                engine_free(return_pool, return_base, 1'b0);
+                reserve_returns--;
+              end
+            join_none
+          end
+        end
+      end
+    end
+  end
+
   task automatic test_random();
     random_mix(mix_ops, mix_result_only);
     free_all($urandom_range(1, 0));
@@ -1993,6 +2051,7 @@ module tb_node_alloc;
     end
     if (!now && !keep)
       model_limbo.push_back('{pool: pool, base: base, unit_count: model_units, mark: mark});
+    if (!keep && int'(base) == reserve_out_base[pool]) reserve_out_base[pool] = -1;
     last_free_cycle[pool] = cycle + 1;
     @(negedge clk);
     free_valid     = 1'b0;
@@ -2051,10 +2110,6 @@ module tb_node_alloc;
     if (!last_ok || !last_whole) fail($sformatf("delete to %0d units: ok %0d whole %0d",
                                                 new_units, last_ok, last_whole));
     reserve_base = last_base;
-    for (int unsigned unit = reserve_base + new_held; unit < reserve_base + (1 << top); unit++) begin
-      if (unit_state[pool][unit] != UnitFree) fail("reserve block not free in the model");
-      unit_state[pool][unit] = UnitLive;
-    end
     check_stats("after the whole take");
     // The old array's free fills the hold after its mark
     if (hold_wait) retire_hold = 1'b1;
@@ -2146,9 +2201,6 @@ module tb_node_alloc;
     wait_done();
     if (!last_whole) fail("reserve not taken whole");
     reserve_base = last_base;
-    for (int unsigned unit = reserve_base + 2; unit < reserve_base + (1 << top); unit++) begin
-      unit_state[pool][unit] = UnitLive;
-    end
     alloc_send(pool, 1, 1'b0, 1'b0);
     wait_done();
     if (last_ok) fail("an add took a block with nothing free");
@@ -2159,9 +2211,6 @@ module tb_node_alloc;
     reserve_free(pool, reserve_base, 2, 1 << top, 1'b1, 1'b0);
     wait_done();
     if (!last_ok || !last_whole || last_base != reserve_base) fail("waiting reserve request");
-    for (int unsigned unit = reserve_base + 1; unit < reserve_base + (1 << top); unit++) begin
-      unit_state[pool][unit] = UnitLive;
-    end
     reserve_free(pool, reserve_base, 1, 1 << top, 1'b0, 1'b0);
     wait_quiet();
     check_stats("after the reserve came back");
@@ -2190,6 +2239,56 @@ module tb_node_alloc;
     if (u_dut.g_pool[PoolResult].u_pool.hold_valid_q) fail("reset left the hold full");
     if (u_dut.g_pool[PoolResult].u_pool.reserve_out_q) fail("reset left the reserve out");
     check_stats("after reset");
+    check_initial_lists(pool);
+  endtask
+
+  // In mixed traffic a reserve request takes the last reserve block whole,
+  // and the next reserve request, of the reserve order, finds nothing and
+  // waits for that block. The engine model gives the block back on its own,
+  // so the waiting request gets it, at the same base.
+  task automatic test_reserve_mix();
+    int unsigned pool = PoolResult;
+    int unsigned top = largest_order(pool);
+    int unsigned waits_before;
+    int free_base = -1;
+    reserve_fill(pool);
+    foreach (unit_state[pool][unit]) begin
+      if (free_base < 0 && unit_state[pool][unit] == UnitFree) free_base = unit;
+    end
+    auto_fill = 1'b1;
+    alloc_send(pool, 1, 1'b0, 1'b1);
+    wait_done(2000);
+    if (!last_ok || !last_whole || int'(last_base) != free_base) begin
+      fail($sformatf(
+           "reserve request of one unit: ok %0d whole %0d base %0d, expected %0d",
+           last_ok,
+           last_whole,
+           last_base,
+           free_base
+           ));
+    end
+    check_stats("after the whole take");
+    waits_before = seen_reserve_wait;
+    alloc_send(pool, (1 << top) - 1, 1'b0, 1'b1);
+    wait_done(2000);
+    if (!last_ok || last_whole || int'(last_base) != free_base) begin
+      fail($sformatf(
+           "waiting reserve request: ok %0d whole %0d base %0d, expected %0d",
+           last_ok,
+           last_whole,
+           last_base,
+           free_base
+           ));
+    end
+    if (seen_reserve_wait == waits_before)
+      fail("reserve request did not wait for the reserve block");
+    auto_fill = 1'b0;
+    while (reserve_returns != 0) @(negedge clk);
+    wait_quiet();
+    check_stats("after the reserve came back");
+    free_all(1'b1);
+    wait_quiet();
+    check_stats("after frees");
     check_initial_lists(pool);
   endtask
 
@@ -2225,6 +2324,7 @@ module tb_node_alloc;
   `GBL_TB_TEST(reserve_whole)
   `GBL_TB_TEST(reserve_out_wait)
   `GBL_TB_TEST(reserve_hold_reset)
+  `GBL_TB_TEST(reserve_mix)
 `ifdef GBL_TB_ONLY
   `include "tb_only.svh"
 `endif
@@ -2276,6 +2376,8 @@ module tb_node_alloc;
     $display(
         "paths: %0d unlinks, %0d head merges, %0d locked writes, %0d split writes, %0d wait cycles",
         seen_unlink, seen_head_merge, seen_locked_write, seen_split, seen_wait);
+    $display("reserve: %0d taken whole, %0d cycles of reserve requests waiting for it",
+             whole_count, seen_reserve_wait);
     $display("TEST LENGTH %0d clocks, watchdog at %0d", cycle, watchdog_limit);
     if (errors == 0)
       $display("TEST PASSED %s (%0d allocations, %0d failed)", test_name, done_count, fail_count);
@@ -2289,6 +2391,7 @@ module tb_node_alloc;
   int unsigned seen_locked_write;
   int unsigned seen_split;
   int unsigned seen_wait;
+  int unsigned seen_reserve_wait;
 
   for (genvar pool = 0; pool < PoolCount; pool++) begin : g_seen
     always @(posedge clk) begin
@@ -2309,6 +2412,12 @@ module tb_node_alloc;
           && u_dut.g_pool[pool].u_pool.alloc_live && !u_dut.g_pool[pool].u_pool.search_found
           && u_dut.g_pool[pool].u_pool.limbo_pending_i) begin
         seen_wait++;
+      end
+      if (rst_n && u_dut.g_pool[pool].u_pool.state_q == SeqIdle
+          && u_dut.g_pool[pool].u_pool.alloc_live && u_dut.g_pool[pool].u_pool.alloc_reserve
+          && u_dut.g_pool[pool].u_pool.reserve_out_q && (!u_dut.g_pool[pool].u_pool.search_found
+          || u_dut.g_pool[pool].u_pool.whole_take)) begin
+        seen_reserve_wait++;
       end
     end
   end
@@ -2332,6 +2441,7 @@ module tb_node_alloc;
         "limbo_full": return 9_000;
         "limbo_release": return 4_000;
         "random": return 200_000;
+        "reserve_mix": return 6_000;
         "reset": return 45_000;
         "split_coalesce": return 12_000;
         default: return 200_000;
@@ -2453,7 +2563,8 @@ module tb_node_alloc;
           unit_state[pool][unit] = UnitReserved;
         end
         live[pool].delete();
-        last_free_cycle[pool] = 0;
+        last_free_cycle[pool]  = 0;
+        reserve_out_base[pool] = -1;
       end
       pending.delete();
       model_limbo.delete();
@@ -2485,6 +2596,7 @@ module tb_node_alloc;
     static task automatic free_send(int unsigned pool, int unsigned base, int unsigned unit_count,
                                     bit now);
       longint unsigned mark;
+      int unsigned model_units;
       while (free_port_busy) @(negedge clk);
       free_port_busy = 1'b1;
       @(negedge clk);
@@ -2508,13 +2620,19 @@ module tb_node_alloc;
         $display(
             "%0t: free pool %0d base %0d units %0d now %0d", $time, pool, base, unit_count, now
         );
-      for (int unsigned unit = base; unit < base + held_units(pool, unit_count); unit++) begin
+      // Reserve block freed whole
+      model_units = held_units(pool, unit_count);
+      if (int'(base) == reserve_out_base[pool]) begin
+        model_units = max_request(pool);
+        reserve_out_base[pool] = -1;
+      end
+      for (int unsigned unit = base; unit < base + model_units; unit++) begin
         if (unit_state[pool][unit] != UnitLive) fail($sformatf("tb frees a unit that is not live"));
         unit_state[pool][unit] = now ? UnitFree : UnitLimbo;
         unit_mark[pool][unit]  = mark;
       end
       if (!now)
-        model_limbo.push_back('{pool: pool, base: base, unit_count: unit_count, mark: mark});
+        model_limbo.push_back('{pool: pool, base: base, unit_count: model_units, mark: mark});
       last_free_cycle[pool] = cycle + 1;
       @(negedge clk);
       free_valid     = 1'b0;
@@ -2827,6 +2945,7 @@ module tb_node_alloc;
       wait_done();
       wait fork;
       auto_fill = 1'b0;
+      while (reserve_returns != 0) @(negedge clk);
       wait_clocks(100);
     endtask
   endclass

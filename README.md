@@ -660,9 +660,16 @@ describes the flow, the port delays and which tree each row was taken on.
   and first fails on d34cf10), and `top large route_delete_full_memory` and
   `top small route_churn_full` hit the runner's 2,400 s wall-clock limit.
   Run again alone with no limit, those two passed in 3,745 s and 4,368 s, so
-  the gate now gives each run 10,800 s, as `make measure` does. So the gate
-  has not yet passed: the allocator run is in `dv/known_failures.txt`. The reserve sequences
-  passed at the shipped depth. `make test-long` has not been run on the
+  the gate now gives each run 10,800 s, as `make measure` does. The
+  allocator run stopped because of its bench. Its random mix kept a result
+  block that the pool had handed out whole from its reserve, and then waited
+  for a reserve request that the pool holds until that block comes back, as
+  the architecture document's section on the node allocator states. The
+  bench now gives such a block back on its own, as the engine does, and
+  `node_alloc formal reserve_mix` repeats the case. With that change every
+  run of the allocator's `long.list` passed, but `make test-long` has not
+  been run again as a whole, so the gate has not yet passed. The reserve
+  sequences passed at the shipped depth. `make test-long` has not been run on the
   result memory rows.
 - The allocator bench's `small random.1` run (`+BUSY=2`) draws its background
   lookup load from another random stream since the bench's helpers moved into
