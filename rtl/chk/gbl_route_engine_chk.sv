@@ -4,51 +4,59 @@ module gbl_route_engine_chk
   import gbl_cfg_pkg::*;
   import gbl_route_pkg::*;
 (
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
-    input logic                                 cmd_valid_i,
-    input logic                                 cmd_ready_o,
-    input logic                                 cpl_valid_o,
-    input logic                                 cpl_ready_i,
-    input gbl_eng_cpl_t                         cpl_o,
-    input logic           [DrainCountWidth-1:0] admit_count_i,
-    input logic           [DrainCountWidth-1:0] retire_count_i,
-    input logic                                 alloc_valid_o,
-    input logic                                 alloc_ready_i,
-    input gbl_alloc_req_t                       alloc_req_o,
-    input logic                                 alloc_done_i,
-    input gbl_alloc_rsp_t                       alloc_rsp_i,
-    input logic                                 free_valid_o,
-    input logic                                 free_ready_i,
-    input gbl_free_t                            free_o,
-    input gbl_mnt_req_t   [           Levels:0] mnt_req_o,
-    input logic           [           Levels:0] mnt_lock_o,
-    input logic           [           Levels:0] mnt_gnt_i,
-    input gbl_mnt_rsp_t   [           Levels:0] mnt_rsp_i,
-    input logic                                 commit_gnt,
-    input logic                                 reclaim_busy,
-    input logic                                 reclaim_run,
-    input logic                                 update_free_valid,
-    input logic                                 reclaim_free_valid,
-    input logic                                 update_perr_valid,
-    input logic                                 reclaim_perr_valid,
-    input logic                                 leak_add,
-    input logic                                 update_idle,
-    input logic                                 mark_live,
-    input logic           [DrainCountWidth-1:0] mark,
-    input logic           [         Levels-1:0] walk_req,
-    input logic           [         Levels-1:0] walk_gnt,
-    input logic           [   MntAddrWidth-1:0] walk_row,
-    input logic                                 walk_ready,
-    input logic                                 walk_take,
-    input logic                                 commit_valid,
-    input logic           [     LevelWidth-1:0] commit_level,
-    input logic           [   MntAddrWidth-1:0] commit_row,
-    input logic                                 update_whole,
-    input logic                                 update_second,
-    input logic                                 update_reserve_free,
-    input logic                                 update_committed,
-    input logic                                 update_cpl_valid
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input logic                                      cmd_valid_i,
+    input logic                                      cmd_ready_o,
+    input logic                                      cpl_valid_o,
+    input logic                                      cpl_ready_i,
+    input gbl_eng_cpl_t                              cpl_o,
+    input logic                [DrainCountWidth-1:0] admit_count_i,
+    input logic                [DrainCountWidth-1:0] retire_count_i,
+    input logic                                      alloc_valid_o,
+    input logic                                      alloc_ready_i,
+    input gbl_alloc_req_t                            alloc_req_o,
+    input logic                                      alloc_done_i,
+    input gbl_alloc_rsp_t                            alloc_rsp_i,
+    input logic                                      free_valid_o,
+    input logic                                      free_ready_i,
+    input gbl_free_t                                 free_o,
+    input gbl_mnt_req_t        [           Levels:0] mnt_req_o,
+    input logic                [           Levels:0] mnt_lock_o,
+    input logic                [           Levels:0] mnt_gnt_i,
+    input gbl_mnt_rsp_t        [           Levels:0] mnt_rsp_i,
+    input logic                                      commit_gnt,
+    input logic                                      reclaim_busy,
+    input logic                                      reclaim_run,
+    input logic                                      update_free_valid,
+    input logic                                      reclaim_free_valid,
+    input logic                                      update_perr_valid,
+    input logic                                      reclaim_perr_valid,
+    input logic                                      leak_add,
+    input logic                                      update_idle,
+    input logic                                      mark_live,
+    input logic                [DrainCountWidth-1:0] mark,
+    input logic                [         Levels-1:0] walk_req,
+    input logic                [         Levels-1:0] walk_gnt,
+    input logic                [   MntAddrWidth-1:0] walk_row,
+    input logic                                      walk_ready,
+    input logic                                      walk_take,
+    input logic                                      commit_valid,
+    input logic                [     LevelWidth-1:0] commit_level,
+    input logic                [   MntAddrWidth-1:0] commit_row,
+    input logic                                      update_whole,
+    input logic                                      update_second,
+    input logic                                      update_reserve_free,
+    input logic                                      update_committed,
+    input logic                                      update_cpl_valid,
+    input logic                [         Levels-1:0] node_job_valid,
+    input gbl_route_node_job_t [         Levels-1:0] node_job,
+    input logic                [         Levels-1:0] node_busy,
+    input logic                [         Levels-1:0] update_job_valid,
+    input logic                [         Levels-1:0] reconvert_job_valid,
+    input logic                [         Levels-1:0] survey_job_valid,
+    input logic                                      survey_busy,
+    input logic                                      reconvert_busy
 );
 
   logic [       7:0]                   open_q;
@@ -74,12 +82,23 @@ module gbl_route_engine_chk
   // other half as it was, so only the commit among them counts.
   assign walk_read = walk_req & walk_gnt;
 
+  // A line write names the row of its lane 0 and rewrites the rows it marks
+  function automatic logic line_marks(input gbl_mnt_req_t req, input int unsigned level,
+                                      input logic [MntAddrWidth-1:0] row);
+    int unsigned lanes;
+    lanes = gbl_node_lanes(level);
+    return req.lanes != '0 && (row & ~MntAddrWidth'(lanes - 1)) == req.addr
+        && req.lanes[32'(row) & (lanes - 1)];
+  endfunction
+
   always_comb begin
     for (int unsigned level = 0; level < Levels; level++) begin
       row_written[level] = (commit_valid && 32'(commit_level) == level
                             && commit_row == read_row_q[level])
           || (mnt_req_o[level].valid && mnt_req_o[level].we && mnt_gnt_i[level]
-              && !mnt_lock_o[level] && mnt_req_o[level].addr == read_row_q[level]);
+              && !mnt_lock_o[level]
+              && (mnt_req_o[level].lanes == '0 ? mnt_req_o[level].addr == read_row_q[level]
+                  : line_marks(mnt_req_o[level], level, read_row_q[level])));
     end
   end
 
@@ -238,7 +257,9 @@ module gbl_route_engine_chk
   // into a row whose other half has another owner. A row write of the result
   // memory counts as a build when a lane it marks is fresh, and it must mark
   // fresh lanes alone, because the other words of its row belong to live
-  // arrays or free records.
+  // arrays or free records. A line write of a node bank counts as a build
+  // when every row it marks is fresh in both halves. One that marks a row
+  // with a unit that is not fresh is a commit, and it marks that row alone.
   typedef struct packed {
     logic [PoolIdWidth-1:0]   pool;
     logic [PoolAddrWidth-1:0] base;
@@ -251,6 +272,7 @@ module gbl_route_engine_chk
   logic           [           Levels:0] table_fresh;
   logic                                 row_lane_fresh;
   logic                                 row_lane_stale;
+  logic           [         Levels-1:0] line_stale;
   logic                                 commit_write;
   logic                                 commit_live_q;
   logic           [DrainCountWidth-1:0] commit_mark_q;
@@ -276,6 +298,8 @@ module gbl_route_engine_chk
         table_fresh[tbl] = row_lane_fresh;
       end else if (tbl == Levels) begin
         table_fresh[tbl] = unit_fresh(PoolResult, 32'(mnt_req_o[tbl].addr));
+      end else if (mnt_req_o[tbl].lanes != '0) begin
+        table_fresh[tbl] = !line_stale[tbl];
       end else begin
         table_fresh[tbl] = unit_fresh(tbl - 1, 2 * 32'(mnt_req_o[tbl].addr)) ||
             unit_fresh(tbl - 1, 2 * 32'(mnt_req_o[tbl].addr) + 1);
@@ -294,7 +318,31 @@ module gbl_route_engine_chk
     end
   end
 
+  // Rows of a node line write with a unit that is not fresh
+  always_comb begin
+    line_stale = '0;
+    for (int unsigned tbl = 1; tbl < Levels; tbl++) begin
+      for (int unsigned lane = 0; lane < gbl_node_lanes(tbl); lane++) begin
+        if (mnt_req_o[tbl].lanes[lane] && !(unit_fresh(
+                tbl - 1, 2 * (32'(mnt_req_o[tbl].addr) + lane)
+            ) && unit_fresh(
+                tbl - 1, 2 * (32'(mnt_req_o[tbl].addr) + lane) + 1
+            ))) begin
+          line_stale[tbl] = 1'b1;
+        end
+      end
+    end
+  end
+
   assign commit_write = (table_write & ~table_fresh) != '0;
+
+  for (genvar tbl = 1; tbl < Levels; tbl++) begin : g_line_commit
+    a_line_commit_alone :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      table_write[tbl] && mnt_req_o[tbl].lanes != '0 && line_stale[tbl] |-> $onehot(
+        mnt_req_o[tbl].lanes
+    ));
+  end
 
   a_row_write_fresh :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -341,6 +389,25 @@ module gbl_route_engine_chk
   a_alloc_answered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_done_i |-> alloc_wait_q.size() != 0 || (alloc_valid_o && alloc_ready_i));
+
+  // Copier jobs. Each bank's job comes from one user at a time and only to
+  // an idle copier, and a scan job only while no copier has a job, as the
+  // survey and the reconversion's check start after every build has ended.
+  for (genvar level = 0; level < Levels; level++) begin : g_job
+    a_job_one_user :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+        {update_job_valid[level], reconvert_job_valid[level], survey_job_valid[level]}
+    ));
+
+    a_job_idle_copier :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      node_job_valid[level] |-> !node_busy[level]);
+
+    a_scan_alone :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      node_job_valid[level] && node_job[level].scan |-> node_busy == '0
+          && (node_job_valid & ~(Levels'(1) << level)) == '0 && (survey_busy || reconvert_busy));
+  end
 
   // Table requests and the lock around a read-modify-write
   for (genvar tbl = 0; tbl <= Levels; tbl++) begin : g_table
