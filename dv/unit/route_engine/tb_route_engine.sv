@@ -1628,13 +1628,17 @@ module tb_route_engine;
     while (cmd_queue.size() > 1) @(posedge clk);
   endtask
 
+  // A test sets this to hold its next command back until a copier takes a
+  // scan job, so that the command arrives during the scan
+  bit cmd_hold_for_scan = 1'b0;
+
   initial begin
     forever begin
       @(posedge clk);
       if (cmd_valid && cmd_ready) begin
         cmd_valid <= 1'b0;
         void'(cmd_queue.pop_front());
-      end else if (!cmd_valid && cmd_queue.size() != 0 && rst_n) begin
+      end else if (!cmd_valid && cmd_queue.size() != 0 && rst_n && !cmd_hold_for_scan) begin
         cmd_valid <= 1'b1;
         cmd       <= pack_cmd(cmd_queue[0]);
       end
@@ -1899,6 +1903,138 @@ module tb_route_engine;
       // The back end holds a command from taking its walk to its completion
       if (u_dut.walk_take) back_held = 1'b1;
       else if (cpl_valid && cpl_ready) back_held = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scan jobs of the copiers, checked against the memory image
+  // ---------------------------------------------------------------------------
+
+  // Every node that a scan streams must be the word of the memory image at
+  // the row, or the half row of a leaf, of its place in the old array, in
+  // child-bit order, and the scan must stream every old node that its job
+  // names and read no line outside its old array. Each finished scan is
+  // logged for the tests.
+  typedef struct {
+    int unsigned level;
+    int unsigned nodes;
+    int unsigned first_row;
+    int unsigned last_row;
+    int unsigned line_reads;
+    int unsigned walk_reads;
+    int unsigned cmd_waits;
+  } scan_record_t;
+
+  typedef struct {
+    int unsigned pos;
+    int unsigned index;
+  } scan_node_t;
+
+  bit           scan_on = 1'b0;
+  bit           scan_first = 1'b0;
+  int unsigned  scan_base;
+  bit           scan_leaf;
+  scan_node_t   scan_want  [$];
+  scan_record_t scan_now;
+  scan_record_t scan_log   [$];
+  int unsigned  scan_jobs = 0;
+
+  function automatic bit [RowWidth-1:0] scan_expect(int unsigned index);
+    bit          [RowWidth-1:0] row;
+    int unsigned                half_addr;
+    if (scan_leaf) begin
+      half_addr = scan_base + index;
+      row = RowWidth'(mem_read(scan_now.level, half_addr / 2));
+      if (half_addr % 2 == 1) return RowWidth'(row[2*HalfWidth-1:HalfWidth]);
+      return RowWidth'(row[HalfWidth-1:0]);
+    end
+    return RowWidth'(mem_read(scan_now.level, scan_base / 2 + index));
+  endfunction
+
+  function automatic void scan_take(int unsigned level, gbl_route_pkg::gbl_route_node_job_t job);
+    int unsigned index;
+    int unsigned count;
+    if (scan_on) $fatal(1, "cycle %0d: a scan job on level %0d while another runs", cycle, level);
+    scan_on    = 1'b1;
+    scan_first = 1'b1;
+    scan_jobs++;
+    scan_base  = job.old_base;
+    scan_leaf  = job.old_leaf;
+    scan_want.delete();
+    index = 0;
+    for (int unsigned pos = 0; pos < ChildBits; pos++) begin
+      if (job.old_bits[pos]) begin
+        if (job.new_bits[pos]) scan_want.push_back('{pos: pos, index: index});
+        index++;
+      end
+    end
+    count = index;
+    scan_now = '{level: level, nodes: 0, first_row: 0, last_row: 0, line_reads: 0,
+                 walk_reads: 0, cmd_waits: 0};
+    if (count != 0) begin
+      scan_now.first_row = scan_base / 2;
+      scan_now.last_row  = scan_leaf ? (scan_base + count - 1) / 2 : scan_base / 2 + count - 1;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scan_on = 1'b0;
+      scan_want.delete();
+    end else begin
+      if (scan_on) begin
+        int unsigned level;
+        level = scan_now.level;
+        if (u_dut.scan_valid[level]) begin
+          bit [RowWidth-1:0] want;
+          if (scan_want.size() == 0) begin
+            $fatal(1, "cycle %0d: level %0d scan streamed position %0d past its last node", cycle,
+                   level, u_dut.scan_pos[level]);
+          end
+          want = scan_expect(scan_want[0].index);
+          if (32'(u_dut.scan_pos[level]) != scan_want[0].pos
+              || u_dut.scan_word[level] != want) begin
+            $fatal(1, "cycle %0d: level %0d scan streamed position %0d word %h, expected %0d %h",
+                   cycle, level, u_dut.scan_pos[level], u_dut.scan_word[level], scan_want[0].pos,
+                   want);
+          end
+          void'(scan_want.pop_front());
+          scan_now.nodes++;
+        end
+        if (eng_req[level].valid && eng_gnt[level] && !eng_req[level].we
+            && eng_req[level].lanes != '0) begin
+          if (eng_req[level].addr / NodeLanes < scan_now.first_row / NodeLanes
+              || eng_req[level].addr / NodeLanes > scan_now.last_row / NodeLanes) begin
+            $fatal(1, "cycle %0d: level %0d scan read line %0d outside rows %0d to %0d", cycle,
+                   level, eng_req[level].addr / NodeLanes, scan_now.first_row,
+                   scan_now.last_row);
+          end
+          scan_now.line_reads++;
+        end
+        if ((u_dut.walk_req & u_dut.walk_gnt) != '0) scan_now.walk_reads++;
+        if (cmd_valid && !cmd_ready) scan_now.cmd_waits++;
+        if (!scan_first && !u_dut.node_busy[level]) begin
+          if (scan_want.size() != 0) begin
+            $fatal(1, "cycle %0d: level %0d scan ended with %0d nodes not streamed", cycle, level,
+                   scan_want.size());
+          end
+          if (scan_now.line_reads > scan_now.last_row / NodeLanes - scan_now.first_row / NodeLanes
+              + 1) begin
+            $fatal(1, "cycle %0d: level %0d scan of rows %0d to %0d read %0d lines", cycle, level,
+                   scan_now.first_row, scan_now.last_row, scan_now.line_reads);
+          end
+          scan_log.push_back(scan_now);
+          scan_on = 1'b0;
+        end
+        scan_first = 1'b0;
+      end
+      for (int unsigned level = 1; level < Levels; level++) begin
+        if (u_dut.node_job_valid[level] && !u_dut.node_busy[level] && u_dut.node_job[level].scan)
+        begin
+          scan_take(level, u_dut.node_job[level]);
+          cmd_hold_for_scan = 1'b0;
+        end
+      end
     end
   end
 
@@ -3769,6 +3905,326 @@ module tb_route_engine;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Scans of the survey and the reconversion's check
+  // ---------------------------------------------------------------------------
+
+  // The next block of a node pool is placed at an offset, in units, into a
+  // free stretch of at least a line: the pool is set aside and only a block
+  // of 2^order units there comes back
+  task automatic place_node(int unsigned pool, int unsigned order, int unsigned offset,
+                            output int unsigned base);
+    int unsigned line_order;
+    bit          placed;
+    line_order = $clog2(2 * NodeLanes);
+    wait_idle();
+    while (limbo_has(pool)) @(posedge clk);
+    pool_park(pool);
+    placed = 1'b0;
+    base   = 0;
+    foreach (parked[pool][idx]) begin
+      if (!placed && 32'(parked[pool][idx] >> 32) >= line_order) begin
+        base   = 32'(parked[pool][idx]) + offset;
+        placed = 1'b1;
+      end
+    end
+    if (!placed) $fatal(1, "pool %0d has no free line", pool);
+    unpark_at(pool, base, order);
+  endtask
+
+  // The nodes, given in child order, sit one after the other in the array at
+  // the half row base, and the array starts and ends inside a line
+  task automatic expect_placed(int unsigned vrf, bit family, addr_t nodes[$], int unsigned level,
+                               bit leaf_want, int unsigned base, string what);
+    bit          found;
+    int unsigned row;
+    bit          half;
+    bit          leaf;
+    int unsigned units;
+    int unsigned first_row;
+    int unsigned last_row;
+    units = leaf_want ? 1 : 2;
+    foreach (nodes[idx]) begin
+      find_node(vrf, family, nodes[idx], level, found, row, half, leaf);
+      if (!found || leaf != leaf_want) begin
+        $fatal(1, "%s: node %0d on level %0d missing or not a %s", what, idx, level,
+               leaf_want ? "leaf" : "full node");
+      end
+      if (2 * row + (leaf ? 32'(half) : 0) != base + units * idx) begin
+        $fatal(1, "%s: node %0d at half row %0d, expected %0d", what, idx,
+               2 * row + (leaf ? 32'(half) : 0), base + units * idx);
+      end
+    end
+    first_row = base / 2;
+    last_row  = (base + units * nodes.size() - 1) / 2;
+    if (first_row % NodeLanes == 0 || last_row % NodeLanes == NodeLanes - 1) begin
+      $fatal(1, "%s: rows %0d to %0d do not start and end inside a line", what, first_row,
+             last_row);
+    end
+  endtask
+
+  // The first command is sent, and once the walk has taken it the next one
+  // is held back until a copier takes a scan job, so that it arrives during
+  // the scan. Both are waited for, and the scans are logged from the first.
+  task automatic send_over_scan(cmd_t first, cmd_t next);
+    int unsigned limit;
+    scan_log.delete();
+    send(first);
+    limit = cycle + 20000;
+    while (cmd_queue.size() != 0) begin
+      @(posedge clk);
+      if (cycle > limit) $fatal(1, "the first command was never taken");
+    end
+    cmd_hold_for_scan = 1'b1;
+    send(next);
+    wait_idle();
+    if (cmd_hold_for_scan || scan_log.size() == 0) $fatal(1, "no scan job was taken");
+  endtask
+
+  // The first scan of a send_over_scan, against its level, node count and
+  // line reads
+  function automatic scan_record_t expect_scan(int unsigned level, int unsigned nodes,
+                                               int unsigned line_reads, string what);
+    scan_record_t rec;
+    rec = scan_log[0];
+    $display("SCAN %s: level %0d, %0d nodes, %0d line reads, %0d walk reads, %0d command waits",
+             what, rec.level, rec.nodes, rec.line_reads, rec.walk_reads, rec.cmd_waits);
+    if (rec.level != level || rec.nodes != nodes || rec.line_reads > line_reads) begin
+      $fatal(1, "%s: scan on level %0d streamed %0d nodes in %0d line reads, %s", what, rec.level,
+             rec.nodes, rec.line_reads, $sformatf(
+             "expected level %0d, %0d nodes and at most %0d reads", level, nodes, line_reads));
+    end
+    return rec;
+  endfunction
+
+  // Surveys of keeper arrays that start and end inside a line, of full nodes
+  // and of leaves, and of arrays of 64 full nodes and 64 leaves. The next
+  // command arrives during each survey's scan and waits, because the walk is
+  // held until the plan is counted, so no walk reads during the scan.
+  task automatic test_scan_survey();
+    scan_record_t rec;
+    for (int family = 0; family < 2; family++) begin
+      int unsigned vrf;
+      int unsigned base;
+      int unsigned first;
+      addr_t       a;
+      addr_t       x;
+      addr_t       y;
+      addr_t       z;
+      addr_t       trio[$];
+      vrf = 56 + family;
+
+      // Three full nodes in rows 4 to 6 of a line. The removed node is the
+      // first, the third was emptied in place and goes as well, and the
+      // second is copied back as a leaf.
+      a     = random_addr();
+      first = key_chunk(family, a, 2) & ~32'd3;
+      x     = with_chunk(family, 2, a, first);
+      y     = with_chunk(family, 2, a, first + 1);
+      z     = with_chunk(family, 2, a, first + 2);
+      run(OpRouteAdd, vrf, family, length_at(family, 3, 2), y, random_fwd());
+      run(OpRouteAdd, vrf, family, length_at(family, 3, 2), z, random_fwd());
+      place_node(2, 3, NodeLanes, base);
+      run(OpRouteAdd, vrf, family, length_at(family, 4, 1), x, random_fwd());
+      pool_unpark(2);
+      trio = '{x, y, z};
+      expect_placed(vrf, family, trio, 3, 1'b0, base, "full nodes inside a line");
+      empty_in_place(vrf, family, length_at(family, 3, 2), z, 2);
+      send_over_scan(make_cmd(OpRouteDelete, vrf, family, length_at(family, 4, 1), x, '0),
+                     make_cmd(OpRouteAdd, vrf, family, length_at(family, 3, 4), y, random_fwd()));
+      rec = expect_scan(3, 2, 1, "survey of full nodes inside a line");
+      if (rec.cmd_waits == 0) $fatal(1, "the next command did not arrive during the survey");
+      if (rec.walk_reads != 0) $fatal(1, "%0d walk reads during the survey", rec.walk_reads);
+      expect_gone(vrf, family, x, 3, "removed full node inside a line");
+      expect_gone(vrf, family, z, 3, "empty full node inside a line");
+      expect_form(vrf, family, y, 3, 1'b1, "full node inside a line copied as a leaf");
+      chk_around(vrf, family, length_at(family, 3, 4), y);
+      chk_around(vrf, family, length_at(family, 4, 1), x);
+      chk_structure();
+      chk_tidy(vrf, "survey of full nodes inside a line");
+
+      // Three leaves in half rows 4 to 6. The removed leaf is the first, so
+      // the survey starts on the upper half of row 2.
+      a     = random_addr();
+      first = key_chunk(family, a, 3) & ~32'd3;
+      x     = with_chunk(family, 3, a, first);
+      y     = with_chunk(family, 3, a, first + 1);
+      z     = with_chunk(family, 3, a, first + 2);
+      run(OpRouteAdd, vrf, family, length_at(family, 4, 2), x, random_fwd());
+      run(OpRouteAdd, vrf, family, length_at(family, 4, 2), y, random_fwd());
+      place_node(3, 2, 4, base);
+      run(OpRouteAdd, vrf, family, length_at(family, 4, 2), z, random_fwd());
+      pool_unpark(3);
+      trio = '{x, y, z};
+      expect_placed(vrf, family, trio, 4, 1'b1, base, "leaves inside a line");
+      send_over_scan(make_cmd(OpRouteDelete, vrf, family, length_at(family, 4, 2), x, '0),
+                     make_cmd(OpRouteAdd, vrf, family, length_at(family, 4, 3), y, random_fwd()));
+      rec = expect_scan(4, 2, 1, "survey of leaves inside a line");
+      if (rec.cmd_waits == 0) $fatal(1, "the next command did not arrive during the survey");
+      if (rec.walk_reads != 0) $fatal(1, "%0d walk reads during the survey", rec.walk_reads);
+      expect_gone(vrf, family, x, 4, "removed leaf inside a line");
+      expect_form(vrf, family, y, 4, 1'b1, "leaf kept by the survey");
+      expect_form(vrf, family, z, 4, 1'b1, "leaf kept by the survey");
+      chk_around(vrf, family, length_at(family, 4, 3), y);
+      chk_around(vrf, family, length_at(family, 4, 2), z);
+      chk_structure();
+      chk_tidy(vrf, "survey of leaves inside a line");
+    end
+
+    // 64 full nodes, of which the one with a child is removed and two were
+    // emptied in place, so the other 61 are copied as leaves
+    begin
+      int unsigned removed;
+      addr_t       a;
+      addr_t       nodes[$];
+      a       = random_addr();
+      removed = $urandom_range(ChildBits - 1, 0);
+      nodes.delete();
+      for (int unsigned chunk = 0; chunk < ChildBits; chunk++) begin
+        nodes.push_back(with_chunk(0, 2, a, chunk));
+        if (chunk != removed) begin
+          run(OpRouteAdd, 58, 0, length_at(0, 3, 2), nodes[chunk], random_fwd());
+        end
+      end
+      run(OpRouteAdd, 58, 0, length_at(0, 4, 1), nodes[removed], random_fwd());
+      expect_form(58, 0, nodes[(removed + 1) % ChildBits], 3, 1'b0, "node of 64 full nodes");
+      empty_in_place(58, 0, length_at(0, 3, 2), nodes[(removed + 5) % ChildBits], 2);
+      empty_in_place(58, 0, length_at(0, 3, 2), nodes[(removed + 40) % ChildBits], 2);
+      send_over_scan(make_cmd(OpRouteDelete, 58, 0, length_at(0, 4, 1), nodes[removed], '0),
+                     make_cmd(OpRouteAdd, 58, 0, length_at(0, 3, 4),
+                              nodes[(removed + 1) % ChildBits], random_fwd()));
+      rec = expect_scan(3, ChildBits - 1, ChildBits * 2 / (2 * NodeLanes),
+                        "survey of 64 full nodes");
+      if (rec.cmd_waits == 0) $fatal(1, "the next command did not arrive during the survey");
+      if (rec.walk_reads != 0) $fatal(1, "%0d walk reads during the survey", rec.walk_reads);
+      expect_gone(58, 0, nodes[removed], 3, "removed node of 64");
+      expect_gone(58, 0, nodes[(removed + 5) % ChildBits], 3, "empty node of 64");
+      expect_gone(58, 0, nodes[(removed + 40) % ChildBits], 3, "empty node of 64");
+      foreach (nodes[idx]) begin
+        if (idx != removed && idx != (removed + 5) % ChildBits
+            && idx != (removed + 40) % ChildBits) begin
+          expect_form(58, 0, nodes[idx], 3, 1'b1, "node of 64 copied as a leaf");
+        end
+      end
+      chk_all(200);
+      chk_structure();
+      chk_tidy(58, "survey of 64 full nodes");
+    end
+
+    // 64 leaves, one of which is removed
+    begin
+      int unsigned removed;
+      addr_t       a;
+      addr_t       nodes[$];
+      a       = random_addr();
+      removed = $urandom_range(ChildBits - 1, 0);
+      nodes.delete();
+      for (int unsigned chunk = 0; chunk < ChildBits; chunk++) begin
+        nodes.push_back(with_chunk(1, 3, a, chunk));
+        run(OpRouteAdd, 59, 1, length_at(1, 4, 2), nodes[chunk], random_fwd());
+      end
+      send_over_scan(make_cmd(OpRouteDelete, 59, 1, length_at(1, 4, 2), nodes[removed], '0),
+                     make_cmd(OpRouteAdd, 59, 1, length_at(1, 4, 3),
+                              nodes[(removed + 1) % ChildBits], random_fwd()));
+      rec = expect_scan(4, ChildBits - 1, ChildBits / (2 * NodeLanes), "survey of 64 leaves");
+      if (rec.cmd_waits == 0) $fatal(1, "the next command did not arrive during the survey");
+      if (rec.walk_reads != 0) $fatal(1, "%0d walk reads during the survey", rec.walk_reads);
+      expect_gone(59, 1, nodes[removed], 4, "removed leaf of 64");
+      foreach (nodes[idx]) begin
+        if (idx != removed) expect_form(59, 1, nodes[idx], 4, 1'b1, "leaf of 64 kept");
+      end
+      chk_all(200);
+      chk_structure();
+      chk_tidy(59, "survey of 64 leaves");
+    end
+  endtask
+
+  // Reconversion checks of parent arrays that start and end inside a line
+  // and of an array of 64 full nodes. The walk of the next command reads
+  // during the check's scan, and it is repeated after the second commit.
+  task automatic test_scan_reconvert();
+    scan_record_t rec;
+    int unsigned  converted;
+    int unsigned  repeats;
+    for (int family = 0; family < 2; family++) begin
+      int unsigned vrf;
+      int unsigned base;
+      int unsigned first;
+      addr_t       p;
+      addr_t       q;
+      addr_t       r;
+      addr_t       trio[$];
+      vrf = 60 + family;
+
+      // Three full nodes in rows 4 to 6 of a line. The first loses its
+      // child, and the array goes back to leaves.
+      p     = random_addr();
+      first = key_chunk(family, p, 1) & ~32'd3;
+      q     = with_chunk(family, 1, p, first + 1);
+      r     = with_chunk(family, 1, p, first + 2);
+      p     = with_chunk(family, 1, p, first);
+      run(OpRouteAdd, vrf, family, length_at(family, 2, 3), p, random_fwd());
+      run(OpRouteAdd, vrf, family, length_at(family, 2, 3), q, random_fwd());
+      run(OpRouteAdd, vrf, family, length_at(family, 2, 3), r, random_fwd());
+      place_node(1, 3, NodeLanes, base);
+      run(OpRouteAdd, vrf, family, length_at(family, 3, 1), p, random_fwd());
+      pool_unpark(1);
+      trio = '{p, q, r};
+      expect_placed(vrf, family, trio, 2, 1'b0, base, "parent array inside a line");
+      converted = reconversions;
+      repeats   = walk_repeats;
+      send_over_scan(make_cmd(OpRouteDelete, vrf, family, length_at(family, 3, 1), p, '0),
+                     make_cmd(OpRouteAdd, vrf, family, length_at(family, 2, 4), q, random_fwd()));
+      rec = expect_scan(2, 3, 1, "check of a parent array inside a line");
+      if (rec.walk_reads == 0) $fatal(1, "no walk read during the check's scan");
+      expect_reconversions(converted, 1, "parent array inside a line");
+      if (walk_repeats == repeats) $fatal(1, "no walk was repeated after the reconversion");
+      expect_form(vrf, family, p, 2, 1'b1, "keeper after the reconversion");
+      expect_form(vrf, family, q, 2, 1'b1, "node that gained a prefix during the check");
+      expect_form(vrf, family, r, 2, 1'b1, "third node after the reconversion");
+      chk_around(vrf, family, length_at(family, 2, 4), q);
+      chk_around(vrf, family, length_at(family, 3, 1), p);
+      chk_structure();
+      chk_tidy(vrf, "check of a parent array inside a line");
+    end
+
+    // 64 full nodes, one of which loses its child
+    begin
+      int unsigned keeper;
+      pool_units_t prior;
+      addr_t       a;
+      addr_t       nodes[$];
+      a      = random_addr();
+      keeper = $urandom_range(ChildBits - 1, 0);
+      nodes.delete();
+      for (int unsigned chunk = 0; chunk < ChildBits; chunk++) begin
+        nodes.push_back(with_chunk(0, 1, a, chunk));
+        run(OpRouteAdd, 62, 0, length_at(0, 2, 3), nodes[chunk], random_fwd());
+      end
+      wait_idle();
+      repeat (2 * RetireDelay) @(posedge clk);
+      prior = usage();
+      run(OpRouteAdd, 62, 0, length_at(0, 3, 1), nodes[keeper], random_fwd());
+      expect_form(62, 0, nodes[keeper], 2, 1'b0, "node of 64 with a child");
+      converted = reconversions;
+      repeats   = walk_repeats;
+      send_over_scan(make_cmd(OpRouteDelete, 62, 0, length_at(0, 3, 1), nodes[keeper], '0),
+                     make_cmd(OpRouteAdd, 62, 0, length_at(0, 2, 4),
+                              nodes[(keeper + 1) % ChildBits], random_fwd()));
+      rec = expect_scan(2, ChildBits, ChildBits * 2 / (2 * NodeLanes), "check of 64 full nodes");
+      if (rec.walk_reads == 0) $fatal(1, "no walk read during the check's scan");
+      expect_reconversions(converted, 1, "array of 64 full nodes");
+      if (walk_repeats == repeats) $fatal(1, "no walk was repeated after the reconversion");
+      foreach (nodes[idx]) expect_form(62, 0, nodes[idx], 2, 1'b1, "node of 64 after the check");
+      wait_idle();
+      repeat (2 * RetireDelay) @(posedge clk);
+      expect_usage(prior, "array of 64 back to leaves");
+      chk_all(200);
+      chk_structure();
+      chk_tidy(62, "check of 64 full nodes");
+    end
+  endtask
+
   // Every lookup across back-to-back commits sees the old or the new match
   task automatic test_atomic();
     random_commands(600, 2, 1'b0);
@@ -5067,6 +5523,8 @@ module tb_route_engine;
   `GBL_TB_TEST(rows_parity)
   `GBL_TB_TEST(rows_largest)
   `GBL_TB_TEST(rows_rate)
+  `GBL_TB_TEST(scan_survey)
+  `GBL_TB_TEST(scan_reconvert)
 `ifdef GBL_TB_ONLY
   `include "tb_only.svh"
 `endif
@@ -5168,6 +5626,8 @@ module tb_route_engine;
       "rows_parity": return 3_000;
       "rows_largest": return 34_000;
       "rows_rate": return 53_000;
+      "scan_survey": return 31_000;
+      "scan_reconvert": return 14_000;
       default: return 127_000;
     endcase
   endfunction
