@@ -420,21 +420,21 @@ child bitmap). A removed ancestor's array holds one node, except for a keeper
 that the survey below removes, whose array also holds its empty siblings.
 
 Before the copy asks for its block, the back end surveys the keeper's old
-array. The survey (``gbl_route_survey``) reads every node of it through the
-bank's second maintenance port and reports two things about the nodes that
-stay. A node that holds no prefix and no child, as the fallback below leaves
-one, is dropped from the copy, and its bit is cleared in the keeper's word
-with the path child's. If no node that stays has a child, an array of full
-nodes is copied as leaves and the keeper's word gets the leaf flag. So the
-keeper's one commit takes out the removed node, every empty sibling, and the
-half rows that childless full nodes no longer need. On the family's last
-level a node's child bitmap holds its full-length prefixes, and the survey
-counts a node whose child bitmap is not zero as a node with a child on every
-level, so such a node is never dropped and its array stays full. A word with
-bad parity or a free record counts as a node with a child, so it is copied as
-it is and the array stays full. The survey does not report such a word
-(``PERR_COUNT``, ``PERR_LOG`` and the parity interrupt are left alone) and the
-command completes ok. Lookups that read the word trap as before.
+array. The survey (``gbl_route_survey``) has the bank's copier scan every node
+of it that stays, as Node bank lines below describes, and reports two things
+about those nodes. A node that holds no prefix and no child, as the fallback
+below leaves one, is dropped from the copy, and its bit is cleared in the
+keeper's word with the path child's. If no node that stays has a child, an
+array of full nodes is copied as leaves and the keeper's word gets the leaf
+flag. So the keeper's one commit takes out the removed node, every empty
+sibling, and the half rows that childless full nodes no longer need. On the
+family's last level a node's child bitmap holds its full-length prefixes, and
+the survey counts a node whose child bitmap is not zero as a node with a child
+on every level, so such a node is never dropped and its array stays full. A
+word with bad parity or a free record counts as a node with a child, so it is
+copied as it is and the array stays full. The survey does not report such a
+word (``PERR_COUNT``, ``PERR_LOG`` and the parity interrupt are left alone)
+and the command completes ok. Lookups that read the word trap as before.
 
 When the survey finds that every other child of the keeper is empty and the
 keeper holds no prefix, the keeper is removed too. The walk is still held,
@@ -444,9 +444,10 @@ keeper's array is surveyed in turn. The root entry is never removed this way.
 When its survey finds no other child left and it holds no default route, it
 is rewritten with a zero child bitmap and base and keeps no array. Each such
 step moves up at least one
-level, so a removal surveys at most ten arrays. A survey costs one read per
-node of the array (64 at most), and the next command's walk waits for it,
-because the walk is held until the plan is counted.
+level, so a removal surveys at most ten arrays. A survey costs at most one
+line read for each line that the array spans (eight at most), and the next
+command's walk waits for it, because the walk is held until the plan is
+counted.
 
 For example, take 10.1.2.0/24 as the only prefix under 10.0.0.0/14. It sits
 in the level-4 node of 10.1.0.0/20 (IPv4 levels 1 to 5 start at /2, /8, /14,
@@ -524,9 +525,10 @@ memory it needs, so such an array goes back to leaves. The removal's copy does
 this for the keeper's own array, as the survey above decides. When a delete or
 prune commit leaves its keeper without children, the keeper's parent's array
 may be the one left childless, and the back end starts the
-reconversion job before it completes the command. The job reads every node of
-the keeper's parent's array, the keeper included, through the bank's
-maintenance port. If none of them has a child, it copies the array as leaves
+reconversion job before it completes the command. Once every copier has
+ended the first commit's jobs, the job has the keeper's bank scan every node
+of the keeper's parent's array, the keeper included. If none of them has a
+child, it copies the array as leaves
 (each full node's low half is already laid out as a leaf, so the copier keeps
 that half and gives it its own parity), and commits at the keeper's parent
 with the leaf flag set and the new child base. This second commit is part of
@@ -546,9 +548,9 @@ old array read the parent's row, and the walk is repeated on any commit to a
 row of its path, the second commit included.
 
 The job sits in ``gbl_route_reconvert`` and shares the allocator, free port
-and node-bank copiers with the back end, which waits for it. Its reads share
-each bank's second maintenance requester with the reclaim walk, which never
-runs inside a command.
+and node-bank copiers with the back end, which waits for it. It makes no
+table request of its own, and neither does the survey, so each bank's second
+maintenance requester serves the reclaim walk alone.
 
 Reclaiming pruned subtrees
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1309,10 +1311,14 @@ bank's copier a scan job, which reads the array line by line like a copy and,
 in place of writing, passes every node that the job names to the engine, one
 node a clock with its child position, on a narrow stream. The survey and the
 check take the nodes from that stream and judge each with the rules above.
-So a survey of ``n`` rows takes at most ``ceil(n / NodeLanes) + 1`` reads, and
-the 64 full nodes 9, and no line bus leaves a bank's copier. A scan runs only
-while its bank's copier has no other job: the survey runs before the copy
-asks for its block, and the check after the first commit's jobs have ended.
+The survey names only the nodes that stay, so the removed child is not
+streamed, and the check names every node of the parent's array. The engine
+selects the stream of the scanning bank by level, and the survey and the
+check register each node before they judge it. So a survey of ``n`` rows
+takes at most ``ceil(n / NodeLanes) + 1`` reads, and the 64 full nodes 9,
+and no line bus leaves a bank's copier. A scan runs only while its bank's
+copier has no other job: the survey runs before the copy asks for its block,
+and the check after the first commit's jobs have ended.
 The walk of the next command still goes ahead of a scan's reads.
 
 Line accesses meet other work on the same bank as follows.
