@@ -115,10 +115,11 @@ def row_key(line):
     return tuple(cells_of_row[:2])
 
 
-def merge_rows(old_lines, new_rows):
+def merge_rows(old_lines, new_rows, gate_lines=None):
     """The README's table with each new row in place of the old row of the
     same unit and build, and rows it lacked added at the end of the unit
-    table, before the gate-level table."""
+    table, before the gate-level table. New gate-level lines replace the old
+    gate-level table whole."""
     if len(old_lines) < 2 or not old_lines[0].startswith("| unit |"):
         raise SystemExit("the README's layout table has no unit header")
     end = old_lines.index("") if "" in old_lines else len(old_lines)
@@ -129,7 +130,8 @@ def merge_rows(old_lines, new_rows):
             unit_lines[keys.index(row_key(row))] = row
         else:
             unit_lines.append(row)
-    return "\n".join(unit_lines + old_lines[end:])
+    rest = old_lines[end:] if gate_lines is None else gate_lines
+    return "\n".join(unit_lines + rest)
 
 
 def main():
@@ -143,7 +145,8 @@ def main():
     parser.add_argument(
         "--rows-only",
         action="store_true",
-        help="rewrite only the named units' rows of the README's table, adding any it lacks",
+        help="rewrite only the named units' rows of the README's table, adding any it lacks, "
+        "and with --gate the gate-level table",
     )
     args = parser.parse_args()
 
@@ -184,7 +187,11 @@ def main():
             head, rest = text.split(MARK_BEGIN, 1)
             old_table, tail = rest.split(MARK_END, 1)
             if args.rows_only:
-                table = merge_rows(old_table.strip("\n").split("\n"), lines[2:])
+                unit_count = len(args.units)
+                gate_lines = lines[2 + unit_count:] if args.gate else None
+                table = merge_rows(
+                    old_table.strip("\n").split("\n"), lines[2:2 + unit_count], gate_lines
+                )
             args.readme.write_text(f"{head}{MARK_BEGIN}\n{table}\n{MARK_END}{tail}")
     for failure in failures:
         print(failure, file=sys.stderr)
