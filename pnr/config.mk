@@ -9,6 +9,8 @@ export CORNER = WC
 export CORNERS = WC BC
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corners.tcl
 export POST_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))post_grt.tcl
+export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))hold_buffers.tcl
 
 # Each RAM macro has one typical view, which both corners read. The 256-row
 # macro holds the node bank lines, the 2,048-row macro every other table.
@@ -26,6 +28,12 @@ export PLACE_DENSITY = 0.60
 # Hold is repaired before detailed routing, on estimated wires, so the repair
 # aims 25 ps past zero to leave room for the extracted wires at the fast corner
 export HOLD_SLACK_MARGIN = 25
+
+# Hold buffers that the repair after the clock tree and the one after the
+# global route may each add, in percent of the instances. The repair's default
+# of 20 stopped it with outputs of the result merge still short of hold at the
+# fast corner.
+export HOLD_BUFFER_PERCENT = 50
 
 # Core utilization in percent. Units whose maintenance buses give them many
 # more pins than cells get a die as large as their pins need, and the key unit

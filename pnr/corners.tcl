@@ -24,3 +24,15 @@ foreach corner $::env(CORNERS) {
 puts $report "opens [check_wiring]"
 puts $report "antennas [check_antennas]"
 close $report
+
+# Endpoints that miss hold, one line each, for reading which paths miss
+set report [open $::env(REPORTS_DIR)/6_hold_misses.rpt w]
+foreach corner $::env(CORNERS) {
+  set paths [find_timing_paths -path_delay min -corner $corner -slack_max 0 \
+    -group_path_count 100000 -endpoint_path_count 1]
+  foreach path $paths {
+    set endpoint [get_full_name [get_property $path endpoint]]
+    puts $report "$corner $endpoint [get_property $path slack]"
+  }
+}
+close $report

@@ -183,10 +183,10 @@ side is proved without a depth limit.
 | route update time at the top in one node with a large result array, under full lookup load | at most 666 clocks (500K/s) | 346.5 (small) and 346.4 (large) clocks per update for a /26, /27 and /28 with their 64 host routes, twelve of them deleted and added back; 331.4 and 331.3 for a last-level node holding all 127 of its prefixes under deletes, modifies and adds; lookups at 312.2 M/s meanwhile, every result old or new; 1,258 and 1,515 clocks before the result memory held eight words a row | `make test` (`top small route_rate_dense`, `top large route_rate_dense`, `top small route_rate_full_node`, `top large route_rate_full_node`) |
 | route update time at the top when an update copies or surveys a 64-node child array, under full lookup load | at most 666 clocks (500K/s) | 426.2 clocks per update in both builds for adds below one of 64 leaves and their deletes; 416.1 (small) and 417.4 (large) for deletes that empty one of 64 full nodes and their re-adds; lookups at 312.2 M/s meanwhile, every result old or new; 2,458.2 and 1,924.8 before the node banks held eight rows a line | `make test` (`top small route_rate_child_copy`, `top large route_rate_child_copy`, `top small route_rate_survey`, `top large route_rate_survey`) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
-| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +199 ps by ideal-clock timing and +2 ps by the layout estimate (b63dd75), met but short of the aim by the estimate, with the result memory in rows of eight words, on the route engine's walk opcode into its plan's old child bitmap, and by the estimate on the reconversion's busy flag into the reclaim's level cursor, with every result merge endpoint at +591 ps or more and every endpoint of the row-wide array job at +435 ps or more; +69 and +129 ps on 5735db1, on the route engine's survey state into the trie walk's level-5 early row enables, and by the estimate on the reclaim's free into a node pool's free slot flag, after the scrubber's pacing compares moved ahead of its grant, which put every scrubber endpoint at +478 ps or more; +88 and +13 ps on the tree before (99e49e3), on the group engine's region state into its record macros, and by the estimate on the group engine's bucket overlay flag through the scrubber's grant and pacing carry chain into its request valid flop; +86 and +33 ps on 23da3bc, on the ECMP selector's lookup bucket request into the same flop, with every route unit path at +213 ps or more; +61 and +17 ps on 1dc2f72, on the route engine's free into a node pool's free slot base, before that base moved a clock after its take; -119 and +21 ps on f8c9d6c (and the same on cb36efc), on a node pool's operation order into its list counts through unbuffered fan-outs, after the trie's child add was shortened and its tile-row carry taken apart, which put the trie walk's worst path at +383 ps; the best run is on the tree just before (385a740), +70 and +17 ps, on the trie walk's row enables of the level-5 bank; before that -18 and +23 ps on the level-4 bank's row enables, after the node pools' list count and listed flag were registered a clock ahead; before that -119 and +10 ps on the per-zone list counts (c832ab9), -6 and +6 ps with zones by address bits (476ca6d), -152 and +35 ps before that, and +59 and +12 ps before exact sizes | `make synth` |
+| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +112 ps by ideal-clock timing and +3 ps by the layout estimate (1328567), met but short of the aim by both, with the node banks of levels 1 to 10 in lines of eight rows and 1,123,699 cells where there were 621,516, on the level-1 bank copier's request register into the level-1 bank's early group write data, and by the estimate on the level-4 bank's read group register through the word's parity into the walk's parity report; +199 and +2 ps on b63dd75, with the result memory in rows of eight words, on the route engine's walk opcode into its plan's old child bitmap, and by the estimate on the reconversion's busy flag into the reclaim's level cursor, with every result merge endpoint at +591 ps or more and every endpoint of the row-wide array job at +435 ps or more; +69 and +129 ps on 5735db1, on the route engine's survey state into the trie walk's level-5 early row enables, and by the estimate on the reclaim's free into a node pool's free slot flag, after the scrubber's pacing compares moved ahead of its grant, which put every scrubber endpoint at +478 ps or more; +88 and +13 ps on the tree before (99e49e3), on the group engine's region state into its record macros, and by the estimate on the group engine's bucket overlay flag through the scrubber's grant and pacing carry chain into its request valid flop; +86 and +33 ps on 23da3bc, on the ECMP selector's lookup bucket request into the same flop, with every route unit path at +213 ps or more; +61 and +17 ps on 1dc2f72, on the route engine's free into a node pool's free slot base, before that base moved a clock after its take; -119 and +21 ps on f8c9d6c (and the same on cb36efc), on a node pool's operation order into its list counts through unbuffered fan-outs, after the trie's child add was shortened and its tile-row carry taken apart, which put the trie walk's worst path at +383 ps; the best run is on the tree just before (385a740), +70 and +17 ps, on the trie walk's row enables of the level-5 bank; before that -18 and +23 ps on the level-4 bank's row enables, after the node pools' list count and listed flag were registered a clock ahead; before that -119 and +10 ps on the per-zone list counts (c832ab9), -6 and +6 ps with zones by address bits (476ca6d), -152 and +35 ps before that, and +59 and +12 ps before exact sizes | `make synth` |
 | worst setup slack of each unit alone, large build, slow corner | at least 0 at 3.0 ns | see the table below | `make synth-units` |
-| unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | every unit top laid out meets every figure: the port arbiter, the result merge at the small build's sizes (eight RAM macros) and the route unit at the formal build's on b63dd75 with the result memory's rows, the large build's next-hop table (64 RAM macros) and the host table on the tree with the RAM wrapper's group registers, the group engine at the small build's sizes and the trie walk at the formal build's on the tree before it, and the other 9 unit tops on earlier trees, not laid out again (see Layout); the trie's level-4 stage with its bank misses setup at WC by 3,272 ps after the clock tree at best, in two attempts (see the known issues) | `make pnr`, the rows of single units by `make pnr-rows` |
-| small build's synthesized top in one top-level test, from unknown register values | passes, control outputs known | `top small lookup_one_group` passes, control outputs known in every clock out of reset | `make pnr` |
+| unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | every unit top laid out meets every figure: the port arbiter, the result merge at the small build's sizes (eight RAM macros), and the trie walk and the route unit at the formal build's on 1328567 with the node bank lines, the result merge only once hold repair could add more buffers (it missed hold at BC by 46 ps on 35 outputs with the repair's default cap), the large build's next-hop table (64 RAM macros) and the host table on the tree with the RAM wrapper's group registers, the group engine at the small build's sizes on the tree before it, and the other 9 unit tops on earlier trees, not laid out again (see Layout); the trie's level-4 stage with its bank misses setup at WC by 3,272 ps after the clock tree at best, in two attempts (see the known issues) | `make pnr`, the rows of single units by `make pnr-rows` |
+| small build's synthesized top in one top-level test, from unknown register values | passes, control outputs known | `top small lookup_one_group` passes on 1328567, 659,369 cells with the node bank lines where there were 480,431, control outputs known in every clock out of reset | `make pnr` (`make pnr-gate` alone) |
 | member remove in a 4,096-bucket group of 512 members under full lookup load | within the specification's bound (427,008 clocks) | 136,385 clocks | `make test-long` (`top large group_remove_bound`) |
 | initialization after reset | none set | 2,219 clocks (large), 2,143 (small): the 2,048 rows at one a clock (2,050 clocks in `init_scrub small all`), then the allocator's build of its free lists, whose writes take every other clock on the node banks that choose a clock early; 4,138 and 4,131 while initialization too took every other clock there, 2,089 and 2,083 before any table chose early | `make test` (every top-level log) |
 | line and branch coverage of `rtl/` with the listed exclusions, checkers' cover points | 90 %, 90 %, every point | 99.3 % of lines, 97.6 % of branches, 17 of 17 points, on commit 61c9c51 | `make test` |
@@ -212,17 +212,17 @@ and the tree each row was taken on.
 | --- | ---: | ---: | ---: | --- |
 | `gbl_admit` | 32,727 | +348 | +770 | result store read pointer to result data |
 | `gbl_key_hash` | 8,372 | +323 | +992 | lookup valid input to seed port grant output |
-| `gbl_trie_walk` | 115,408 | +306 | +176 | level 5's child count and add into its row register for level 6, with the next bank's tile-row carry taken apart, its request ahead of the word's parity and the group address registers holding only a tile's row bits (before: 117,785 cells, +22 and +99, on level 8's half-row flag through the parity into an initialization grant output) |
-| `gbl_result_merge` | 7,814 | +519 | +983 | the RAM wrapper's read group register through the group select, the lane select and the word's parity into the context output, on b63dd75, with the result memory in rows of eight words (before: 13,529 cells, +538 and +340, on the walk valid input to a row enable register of one of the result memory's 32 groups, asked a clock ahead; earlier, 9,170 cells, +551 and +718) |
+| `gbl_trie_walk` | 524,567 | +108 | +184 | level 9's read group register through the select between its groups, now a whole line wide, and the level's match into its lookup register, on 1328567 with the node banks in lines of eight rows; by ideal-clock timing level 2's read group register into the level-3 bank's early group address register (before: 115,408 cells, +306 and +176, on level 5's child count and add into its row register for level 6) |
+| `gbl_result_merge` | 8,093 | +928 | +994 | the RAM wrapper's read group register through the select between groups and the word's parity into the context output, on 1328567, with the lane select moved into the RAM wrapper (before, on b63dd75: 7,814 cells, +519 and +983, on the same path through the merge's own lane select) |
 | `gbl_ecmp_select` | 11,904 | +985 | +906 | bucket table's maintenance request input to a group's read row register; with the bucket and activity tables asked a clock early, in the clock of the bucket add, it was 15,537 cells, +291 and -211 from the group word through the add into a bucket group's row enable, so they stay asked in the access clock (before: 11,883 cells, +893 and +774) |
 | `gbl_nexthop` | 7,683 | +1,225 | +825 | context valid input to a group's row enable register (before the group registers loaded in every clock: 8,499 cells, +1,204 and +875) |
 | `gbl_cmd_dispatch` | 28,533 | +503 | +996 | slot word to the raw request output |
 | `gbl_regs` | 5,009 | +1,028 | +1,121 | write strobe to a counter |
 | `gbl_scrubber` | 10,546 | +875 | +1,166 | a read in flight to the parity report, on 5735db1, with the pacing compares made ahead of the grant (before: 10,557 cells, +875 and +999, and 10,390 cells, +996 and +1,164 before the host table's late words) |
 | `gbl_mem_init` | 8,110 | +1,939 | +1,899 | grant input to a row counter |
-| `gbl_port_arbiter` | 964 | +909 | +859 | lookup request input to the RAM write enable, on b63dd75, with the lane mask, at the unit top's default of one lane (before: 892 cells, +1,215 and +1,195) |
+| `gbl_port_arbiter` | 965 | +937 | +897 | lookup request input to the RAM write enable, on 1328567, with the lane index output, at the unit top's default of one lane (before, on b63dd75: 964 cells, +909 and +859) |
 | `gbl_long_prefix` | 86,513 | +169 | +636 | engine's way word to its walk's path register, after the host ways' response registers (before: 81,973 cells, +194 and +212) |
-| `gbl_route_unit` | 275,892 | +69 | +243 | a node pool's operation base register to the maintenance request output, on b63dd75, with the row-wide result array job (before, on 23da3bc: 269,487 cells, +71 and +314, on a node pool's next link register to the same output, with the pools' lists in their own unit and the free slot's base moved a clock after its take; on 1dc2f72: 269,698 cells, +5 and -45, from the retirement count input through the limbo release and a merged carry chain into a pool's free slot base; earlier, 262,550 cells, +19 and -1, on a pool's operation order to its list-valid flops) |
+| `gbl_route_unit` | 375,852 | +116 | +271 | an update slot's allocation flag into a node pool's free slot flag, on 1328567, with each node bank's copier making line accesses (before, on b63dd75: 275,892 cells, +69 and +243, on a node pool's operation base register to the maintenance request output) |
 | `gbl_group_engine` | 62,178 | +160 | +152 | aging interval input to the aging tick, after the member tables moved to early requests (before: 55,952 cells, +163 and +317) |
 
 ## Layout
@@ -239,7 +239,7 @@ describes the flow, the port delays and which tree each row was taken on.
 <!-- pnr results begin -->
 | unit | build | synthesized cells | setup WC ps | hold WC ps | setup BC ps | hold BC ps | router DRC | opens | antennas | slew / load limits | equivalence |
 | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| `gbl_port_arbiter` | large | 964 | 1303 | 32 | 1551 | 24 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_port_arbiter` | large | 965 | 1260 | 39 | 1524 | 30 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_admit` | large | 32,727 | 1362 | 32 | 1555 | 29 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_key_hash` | large | 8,372 | 1311 | 37 | 1522 | 26 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_nexthop` | large | 8,499 | 611 | 20 | 1195 | 15 | 0 | 0 | 0 | 0 / 0 | equivalent |
@@ -251,15 +251,15 @@ describes the flow, the port delays and which tree each row was taken on.
 | `gbl_long_prefix_engine` | large | 21,809 | 1475 | 22 | 1897 | 27 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_ternary_table` | large | 38,891 | 1169 | 57 | 1448 | 30 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_host_table` | small | 18,467 | 461 | 31 | 1225 | 19 | 0 | 0 | 0 | 0 / 0 | equivalent |
-| `gbl_result_merge` | small | 5,388 | 1291 | 51 | 1493 | 12 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_result_merge` | small | 5,209 | 990 | 53 | 1335 | 16 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_group_engine` | small | 23,646 | 664 | 65 | 1158 | 28 | 0 | 0 | 0 | 0 / 0 | equivalent |
-| `gbl_trie_walk` | formal | 29,640 | 295 | 44 | 996 | 19 | 0 | 0 | 0 | 0 / 0 | equivalent |
-| `gbl_route_unit` | formal | 49,929 | 1016 | 57 | 1659 | 18 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_trie_walk` | formal | 30,821 | 775 | 59 | 1232 | 28 | 0 | 0 | 0 | 0 / 0 | equivalent |
+| `gbl_route_unit` | formal | 48,560 | 1138 | 40 | 1678 | 23 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_trie_stage` | large | failed: step layout failed |
 
 | gate-level run | size | test |
 | --- | ---: | --- |
-| `gbl_top` netlist, small build, from X | 480,431 cells | `lookup_one_group` passed |
+| `gbl_top` netlist, small build, from X | 659,369 cells | `lookup_one_group` passed |
 <!-- pnr results end -->
 
 ## Known issues
@@ -567,10 +567,12 @@ describes the flow, the port delays and which tree each row was taken on.
 - Initialization's grant on a table chosen a clock early is now given in the
   choosing clock, so it depends on the lookup's early request. In the trie
   walk this makes the path from a level's word through the next bank's
-  request into that bank's initialization grant output the worst, at +22 ps
-  by the layout estimate and +99 ps by ideal-clock timing (`make
-  synth-units`). In the top that output runs on to the initialization unit's
-  row counters, which are not near the banks.
+  request into that bank's initialization grant output the worst on an
+  earlier tree, at +22 ps by the layout estimate and +99 ps by ideal-clock
+  timing (`make synth-units`). On 1328567 no grant output is among the
+  walk's 5,000 worst endpoints by ideal-clock timing, the last at +552 ps. In
+  the top that output runs on to the initialization unit's row counters,
+  which are not near the banks.
 - The `gbl_cmd_bound` proof takes each table's read latency (three clocks
   after the grant on a host table way, two elsewhere) from the RTL as an
   assumption that no proof covers, and so does `gbl_long_prefix_bound`. It is
@@ -614,11 +616,6 @@ describes the flow, the port delays and which tree each row was taken on.
   Verilator's, where the same line gives 41 backup results. With the second
   simulator's seeds 2, 3 and 4 the run gave 41, 30 and 27 and passed. The
   test's stimulus has not been widened, so the run stays failing there.
-- The route engine's control registers took their reset after the last
-  synthesis of the route unit, so its timing and area figures predate it.
-  A few wide registers are reset whole with their control fields (see the
-  architecture document's section on protection, reset and registers), and
-  `make synth-units` has not been run since.
 - A removal surveys its keeper's array every time, even when the array can
   hold no empty node and is not of full nodes, and the next command's walk
   waits for the survey (Design review findings, DR-77).
