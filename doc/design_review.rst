@@ -1235,7 +1235,8 @@ update.
      - Synthesis of the level-4 stage alone (``make synth-units``, large
        build) puts that clock at +1,795 ps or more by ideal-clock timing,
        and its compute clock's worst path is the same as before. The whole
-       top is timed by ``make synth``.
+       top meets at +112 ps by ideal-clock timing and +3 ps by the layout
+       estimate (``make synth``), on other paths.
      - ``make synth``
    * - DR-99
      - A read-modify-write of a half row would hide a flipped bit in the

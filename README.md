@@ -313,7 +313,13 @@ describes the flow, the port delays and which tree each row was taken on.
   and the many more pins are not counted, and no bank of full size has been
   laid out in either form. Each group's read and write registers of a line
   bank and each bank's copier hold whole lines, about 129,000 more flops in
-  the large build and 48,000 in the small.
+  the large build and 48,000 in the small, and with their selects the whole
+  top grew from 621,516 synthesized cells to 1,123,699 (`make synth`, large
+  build) and the small top's netlist from 480,431 to 659,369 (`make pnr`).
+  Each group keeps its own copy of the write data, now a whole line, so that
+  no register drives the whole macro field; taking a line write's data from
+  the copier's held request instead would save most of the write half, and
+  is not built.
 - The formal build keeps one row a line, so the proofs never see two blocks
   in one line. A checker bound to each node copier asserts in every
   simulation that a line write marks only rows of its job's new array, but
