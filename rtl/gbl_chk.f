@@ -18,6 +18,7 @@ rtl/chk/gbl_route_engine_chk.sv
 rtl/chk/gbl_route_reclaim_chk.sv
 rtl/chk/gbl_route_reconvert_chk.sv
 rtl/chk/gbl_route_survey_chk.sv
+rtl/chk/gbl_route_node_copy_chk.sv
 rtl/chk/gbl_node_alloc_chk.sv
 rtl/chk/gbl_node_alloc_pool_chk.sv
 rtl/chk/gbl_node_alloc_lists_chk.sv
