@@ -276,6 +276,44 @@ word against the reference
 row accesses of the result-array job     route_engine rows_rate
 and clocks per update for a 64-word
 array, 15 lookups in 16
+node banks in lines of eight rows:       route_engine lines_sizes
+arrays of every size from 1 to 64, as
+leaves and as full nodes, each built
+with the new child last, first and in
+the middle; after every add no half of
+the bank outside the new array has
+changed, and arrays start and end
+inside a line
+leaf arrays of every size from 1 to 64   route_engine lines_convert
+copied as full nodes by a child below
+the first, a middle and the last leaf,
+and copied back as leaves by its
+delete; no other half of the bank
+changed
+arrays placed inside lines beside live   route_engine lines_place; checker
+neighbours; a lone last leaf merged      a_line_write_inside
+into a row whose own old half or whose
+other half has bad parity, the other
+half kept bit for bit, and the merged
+row's parity left inverted when that
+half is the bad one; a lone
+first leaf at an odd half beside a bad
+live leaf, which still traps; three
+full nodes inside a line and back to
+three leaves
+scan jobs on arrays of 1, 5, 13 and 64   route_engine lines_scan; checker
+leaves and full nodes naming all, none,  a_scan_no_write, a_scan_order,
+one and random nodes: every named node   a_scan_stream_in_scan
+in child order as the memory image
+holds it, the job ends after its last
+node and nothing is written
+500K route updates per second under      route_engine lines_rate_copy,
+the bench's lookup load when each add    lines_rate_survey (both builds), with
+below one of 64 leaves copies their      the line accesses of every copier job
+array as full nodes and its delete
+copies them back, and when each delete
+empties one of 64 full nodes and its
+add copies them back, a dozen pairs
 the next walk during the current         route_engine overlap, walk_hazard, random
 command's copies; a commit on a row the
 walk has read
@@ -730,6 +768,11 @@ gbl_route_survey_chk        c_empty_dropped             an empty sibling dropped
                                                         copy
 gbl_route_survey_chk        c_leaf_copy                 a removal's array of full nodes copied as
                                                         leaves
+gbl_route_node_copy_chk     c_partial_line_write        a line write of a copy that marks neither
+                                                        the first nor the last lane of its line
+gbl_route_node_copy_chk     c_rmw                       a lone leaf merged into its row by a
+                                                        read-modify-write
+gbl_route_node_copy_chk     c_scan                      a node passed on a copier's scan stream
 ==========================  ==========================  ============================================
 
 The cases in the tables above are checked by their directed tests, each of

@@ -5032,6 +5032,677 @@ module tb_route_engine;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Node bank lines
+  // ---------------------------------------------------------------------------
+
+  // The line tests build IPv4 arrays on level 4: the children of the level-3
+  // node of a /14 are the level-4 nodes of its 64 /20s. A /24 in a /20 makes
+  // that child a leaf, and a /28 gives it a level-5 child, which makes the
+  // array one of full nodes.
+  localparam int unsigned LineParent = 3;
+  localparam int unsigned LineLevel = LineParent + 1;
+  localparam int unsigned LinePool = LineLevel - 1;
+  localparam int unsigned LineUnits = 2 * NodeLanes;
+
+  function automatic bit [31:0] line_slash14(int unsigned idx);
+    return 32'h0b00_0000 | (32'(idx) << 18);
+  endfunction
+
+  function automatic addr_t line_leaf(bit [31:0] slash14, int unsigned chunk);
+    return v4(slash14 | (32'(chunk) << 12));
+  endfunction
+
+  function automatic addr_t line_below(bit [31:0] slash14, int unsigned chunk);
+    return v4(slash14 | (32'(chunk) << 12) | 32'h40);
+  endfunction
+
+  // Line accesses and read-modify-writes of the copiers below the root,
+  // counted at the grants of each job
+  bit          copy_count_on = 1'b0;
+  int unsigned copy_jobs = 0;
+  int unsigned copy_reads_total = 0;
+  int unsigned copy_writes_total = 0;
+  int unsigned copy_rmws_total = 0;
+  int unsigned copy_access_most = 0;
+  int unsigned copy_clocks_total = 0;
+  int unsigned line_writes_inside = 0;
+  int unsigned line_writes_one = 0;
+  int unsigned line_rmws = 0;
+
+  for (genvar level = 1; level < Levels; level++) begin : g_copy_count
+    int unsigned reads = 0;
+    int unsigned writes = 0;
+    int unsigned rmws = 0;
+    bit          busy_seen = 1'b0;
+
+    always @(posedge clk) begin
+      if (rst_n && u_dut.g_node[level].u_copy.active_q) begin
+        busy_seen = 1'b1;
+        if (copy_count_on) copy_clocks_total++;
+        if (eng_req[level].valid && eng_gnt[level]) begin
+          if (eng_req[level].lanes != '0 && eng_req[level].we) begin
+            writes++;
+            if (eng_req[level].lanes[NodeLanes-1:0] != '1 && !$onehot(eng_req[level].lanes)) begin
+              line_writes_inside++;
+            end
+            if ($onehot(eng_req[level].lanes)) line_writes_one++;
+          end else if (eng_req[level].lanes != '0) begin
+            reads++;
+          end else if (!eng_req[level].we && eng_lock[level]) begin
+            rmws++;
+            line_rmws++;
+          end
+        end
+      end else if (busy_seen) begin
+        if (copy_count_on) begin
+          copy_jobs++;
+          copy_reads_total += reads;
+          copy_writes_total += writes;
+          copy_rmws_total += rmws;
+          if (reads + writes + rmws > copy_access_most) copy_access_most = reads + writes + rmws;
+        end
+        reads     = 0;
+        writes    = 0;
+        rmws      = 0;
+        busy_seen = 1'b0;
+      end
+    end
+  end
+
+  // Clocks in which the survey or the reconversion runs, during a rate run
+  int unsigned survey_clocks = 0;
+  int unsigned reconvert_clocks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && copy_count_on) begin
+      if (u_dut.survey_busy) survey_clocks++;
+      if (u_dut.reconvert_busy) reconvert_clocks++;
+    end
+  end
+
+  // The level-4 array under the level-3 node of a /14, from the memory image
+  task automatic line_array(int unsigned vrf, bit [31:0] slash14, output int unsigned base,
+                            output bit leaf, output int unsigned count);
+    bit                           found;
+    int unsigned                  row;
+    bit                           half;
+    bit                           node_leaf;
+    bit          [MntDataWidth-1:0] word;
+    gbl_node_t                    node;
+    find_node(vrf, 1'b0, v4(slash14), LineParent, found, row, half, node_leaf);
+    if (!found) $fatal(1, "no level-%0d node for %h", LineParent, slash14);
+    base  = 0;
+    leaf  = 1'b0;
+    count = 0;
+    if (node_leaf) return;
+    word  = mem_read(LineParent, row);
+    node  = gbl_node_t'(word[NodeWidth-1:0]);
+    base  = node.child_base;
+    leaf  = node.child_leaf;
+    count = $countones(node.child_bitmap);
+  endtask
+
+  task automatic line_expect(int unsigned vrf, bit [31:0] slash14, int unsigned count_want,
+                             bit leaf_want, string what);
+    int unsigned base;
+    bit          leaf;
+    int unsigned count;
+    line_array(vrf, slash14, base, leaf, count);
+    if (count != count_want || (count != 0 && leaf != leaf_want)) begin
+      $fatal(1, "%s: array of %0d %s, expected %0d %s", what, count, leaf ? "leaves" : "full nodes",
+             count_want, leaf_want ? "leaves" : "full nodes");
+    end
+  endtask
+
+  // Image of one bank before a command, and the halves that a command may
+  // change: every other half of the bank must read as it did
+  bit          [MntDataWidth-1:0] bank_saved [int unsigned];
+  int unsigned                    bank_level;
+  int unsigned                    bank_skip_first[$];
+  int unsigned                    bank_skip_count[$];
+
+  function automatic void bank_save(int unsigned level);
+    bank_saved.delete();
+    bank_skip_first.delete();
+    bank_skip_count.delete();
+    bank_level = level;
+    foreach (mirror[key]) if (32'(key >> 32) == level) bank_saved[32'(key)] = mirror[key];
+  endfunction
+
+  function automatic void bank_skip(int unsigned first_half, int unsigned halves);
+    bank_skip_first.push_back(first_half);
+    bank_skip_count.push_back(halves);
+  endfunction
+
+  function automatic void bank_kept(string what);
+    int unsigned rows[int unsigned];
+    foreach (bank_saved[row]) rows[row] = 1;
+    foreach (mirror[key]) if (32'(key >> 32) == bank_level) rows[32'(key)] = 1;
+    foreach (rows[row]) begin
+      bit [MntDataWidth-1:0] prior_word;
+      bit [MntDataWidth-1:0] later_word;
+      prior_word = bank_saved.exists(row) ? bank_saved[row] : '0;
+      later_word = mem_read(bank_level, row);
+      for (int unsigned half = 0; half < 2; half++) begin
+        bit skip;
+        skip = 1'b0;
+        foreach (bank_skip_first[idx]) begin
+          if (2 * row + half >= bank_skip_first[idx]
+              && 2 * row + half < bank_skip_first[idx] + bank_skip_count[idx]) begin
+            skip = 1'b1;
+          end
+        end
+        if (!skip
+            && prior_word[half*HalfWidth+:HalfWidth] != later_word[half*HalfWidth+:HalfWidth]) begin
+          $fatal(1, "%s: half %0d of row %0d (lane %0d) on level %0d changed outside the new array",
+                 what, half, row, row % NodeLanes, bank_level);
+        end
+      end
+    end
+  endfunction
+
+  // Halves of the level-4 array under a /14 as it stands
+  task automatic line_skip_array(int unsigned vrf, bit [31:0] slash14);
+    int unsigned base;
+    bit          leaf;
+    int unsigned count;
+    line_array(vrf, slash14, base, leaf, count);
+    if (count != 0) bank_skip(base, leaf ? count : 2 * count);
+  endtask
+
+  // One command on the level-4 bank: the halves outside its new array and the
+  // rows it commits stay as they were
+  task automatic line_run(gbl_opcode_e op, int unsigned vrf, bit [31:0] slash14, int unsigned len,
+                          addr_t addr, string what);
+    bank_save(LineLevel);
+    run(op, vrf, 1'b0, len, addr, random_fwd());
+    if (last_status != StOk) $fatal(1, "%s gave %s", what, last_status.name());
+    line_skip_array(vrf, slash14);
+    bank_kept(what);
+  endtask
+
+  // The next level-4 block is the one at base, of 2^order units
+  task automatic line_place(int unsigned base, int unsigned order);
+    wait_idle();
+    while (limbo_has(LinePool)) @(posedge clk);
+    pool_park(LinePool);
+    unpark_at(LinePool, base, order);
+  endtask
+
+  task automatic line_unplace();
+    pool_unpark(LinePool);
+  endtask
+
+  // Insertion orders of 64 children: the new child last, first, or between
+  // the two runs that the earlier ones formed
+  function automatic int unsigned line_chunk(int unsigned order, int unsigned step);
+    if (order == 0) return step;
+    if (order == 1) return ChildBits - 1 - step;
+    return (step % 2 == 0) ? step / 2 : ChildBits - 1 - step / 2;
+  endfunction
+
+  // Arrays of every size from 1 to 64, as leaves and as full nodes, built one
+  // child at a time with the new child last, first and in the middle. Each
+  // add copies the array with the new child, and no half of the bank outside
+  // the new array changes.
+  task automatic test_lines_sizes();
+    for (int unsigned full = 0; full < 2; full++) begin
+      for (int unsigned order = 0; order < 3; order++) begin
+        int unsigned vrf;
+        bit [31:0] slash14;
+        vrf     = 50 + 3 * full + order;
+        slash14 = line_slash14(3 * full + order);
+        for (int unsigned step = 0; step < ChildBits; step++) begin
+          int unsigned chunk;
+          string what;
+          chunk = line_chunk(order, step);
+          what  = $sformatf("%s array of %0d, order %0d", full ? "full" : "leaf", step + 1, order);
+          if (full) line_run(OpRouteAdd, vrf, slash14, 28, line_below(slash14, chunk), what);
+          else line_run(OpRouteAdd, vrf, slash14, 24, line_leaf(slash14, chunk), what);
+          line_expect(vrf, slash14, step + 1, !full, what);
+          check_addr(vrf, 1'b0, full ? line_below(slash14, chunk) : line_leaf(slash14, chunk));
+          check_addr(vrf, 1'b0, line_leaf(slash14, line_chunk(order, $urandom_range(step, 0))));
+        end
+        chk_structure();
+      end
+    end
+    $display("LINES %0d line writes inside a line, %0d of one lane, %0d read-modify-writes",
+             line_writes_inside, line_writes_one, line_rmws);
+    if (line_writes_inside == 0 || line_rmws == 0) begin
+      $fatal(1, "no array started and ended inside a line, or no lone leaf was merged");
+    end
+  endtask
+
+  // Arrays of every size from 1 to 64 leaves that a /28 below the first, a
+  // middle or the last child turns into full nodes, and its delete, which
+  // reconverts the array to leaves
+  task automatic test_lines_convert();
+    localparam int unsigned Vrf = 56;
+    bit [31:0] slash14;
+    int unsigned converted;
+    slash14 = line_slash14(8);
+    for (int unsigned size = 1; size <= ChildBits; size++) begin
+      int unsigned picks[3];
+      line_run(OpRouteAdd, Vrf, slash14, 24, line_leaf(slash14, size - 1), "leaf growth");
+      picks = '{0, size / 2, size - 1};
+      for (int unsigned idx = 0; idx < 3; idx++) begin
+        string       what;
+        bit          found;
+        int unsigned row;
+        bit          half;
+        bit          leaf;
+        if (idx > 0 && picks[idx] == picks[idx-1]) continue;
+        what = $sformatf("%0d leaves, child below %0d", size, picks[idx]);
+        line_run(OpRouteAdd, Vrf, slash14, 28, line_below(slash14, picks[idx]),
+                 {what, " to full nodes"});
+        line_expect(Vrf, slash14, size, 1'b0, {what, " to full nodes"});
+        check_addr(Vrf, 1'b0, line_below(slash14, picks[idx]));
+        // The delete's first commit rewrites the keeper's row in the full array
+        find_node(Vrf, 1'b0, line_leaf(slash14, picks[idx]), LineLevel, found, row, half, leaf);
+        converted = reconversions;
+        bank_save(LineLevel);
+        bank_skip(2 * row, 2);
+        run(OpRouteDelete, Vrf, 1'b0, 28, line_below(slash14, picks[idx]));
+        if (last_status != StOk) $fatal(1, "%s back to leaves gave %s", what, last_status.name());
+        line_skip_array(Vrf, slash14);
+        bank_kept({what, " back to leaves"});
+        expect_reconversions(converted, 1, {what, " back to leaves"});
+        line_expect(Vrf, slash14, size, 1'b1, {what, " back to leaves"});
+        check_addr(Vrf, 1'b0, line_leaf(slash14, picks[idx]));
+        check_addr(Vrf, 1'b0, line_below(slash14, picks[idx]));
+      end
+      if (size % 16 == 0) chk_structure();
+    end
+    chk_structure();
+  endtask
+
+  // Arrays placed inside lines beside live neighbours, lone leaves merged
+  // into rows whose other half or own old half has bad parity, and a lone
+  // first leaf at an odd half
+  task automatic test_lines_place();
+    localparam int unsigned Vrf = 57;
+    int unsigned       line_a;
+    int unsigned       line_b;
+    int unsigned       base;
+    bit                leaf;
+    int unsigned       count;
+    bit [31:0]         nbr;
+    bit [31:0]         arr;
+    bit [31:0]         one;
+    bit [31:0]         two;
+    bit [31:0]         one_more;
+    bit [HalfWidth-1:0] junk;
+    bit [MntDataWidth-1:0] word;
+    line_a = 900;
+    line_b = 901;
+    nbr = line_slash14(10);
+    arr = line_slash14(11);
+    one = line_slash14(12);
+    two = line_slash14(13);
+    one_more = line_slash14(14);
+
+    // Every array grows to one child short of its placed copy first, so that
+    // no later growth takes a block in the lines the test places into
+    for (int unsigned chunk = 0; chunk < 7; chunk++) begin
+      line_run(OpRouteAdd, Vrf, nbr, 24, line_leaf(nbr, chunk), "neighbour growth");
+    end
+    for (int unsigned chunk = 0; chunk < 4; chunk++) begin
+      line_run(OpRouteAdd, Vrf, arr, 24, line_leaf(arr, 2 * chunk), "array growth");
+    end
+    for (int unsigned chunk = 0; chunk < 3; chunk++) begin
+      line_run(OpRouteAdd, Vrf, one_more, 24, line_leaf(one_more, chunk), "three leaves");
+    end
+
+    // Neighbour of eight leaves in lanes 0 to 3 of line A
+    line_place(line_a * LineUnits, 3);
+    line_run(OpRouteAdd, Vrf, nbr, 24, line_leaf(nbr, 7), "neighbour in lanes 0 to 3");
+    line_unplace();
+    line_array(Vrf, nbr, base, leaf, count);
+    if (base != line_a * LineUnits) $fatal(1, "neighbour placed at %0d", base);
+
+    // Five leaves in lanes 4 to 6, the last alone in the low half of lane 6.
+    // Its row holds junk with bad parity in the half it takes, so the row
+    // read has bad parity, and the junk goes.
+    junk = HalfWidth'({$urandom(), $urandom(), $urandom()});
+    if (!(^junk)) junk[0] = !junk[0];
+    word = mem_read(LineLevel, line_a * NodeLanes + 6);
+    word[HalfWidth-1:0] = junk;
+    poke(LineLevel, line_a * NodeLanes + 6, word);
+    line_place(line_a * LineUnits + 8, 3);
+    line_run(OpRouteAdd, Vrf, arr, 24, line_leaf(arr, 8), "five leaves in lanes 4 to 6");
+    line_unplace();
+    line_array(Vrf, arr, base, leaf, count);
+    if (base != line_a * LineUnits + 8 || count != 5) $fatal(1, "array placed at %0d", base);
+    word = mem_read(LineLevel, line_a * NodeLanes + 6);
+    if (^word[HalfWidth-1:0]) begin
+      $fatal(1, "the lone leaf kept the bad parity of the junk it replaced");
+    end
+    for (int unsigned chunk = 0; chunk <= 8; chunk += 2) begin
+      check_addr(Vrf, 1'b0, line_leaf(arr, chunk));
+    end
+
+    // Six leaves in lanes 4 to 6 of line B, the old array read from line A,
+    // with junk of bad parity in the high half of lane 7 of line B
+    junk = HalfWidth'({$urandom(), $urandom(), $urandom()});
+    if (!(^junk)) junk[0] = !junk[0];
+    word = mem_read(LineLevel, line_b * NodeLanes + 7);
+    word[2*HalfWidth-1:HalfWidth] = junk;
+    poke(LineLevel, line_b * NodeLanes + 7, word);
+    line_place(line_b * LineUnits + 8, 3);
+    line_run(OpRouteAdd, Vrf, arr, 24, line_leaf(arr, 1), "six leaves in lanes 4 to 6");
+    line_unplace();
+    line_array(Vrf, arr, base, leaf, count);
+    if (base != line_b * LineUnits + 8 || count != 6) $fatal(1, "array placed at %0d", base);
+
+    // Seven leaves into lanes 4 to 7 of line B's neighbour line, whose lane 7
+    // has junk of bad parity in its high half beside the lone last leaf
+    junk = HalfWidth'({$urandom(), $urandom(), $urandom()});
+    if (!(^junk)) junk[0] = !junk[0];
+    word = mem_read(LineLevel, (line_b + 1) * NodeLanes + 7);
+    word[2*HalfWidth-1:HalfWidth] = junk;
+    poke(LineLevel, (line_b + 1) * NodeLanes + 7, word);
+    line_place((line_b + 1) * LineUnits + 8, 3);
+    line_run(OpRouteAdd, Vrf, arr, 24, line_leaf(arr, 3), "seven leaves beside bad junk");
+    line_unplace();
+    word = mem_read(LineLevel, (line_b + 1) * NodeLanes + 7);
+    if (word[2*HalfWidth-1:HalfWidth] != junk) $fatal(1, "the merge changed the other half");
+    if (^word[HalfWidth-1:0]) $fatal(1, "the merged leaf has bad parity");
+    if (!(^word[RowWidth-1:0])) $fatal(1, "the merged row hides the other half's bad parity");
+    for (int unsigned chunk = 0; chunk <= 8; chunk++) begin
+      if (chunk % 2 == 0 || chunk == 1 || chunk == 3) check_addr(Vrf, 1'b0, line_leaf(arr, chunk));
+    end
+
+    // A lone first leaf at an odd half whose even half is a live leaf with
+    // bad parity: the live leaf keeps its bits and still traps
+    line_place(line_a * LineUnits + 14, 0);
+    line_run(OpRouteAdd, Vrf, one, 24, line_leaf(one, 5), "a leaf at an even half");
+    line_unplace();
+    corrupt(LineLevel, line_a * NodeLanes + 7, 1'b0, 1'b1);
+    line_place(line_a * LineUnits + 15, 0);
+    allow_perr = 1'b1;
+    line_run(OpRouteAdd, Vrf, two, 24, line_leaf(two, 9), "a leaf at an odd half");
+    line_unplace();
+    line_array(Vrf, two, base, leaf, count);
+    if (base != line_a * LineUnits + 15) $fatal(1, "odd leaf placed at %0d", base);
+    word = mem_read(LineLevel, line_a * NodeLanes + 7);
+    if (!(^word[HalfWidth-1:0]) || ^word[2*HalfWidth-1:HalfWidth] || !(^word[RowWidth-1:0])) begin
+      $fatal(1, "the odd leaf's merge hid or spread the bad parity of its neighbour");
+    end
+    begin
+      look_t got;
+      lookup(Vrf, 1'b0, line_leaf(one, 5), got);
+      if (!got.perr) $fatal(1, "the bad neighbour leaf no longer traps");
+    end
+    check_addr(Vrf, 1'b0, line_leaf(two, 9));
+    corrupt(LineLevel, line_a * NodeLanes + 7, 1'b0, 1'b1);
+    allow_perr = 1'b0;
+    check_addr(Vrf, 1'b0, line_leaf(one, 5));
+
+    // Three full nodes in lanes 0 to 2 of the line whose lanes 4 to 7 hold
+    // the array of seven leaves, then back to three leaves in lanes 4 and 5
+    // of line A, the last alone in the low half of lane 5
+    line_place((line_b + 1) * LineUnits, 3);
+    line_run(OpRouteAdd, Vrf, one_more, 28, line_below(one_more, 1), "three full nodes");
+    line_unplace();
+    line_array(Vrf, one_more, base, leaf, count);
+    if (base != (line_b + 1) * LineUnits || leaf) $fatal(1, "full array placed at %0d", base);
+    check_addr(Vrf, 1'b0, line_below(one_more, 1));
+    line_place(line_a * LineUnits + 8, 2);
+    begin
+      bit          found;
+      int unsigned row;
+      bit          half;
+      bit          node_leaf;
+      find_node(Vrf, 1'b0, line_leaf(one_more, 1), LineLevel, found, row, half, node_leaf);
+      bank_save(LineLevel);
+      bank_skip(2 * row, 2);
+    end
+    run(OpRouteDelete, Vrf, 1'b0, 28, line_below(one_more, 1));
+    line_unplace();
+    line_skip_array(Vrf, one_more);
+    bank_kept("three full nodes back to leaves");
+    line_array(Vrf, one_more, base, leaf, count);
+    if (base != line_a * LineUnits + 8 || !leaf || count != 3) begin
+      $fatal(1, "reconverted array at %0d, %0d %s", base, count, leaf ? "leaves" : "full nodes");
+    end
+    for (int unsigned chunk = 0; chunk < 3; chunk++) begin
+      check_addr(Vrf, 1'b0, line_leaf(one_more, chunk));
+    end
+    check_addr(Vrf, 1'b0, line_leaf(nbr, 3));
+    chk_structure();
+  endtask
+
+  // Updates that copy or survey a 64-node child array back to back under the
+  // bench's lookup load, with the line accesses of each copier job. An add
+  // below one of 64 leaves copies the array as full nodes, and its delete
+  // reconverts it. A delete of one of 64 full nodes' only prefix surveys the
+  // array and copies it without that node, and its add copies it back.
+  localparam int unsigned LinesRatePairs = 12;
+
+  task automatic lines_rate_report(string test, int unsigned start);
+    real per_update;
+    per_update = real'(cycle - start) / real'(2 * LinesRatePairs);
+    copy_count_on = 1'b0;
+    $display("LINES_RATE %s: %0d updates, %0.1f clocks per update (budget %0d), %s", test,
+             2 * LinesRatePairs, per_update, Budget, busy_on ? "busy 15/16" : "idle");
+    $display("LINES_RATE %s: %0d copier jobs below the root, %0.1f line reads, %0.1f line writes and %0.2f read-modify-writes each, %0d accesses at most in one job",
+             test, copy_jobs, real'(copy_reads_total) / real'(copy_jobs),
+             real'(copy_writes_total) / real'(copy_jobs), real'(copy_rmws_total) / real'(copy_jobs),
+             copy_access_most);
+    $display("LINES_RATE %s: copiers busy %0.1f clocks per update, survey %0.1f and reconversion %0.1f clocks per update",
+             test, real'(copy_clocks_total) / real'(2 * LinesRatePairs),
+             real'(survey_clocks) / real'(2 * LinesRatePairs),
+             real'(reconvert_clocks) / real'(2 * LinesRatePairs));
+    if (copy_access_most > 2 * (ChildBits / NodeLanes + 1) + 2) begin
+      $fatal(1, "a copier job took %0d accesses", copy_access_most);
+    end
+    if (per_update > real'(Budget)) begin
+      $fatal(1, "%0.1f clocks per update is over the %0d-clock budget", per_update, Budget);
+    end
+  endtask
+
+  task automatic test_lines_rate_copy();
+    localparam int unsigned Vrf = 58;
+    bit [31:0]   slash14;
+    int unsigned start;
+    int unsigned pick;
+    slash14 = line_slash14(20);
+    send(make_cmd(OpRouteAdd, Vrf, 1'b0, 14, v4(slash14), random_fwd()));
+    for (int unsigned chunk = 0; chunk < ChildBits; chunk++) begin
+      send(make_cmd(OpRouteAdd, Vrf, 1'b0, 24, line_leaf(slash14, chunk), random_fwd()));
+    end
+    wait_idle();
+    line_expect(Vrf, slash14, ChildBits, 1'b1, "64 leaves");
+    pick = $urandom_range(ChildBits - 1, 0);
+    run(OpRouteAdd, Vrf, 1'b0, 28, line_below(slash14, pick), random_fwd());
+    line_expect(Vrf, slash14, ChildBits, 1'b0, "64 leaves with a child below one");
+    run(OpRouteDelete, Vrf, 1'b0, 28, line_below(slash14, pick));
+    line_expect(Vrf, slash14, ChildBits, 1'b1, "64 leaves after the delete");
+    copy_count_on = 1'b1;
+    start = cycle;
+    for (int unsigned idx = 0; idx < LinesRatePairs; idx++) begin
+      pick = $urandom_range(ChildBits - 1, 0);
+      send(make_cmd(OpRouteAdd, Vrf, 1'b0, 28, line_below(slash14, pick), random_fwd()));
+      send(make_cmd(OpRouteDelete, Vrf, 1'b0, 28, line_below(slash14, pick), '0));
+    end
+    wait_idle();
+    line_expect(Vrf, slash14, ChildBits, 1'b1, "64 leaves after the updates");
+    for (int unsigned chunk = 0; chunk < ChildBits; chunk++) begin
+      check_addr(Vrf, 1'b0, line_below(slash14, chunk));
+    end
+    lines_rate_report("copy", start);
+  endtask
+
+  task automatic test_lines_rate_survey();
+    localparam int unsigned Vrf = 59;
+    bit [31:0]   slash14;
+    int unsigned start;
+    int unsigned pick;
+    slash14 = line_slash14(21);
+    send(make_cmd(OpRouteAdd, Vrf, 1'b0, 14, v4(slash14), random_fwd()));
+    for (int unsigned chunk = 0; chunk < ChildBits; chunk++) begin
+      send(make_cmd(OpRouteAdd, Vrf, 1'b0, 24, line_leaf(slash14, chunk), random_fwd()));
+    end
+    send(make_cmd(OpRouteAdd, Vrf, 1'b0, 28, line_below(slash14, 0), random_fwd()));
+    wait_idle();
+    line_expect(Vrf, slash14, ChildBits, 1'b0, "64 full nodes");
+    pick = $urandom_range(ChildBits - 1, 1);
+    run(OpRouteDelete, Vrf, 1'b0, 24, line_leaf(slash14, pick));
+    line_expect(Vrf, slash14, ChildBits - 1, 1'b0, "63 full nodes");
+    run(OpRouteAdd, Vrf, 1'b0, 24, line_leaf(slash14, pick), random_fwd());
+    line_expect(Vrf, slash14, ChildBits, 1'b0, "64 full nodes again");
+    copy_count_on = 1'b1;
+    start = cycle;
+    for (int unsigned idx = 0; idx < LinesRatePairs; idx++) begin
+      pick = $urandom_range(ChildBits - 1, 1);
+      send(make_cmd(OpRouteDelete, Vrf, 1'b0, 24, line_leaf(slash14, pick), '0));
+      send(make_cmd(OpRouteAdd, Vrf, 1'b0, 24, line_leaf(slash14, pick), random_fwd()));
+    end
+    wait_idle();
+    line_expect(Vrf, slash14, ChildBits, 1'b0, "64 full nodes after the updates");
+    for (int unsigned chunk = 0; chunk < ChildBits; chunk++) begin
+      check_addr(Vrf, 1'b0, line_leaf(slash14, chunk));
+    end
+    lines_rate_report("survey", start);
+  endtask
+
+  // Scan jobs handed to the level-4 copier while the engine is idle, as the
+  // survey and the reconversion's check will hand them. The stream must give
+  // every old child that the job names, in child order, each as the memory
+  // image holds it, and the job must end after its last node and write nothing.
+  bit                    scan_watch = 1'b0;
+  gbl_route_pkg::gbl_route_node_job_t   scan_job;
+  int unsigned           scan_got_pos[$];
+  bit [RowWidth-1:0]     scan_got_word[$];
+  int unsigned           scan_after_end = 0;
+  bit                    scan_seen_busy = 1'b0;
+
+  always @(posedge clk) begin
+    if (scan_watch) begin
+      if (u_dut.g_node[LineLevel].u_copy.scan_valid_o) begin
+        if (!u_dut.g_node[LineLevel].u_copy.job_busy_o) scan_after_end++;
+        scan_got_pos.push_back(32'(u_dut.g_node[LineLevel].u_copy.scan_pos_o));
+        scan_got_word.push_back(u_dut.g_node[LineLevel].u_copy.scan_word_o);
+      end
+      if (u_dut.g_node[LineLevel].u_copy.job_busy_o) scan_seen_busy = 1'b1;
+    end
+  end
+
+  task automatic line_scan(gbl_route_pkg::gbl_route_node_job_t job, string what);
+    int unsigned       idx;
+    int unsigned       want_pos [$];
+    bit [RowWidth-1:0] want_word[$];
+    int unsigned       limit;
+    wait_idle();
+    while (u_dut.node_busy != '0) @(posedge clk);
+    idx = 0;
+    for (int unsigned pos = 0; pos < ChildBits; pos++) begin
+      if (job.old_bits[pos]) begin
+        if (job.new_bits[pos]) begin
+          bit [MntDataWidth-1:0] word;
+          int unsigned half_addr;
+          half_addr = job.old_leaf ? job.old_base + idx : job.old_base + 2 * idx;
+          word = mem_read(LineLevel, half_addr / 2);
+          want_pos.push_back(pos);
+          if (job.old_leaf) begin
+            want_word.push_back(RowWidth'(word[(half_addr%2)*HalfWidth+:HalfWidth]));
+          end else begin
+            want_word.push_back(word[RowWidth-1:0]);
+          end
+        end
+        idx++;
+      end
+    end
+    bank_save(LineLevel);
+    scan_got_pos.delete();
+    scan_got_word.delete();
+    scan_after_end = 0;
+    scan_seen_busy = 1'b0;
+    @(negedge clk);
+    scan_watch = 1'b1;
+    scan_job = job;
+    force u_dut.g_node[LineLevel].u_copy.job_i = scan_job;
+    force u_dut.g_node[LineLevel].u_copy.job_valid_i = 1'b1;
+    @(negedge clk);
+    release u_dut.g_node[LineLevel].u_copy.job_valid_i;
+    release u_dut.g_node[LineLevel].u_copy.job_i;
+    limit = cycle + 20000;
+    while (u_dut.g_node[LineLevel].u_copy.job_busy_o) begin
+      @(posedge clk);
+      if (cycle > limit) $fatal(1, "%s: scan did not end", what);
+    end
+    repeat (4) @(posedge clk);
+    scan_watch = 1'b0;
+    if (!scan_seen_busy) $fatal(1, "%s: the copier did not take the scan", what);
+    if (scan_after_end != 0) $fatal(1, "%s: %0d nodes came after the job ended", what,
+                                    scan_after_end);
+    if (scan_got_pos.size() != want_pos.size()) begin
+      $fatal(1, "%s: %0d nodes on the stream, expected %0d", what, scan_got_pos.size(),
+             want_pos.size());
+    end
+    foreach (want_pos[at]) begin
+      if (scan_got_pos[at] != want_pos[at] || scan_got_word[at] != want_word[at]) begin
+        $fatal(1, "%s: node %0d at position %0d holds %h, expected position %0d with %h", what,
+               at, scan_got_pos[at], scan_got_word[at], want_pos[at], want_word[at]);
+      end
+    end
+    bank_kept({what, ": nothing written"});
+  endtask
+
+  task automatic test_lines_scan();
+    localparam int unsigned Vrf = 60;
+    int unsigned sizes[4];
+    sizes = '{64, 13, 5, 1};
+    for (int unsigned full = 0; full < 2; full++) begin
+      foreach (sizes[kind]) begin
+        bit [31:0]           slash14;
+        int unsigned         chunks[$];
+        gbl_route_pkg::gbl_route_node_job_t job;
+        int unsigned         base;
+        bit                  leaf;
+        int unsigned         count;
+        bit                  found;
+        int unsigned         row;
+        bit                  half;
+        bit                  node_leaf;
+        bit [MntDataWidth-1:0] word;
+        gbl_node_t           node;
+        slash14 = line_slash14(30 + 4 * full + kind);
+        for (int unsigned chunk = 0; chunk < ChildBits; chunk++) chunks.push_back(chunk);
+        chunks.shuffle();
+        for (int unsigned idx = 0; idx < sizes[kind]; idx++) begin
+          if (full && idx == 0) begin
+            send(make_cmd(OpRouteAdd, Vrf, 1'b0, 28, line_below(slash14, chunks[idx]),
+                          random_fwd()));
+          end
+          send(make_cmd(OpRouteAdd, Vrf, 1'b0, 24, line_leaf(slash14, chunks[idx]), random_fwd()));
+        end
+        wait_idle();
+        line_expect(Vrf, slash14, sizes[kind], !full, "array to scan");
+        find_node(Vrf, 1'b0, v4(slash14), LineParent, found, row, half, node_leaf);
+        word = mem_read(LineParent, row);
+        node = gbl_node_t'(word[NodeWidth-1:0]);
+        job = '0;
+        job.scan = 1'b1;
+        job.old_base = node.child_base;
+        job.old_leaf = node.child_leaf;
+        job.old_bits = node.child_bitmap;
+        for (int unsigned round = 0; round < 5; round++) begin
+          case (round)
+            0: job.new_bits = node.child_bitmap;
+            1: job.new_bits = '0;
+            2: job.new_bits = ChildBits'(1) << chunks[sizes[kind]-1];
+            3: job.new_bits = {$urandom(), $urandom()} & node.child_bitmap;
+            default: job.new_bits = {$urandom(), $urandom()};
+          endcase
+          line_scan(job, $sformatf("scan of %0d %s, round %0d", sizes[kind],
+                                   full ? "full nodes" : "leaves", round));
+        end
+      end
+    end
+  endtask
+
   `GBL_TB_TEST(default_route)
   `GBL_TB_TEST(add_delete)
   `GBL_TB_TEST(lengths)
@@ -5067,6 +5738,12 @@ module tb_route_engine;
   `GBL_TB_TEST(rows_parity)
   `GBL_TB_TEST(rows_largest)
   `GBL_TB_TEST(rows_rate)
+  `GBL_TB_TEST(lines_sizes)
+  `GBL_TB_TEST(lines_convert)
+  `GBL_TB_TEST(lines_place)
+  `GBL_TB_TEST(lines_scan)
+  `GBL_TB_TEST(lines_rate_copy)
+  `GBL_TB_TEST(lines_rate_survey)
 `ifdef GBL_TB_ONLY
   `include "tb_only.svh"
 `endif
@@ -5168,6 +5845,12 @@ module tb_route_engine;
       "rows_parity": return 3_000;
       "rows_largest": return 34_000;
       "rows_rate": return 53_000;
+      "lines_sizes": return 86_000;
+      "lines_convert": return 211_000;
+      "lines_place": return 4_000;
+      "lines_scan": return 33_000;
+      "lines_rate_copy": return 34_000;
+      "lines_rate_survey": return 35_000;
       default: return 127_000;
     endcase
   endfunction
