@@ -343,7 +343,8 @@ entry bits, and keeps the inline entries of the last word. The back end turns
 the walk into at most one result-array job, one child-array rebuild and a
 chain of new single nodes. It asks the allocator for all their blocks at once,
 then streams every job on its own bank at the same time, with pipelined reads
-and one access per free cycle, which on the result memory moves a whole row.
+and one access per free cycle, which on the result memory moves a whole row
+and on a node bank below the root a whole line.
 
 When the builds are written and the previous commit's drain mark has passed,
 one write of an existing word commits the change. That word is the changed
@@ -1271,15 +1272,16 @@ Apart from the fill, a maintenance request carries a lane mask, as on the
 result memory. With a zero mask it is a row access: it goes to the line of its
 row address, a write enables that row's lane alone, and a read returns that
 row on the requester's response. Raw access, the scrubber, the allocator, the
-walk, the reclaim walk and the engine's single-row writes and
-read-modify-writes use row accesses, so their addresses, data and timing are
-as before. With a mask that is not zero it is a line access. Its address is
-the row of lane 0, a write takes the marked lanes from a line-wide data bus
-beside the request, and a read returns the whole line on a line-wide response
-bus. Only the copier of each bank makes line accesses, and only on banks of
-levels 1 to 10. Each bank has its own pair of line buses between its arbiter
-and its copier, which pass the engine's share and the route unit's share with
-the allocator unchanged, as on the result memory.
+walk, the reclaim walk and the engine's read-modify-writes use row accesses,
+so their addresses, data and timing are as before. With a mask that is not
+zero it is a line access. Its address is the row of lane 0, a write takes the
+marked lanes from a line-wide data bus beside the request, and a read returns
+the whole line on a line-wide response bus. Only the copier of each bank
+makes line accesses. The root table and the formal build's banks keep one row
+a line, and their copiers run the same way with lines of one row, whose
+accesses mark lane 0 alone. Each bank has its own pair of line buses between
+its arbiter and its copier, which pass the engine's share and the route
+unit's share with the allocator unchanged, as on the result memory.
 
 Each bank's copier (``gbl_route_node_copy``) runs a child-array job as before,
 in child-bit order, with the same rules for dropped, copied, new and
@@ -1292,9 +1294,10 @@ or the job's last child has been packed, the register's rows and mask become
 a line write request, held with their data until the grant, and packing goes
 on once the grant has come. A leaf array whose first or last leaf sits alone
 in a row, the other half belonging to another block or a free record, still
-writes that row by a read-modify-write under the table lock, as before. When
-the row it reads has bad parity, the merged row is written with its parity
-inverted, so an error in the other half is not hidden. So a
+writes that row by a read-modify-write under the table lock, as before. The
+other half goes back exactly as it was read, its parity bit with it, so when
+that half is bad the merged row is written with its parity inverted and the
+error stays in view. The half that the leaf replaces is not judged. So a
 job over ``n`` old rows and ``m`` new rows takes at most ``ceil(n /
 NodeLanes) + 1`` line reads, ``ceil(m / NodeLanes) + 1`` line writes and two
 read-modify-writes. An array of 64 full nodes now takes at most 9 line reads
@@ -1307,7 +1310,10 @@ The survey (``gbl_route_survey``) and the reconversion's check
 (``gbl_route_reconvert``) no longer read the bank themselves. Each hands the
 bank's copier a scan job, which reads the array line by line like a copy and,
 in place of writing, passes every node that the job names to the engine, one
-node a clock with its child position, on a narrow stream. The survey and the
+node a clock with its child position, on a narrow stream. A full node comes
+as its row with its parity bit, and a leaf as its half row with its own
+parity bit in the low bits and the high bits zero. The job ends in the clock
+after its last node is on the stream. The survey and the
 check take the nodes from that stream and judge each with the rules above.
 So a survey of ``n`` rows takes at most ``ceil(n / NodeLanes) + 1`` reads, and
 the 64 full nodes 9, and no line bus leaves a bank's copier. A scan runs only
@@ -1340,9 +1346,11 @@ instead. The select between groups, which chose one row, now chooses a whole
 line for the line reads, 1,328 bits from up to 13 groups at level 4.
 
 The proofs run on the formal build, whose banks keep one row a line, so they
-reach no two blocks in one line. Masks are checked in simulation instead: a
+reach no two blocks in one line. Masks are checked in simulation instead. A
 checker bound to each copier asserts that every line write marks only rows
-inside the job's new array.
+wholly inside the job's new array, that no write comes during a scan, and
+that each job stays within the bounds above on line reads, line writes and
+read-modify-writes.
 
 Layout of one trie level
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1096,13 +1096,14 @@ of both builds.
        node in a full child array, still copies that array one node an
        access.
      - medium
-     - Not fixed. Rows in the node banks would need eight nodes a row to
-       bring a removal from a full array under the limit, about a quarter
-       more node-bank macros in the large build and over four times as many
-       in the small build, and a lane select on the trie's tightest path.
-       The miss is measured and listed in the known issues.
-     - ``top route_rate_child_copy`` and ``top route_rate_survey`` (both
-       builds, known failures)
+     - In part. The node banks below the root now hold eight rows a line,
+       and each bank's copier reads and writes a child array a line an
+       access. The survey and the reconversion's check still read their
+       array a row an access, so both runs still miss the limit, as the
+       known issues give.
+     - ``route_engine lines_rate_copy`` and ``route_engine
+       lines_rate_survey``, ``top route_rate_child_copy`` and ``top
+       route_rate_survey`` (both builds, known failures)
    * - DR-88
      - If result pointers counted entries at any alignment, two arrays
        could share a word and a row write of one would overwrite the

@@ -132,7 +132,10 @@ assertions on the state of every unit, as the long-prefix harness has, and
 none were written. The cover task grants every request at once. In 25
 minutes it reached a prune and a modify completed with status ok at step 25
 and a delete at step 26, and its time-out stopped it at step 26 before an add
-was reached. No bounded check reaches any of the bounds, which are thousands of clocks
+was reached. With the node copiers' line accesses and the node line buses in
+the harness it was run again with no time-out and reached all four, the add
+at step 33, in 2,087 s of wall time and 1,511 CPU-seconds at a load average
+of 8 to 19. No bounded check reaches any of the bounds, which are thousands of clocks
 deep. In simulation the checker ``gbl_route_bound_chk`` asserts the
 same bounds on every command that the engine accepts while it holds no other,
 with the real allocator and tables, and it adds the clocks in which the engine
@@ -291,6 +294,13 @@ reach task ends as an error rather than a failure, because the witness tool
 stops with a Python assertion while it converts the trace, so its failing
 step is read from the engine's log and the model's assertion list
 (``model/design_aiger.ywa``).
+
+The engine bmc task was run again alone after the node copiers took their
+line accesses, whose data the harness now carries on each node bank's line
+bus. The formal build keeps one row a line, so every line access names its
+row and marks lane 0, and the harness's rule for a build is unchanged. It
+passed to depth 30 in 2,043 s of wall time and 1,496 CPU-seconds, at a load
+average of 8 to 19, with the command that ``make formal-commit`` uses.
 
 Lookups across a commit
 -----------------------

@@ -86,8 +86,12 @@ layout runs each have their own document in `doc/`. Software uses
   the route engine reads and writes a result array a whole row at a time, so
   an update in a node with a large result array stays within the rate target
   under full lookup load (`route_engine small rows_share`, `top small
-  route_rate_full_node`). The node banks still move one row or node an
-  access (see the known issues).
+  route_rate_full_node`). The node banks below the root hold eight rows a
+  line, and each bank's copier reads and writes a child array a line at a
+  time, with masked line writes that leave every other row of the line as it
+  was (`route_engine small lines_sizes`, `lines_place`). The survey and the
+  reconversion still read their array one row at a time (see the known
+  issues).
 - Host routes placed by one move where one will do, otherwise by cuckoo moves
   (at most eight), with overflow into the ternary table.
 - Forwarding to a next hop, an underlay group or an overlay group, and drop or
@@ -175,7 +179,7 @@ side is proved without a depth limit.
 | failover after a liveness fall | within 16 clocks | 3 to 4 clocks (3 in the last CI run) | `make test` (`top small lookup_failover`) |
 | route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 114.6 (small) and 120.0 (large) clocks per update over a random mix, inline writing on, with a removal's survey of its keeper's array; 352.5 in both builds for updates in a 64-word result array | `make test` (`route_engine small rate`, `route_engine large rate`, `route_engine small rows_rate`, `route_engine large rows_rate`) |
 | route update time at the top in one node with a large result array, under full lookup load | at most 666 clocks (500K/s) | 346.5 (small) and 346.4 (large) clocks per update for a /26, /27 and /28 with their 64 host routes, twelve of them deleted and added back; 331.4 and 331.3 for a last-level node holding all 127 of its prefixes under deletes, modifies and adds; lookups at 312.2 M/s meanwhile, every result old or new; 1,258 and 1,515 clocks before the result memory held eight words a row | `make test` (`top small route_rate_dense`, `top large route_rate_dense`, `top small route_rate_full_node`, `top large route_rate_full_node`) |
-| route update time at the top when an update copies or surveys a 64-node child array, under full lookup load | at most 666 clocks (500K/s) | missed: 2,458.2 clocks per update in both builds for adds below one of 64 leaves and their deletes, 1,924.8 for deletes that empty one of 64 full nodes and their re-adds (see the known issues) | `make test` (`top route_rate_child_copy`, `top route_rate_survey`, both builds, known failures) |
+| route update time at the top when an update copies or surveys a 64-node child array, under full lookup load | at most 666 clocks (500K/s) | missed: 2,458.2 clocks per update in both builds for adds below one of 64 leaves and their deletes, 1,924.8 for deletes that empty one of 64 full nodes and their re-adds, both before the node bank lines; with the copier's line accesses, 818.0 and 857.3 in the route engine bench, where the survey and the reconversion still read row by row (see the known issues) | `make test` (`top route_rate_child_copy`, `top route_rate_survey`, `route_engine lines_rate_copy`, `route_engine lines_rate_survey`, both builds, known failures) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
 | worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +199 ps by ideal-clock timing and +2 ps by the layout estimate (b63dd75), met but short of the aim by the estimate, with the result memory in rows of eight words, on the route engine's walk opcode into its plan's old child bitmap, and by the estimate on the reconversion's busy flag into the reclaim's level cursor, with every result merge endpoint at +591 ps or more and every endpoint of the row-wide array job at +435 ps or more; +69 and +129 ps on 5735db1, on the route engine's survey state into the trie walk's level-5 early row enables, and by the estimate on the reclaim's free into a node pool's free slot flag, after the scrubber's pacing compares moved ahead of its grant, which put every scrubber endpoint at +478 ps or more; +88 and +13 ps on the tree before (99e49e3), on the group engine's region state into its record macros, and by the estimate on the group engine's bucket overlay flag through the scrubber's grant and pacing carry chain into its request valid flop; +86 and +33 ps on 23da3bc, on the ECMP selector's lookup bucket request into the same flop, with every route unit path at +213 ps or more; +61 and +17 ps on 1dc2f72, on the route engine's free into a node pool's free slot base, before that base moved a clock after its take; -119 and +21 ps on f8c9d6c (and the same on cb36efc), on a node pool's operation order into its list counts through unbuffered fan-outs, after the trie's child add was shortened and its tile-row carry taken apart, which put the trie walk's worst path at +383 ps; the best run is on the tree just before (385a740), +70 and +17 ps, on the trie walk's row enables of the level-5 bank; before that -18 and +23 ps on the level-4 bank's row enables, after the node pools' list count and listed flag were registered a clock ahead; before that -119 and +10 ps on the per-zone list counts (c832ab9), -6 and +6 ps with zones by address bits (476ca6d), -152 and +35 ps before that, and +59 and +12 ps before exact sizes | `make synth` |
 | worst setup slack of each unit alone, large build, slow corner | at least 0 at 3.0 ns | see the table below | `make synth-units` |
@@ -300,23 +304,24 @@ describes the flow, the port delays and which tree each row was taken on.
   the next delete or prune that removes a node from the same array, until it
   takes a prefix again and a later delete empties it, or until a prune covers
   it.
-- Route updates that copy, survey or reconvert a large child array miss the
-  update-rate target under full lookup load. The node banks still take one
-  access for each row or node that such a job reads or writes, in one cycle
-  in 16. An add below one of 64 leaves, which copies their array as full
-  nodes, and its delete, which surveys that array and copies it back as
-  leaves, take 2,458.2 clocks per update, and a delete that empties one of 64
-  full nodes, with its re-add, takes 1,924.8 (`top route_rate_child_copy` and
-  `top route_rate_survey` in both builds, listed in `dv/known_failures.txt`).
-  With no lookups the same runs take 371.0 and 382.4. An add that makes a new
+- Route updates that survey or reconvert a large child array miss the
+  update-rate target under full lookup load. Each node bank's copier now
+  moves a line of eight rows an access, but the survey and the
+  reconversion's check still read their array one row at a time, in one cycle
+  in 16, until they hand the copier scan jobs. In the route engine bench an
+  add below one of 64 leaves with its delete takes 818.0 clocks per update,
+  649.8 of them in the reconversion, and a delete that empties one of 64 full
+  nodes with its re-add takes 857.3, 511.5 of them in the survey
+  (`make test`, `route_engine lines_rate_copy` and `lines_rate_survey` in
+  both builds, listed in `dv/known_failures.txt`). At the top, `top route_rate_child_copy`
+  and `top route_rate_survey` took 2,458.2 and 1,924.8 clocks per update
+  before the node bank lines, and 371.0 and 382.4 with no lookups. Since the
+  lines, both small-build runs stop on the trie stage checker's
+  `a_lk_read_only`, which compares the lookup's row with the bank's line
+  address, so they give no figure. An add that makes a new
   node in a full array, such as a new /20 under a /14 whose 64 children all
   exist, is such an update, so the random-mix rates in the table above hold
-  for tables whose arrays are small. The result memory's rows of eight words
-  do not reach the node banks. Rows of eight nodes would bring these updates
-  under the limit, at about a quarter more node-bank macros in the large
-  build, over four times as many in the small build, and a lane select on the
-  trie's tightest path, so they are not built (Design review findings,
-  DR-87).
+  for tables whose arrays are small.
 - A node array of an odd number of half rows above 32 takes a whole
   power-of-two block, and the allocator clears the row of its last leaf before
   it answers, so a scrub never reports that row (`node_alloc small
@@ -455,18 +460,22 @@ describes the flow, the port delays and which tree each row was taken on.
   (`bad_head_link`, both `bad_neighbour` runs, the three `bad_leftover`
   tests and `reserve_hold_reset`) and fails the other 33, each on the checker
   assertion `a_insert_listed`.
-- Rows 5, 18 and 31 have left the mutant table because the lines they
-  changed are gone, and the table was topped up to 30 rows by
+- Rows 5, 17, 18, 20 and 31 have left the mutant table because the lines
+  they changed are gone, and the table was topped up to 30 rows by
   `draw_mutants.py --fill 30` from the units that lost them, with the kind
-  that brings the table nearest to half control logic.
+  that brings the table nearest to half control logic. Rows 17 and 20 left
+  with the node copier's rewrite for line accesses, and rows 35 and 36 took
+  their place. `run_mutants.py --only` killed rows 16, 35 and 36 with
+  `route_engine small random` on that change; the other rows were not run
+  on it.
 - `make formal` proves three of the requirements' five properties without a
   depth limit, one of them only in part, and checks a fourth to a bounded
   depth, all on the formal build (see the formal proofs document). Of the
   fifth, the commit property, it proves the trie walk's side without a depth
   limit, and `make formal-commit` checks the route engine's side to depth 30.
-  Its harness now carries the result memory's row buses, and its one run since
-  was stopped by a 2,400 s time-out on a loaded machine before it ended, so
-  that check is undecided on the result memory rows.
+  Its harness now carries the result memory's row buses and the node banks'
+  line buses, and with the node copiers' line accesses it passed to depth 30
+  (2,043 s of wall time on a loaded machine).
   The completion bound is proved for the commands that the dispatcher
   executes itself, and for every long-prefix command (host and ternary
   routes) on the long-prefix engine alone, from its accept to its completion. The dispatcher's clocks
