@@ -93,7 +93,8 @@ layout runs each have their own document in `doc/`. Software uses
   array a line at a time for the removal's survey and the reconversion's
   check, so an update that copies or surveys a 64-node array stays within the
   rate target under full lookup load (`top small route_rate_child_copy`,
-  `top small route_rate_survey`).
+  `top small route_rate_survey`). A masked line write leaves every other row
+  of its line as it was (`route_engine small lines_sizes`, `lines_place`).
 - Host routes placed by one move where one will do, otherwise by cuckoo moves
   (at most eight), with overflow into the ternary table.
 - Forwarding to a next hop, an underlay group or an overlay group, and drop or
@@ -462,18 +463,22 @@ describes the flow, the port delays and which tree each row was taken on.
   (`bad_head_link`, both `bad_neighbour` runs, the three `bad_leftover`
   tests and `reserve_hold_reset`) and fails the other 33, each on the checker
   assertion `a_insert_listed`.
-- Rows 5, 18 and 31 have left the mutant table because the lines they
-  changed are gone, and the table was topped up to 30 rows by
+- Rows 5, 17, 18, 20 and 31 have left the mutant table because the lines
+  they changed are gone, and the table was topped up to 30 rows by
   `draw_mutants.py --fill 30` from the units that lost them, with the kind
-  that brings the table nearest to half control logic.
+  that brings the table nearest to half control logic. Rows 17 and 20 left
+  with the node copier's rewrite for line accesses, and rows 35 and 36 took
+  their place. `run_mutants.py --only` killed rows 16, 35 and 36 with
+  `route_engine small random` on that change; the other rows were not run
+  on it.
 - `make formal` proves three of the requirements' five properties without a
   depth limit, one of them only in part, and checks a fourth to a bounded
   depth, all on the formal build (see the formal proofs document). Of the
   fifth, the commit property, it proves the trie walk's side without a depth
   limit, and `make formal-commit` checks the route engine's side to depth 30.
-  Its harness now carries the result memory's row buses, and its one run since
-  was stopped by a 2,400 s time-out on a loaded machine before it ended, so
-  that check is undecided on the result memory rows.
+  Its harness now carries the result memory's row buses and the node banks'
+  line buses, and with the node copiers' line accesses it passed to depth 30
+  (2,043 s of wall time on a loaded machine).
   The completion bound is proved for the commands that the dispatcher
   executes itself, and for every long-prefix command (host and ternary
   routes) on the long-prefix engine alone, from its accept to its completion. The dispatcher's clocks
