@@ -237,7 +237,7 @@ it.
      - bounded, depth 30
      - 843 s, 812 s
    * - ``gbl_engine_commit`` reach (by hand)
-     - a build followed by a commit (expected to fail, and does, at step 27)
+     - a build followed by a commit (expected to fail, and does, at step 28 since the node copiers' line accesses, 27 before)
      - bounded, depth 30
      - 362 s, 191 s
    * - ``gbl_engine_commit`` reach_second (by hand)
@@ -300,7 +300,9 @@ line accesses, whose data the harness now carries on each node bank's line
 bus. The formal build keeps one row a line, so every line access names its
 row and marks lane 0, and the harness's rule for a build is unchanged. It
 passed to depth 30 in 2,043 s of wall time and 1,496 CPU-seconds, at a load
-average of 8 to 19, with the command that ``make formal-commit`` uses.
+average of 8 to 19, with the command that ``make formal-commit`` uses. The reach task, run by
+hand then, failed at step 28 as expected, in 702 s of wall time, and ended as
+an error for the witness tool as before.
 
 Lookups across a commit
 -----------------------
@@ -366,8 +368,9 @@ engine write is a commit. Three assertions are checked:
   the previous commit has retired
 
 The bmc task holds to depth 30. Its reach task asserts that no build is ever
-followed by a commit and fails first at step 27, the earliest clock at which
-a command that builds can commit. The reach_second task asserts that no
+followed by a commit and fails first at step 28 (27 before the node copiers'
+line accesses), the earliest clock at which a command that builds can
+commit. The reach_second task asserts that no
 commit ever follows another, and it passes to depth 30. So the depth holds the
 first command's builds and its commit, with any table contents, but no second
 commit, and ``a_commit_drained`` is never put to the test by the bmc task.

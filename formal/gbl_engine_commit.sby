@@ -3,11 +3,11 @@
 # build with a model allocator and free table contents (a cut point on each
 # gbl_sram_sp rdata_o). The reach task asserts that no build is followed by a
 # commit, so its counterexample is the earliest such trace. It is expected to
-# fail, and abc finds its counterexample at step 27, but the conversion of that
+# fail, and abc finds its counterexample at step 28, but the conversion of that
 # trace stops with a Python assertion in the witness tool, so SymbiYosys ends
 # it as an error. The failing output is read from the engine's log and the
 # model's assertion list (model/design_aiger.ywa). The bmc depth of 30 holds
-# that first build and commit and two clocks more. The reach_second task
+# that first build and commit and one clock more. The reach_second task
 # asserts that no commit follows another, and it passes at depth 30, so the
 # drain assertion is never reached at this depth. Each step past 25 costs
 # about twice the one before, so no second command is reached.
