@@ -192,7 +192,8 @@ endtask
 
 // Figure and its load checks
 task automatic nr_report(input string test, input int unsigned adds, input int unsigned deletes,
-                         input longint clocks, input longint keys);
+                         input longint clocks, input longint keys,
+                         input int unsigned scrub_interval);
   int unsigned updates;
   real         per_update;
   real         kilo_per_second;
@@ -204,9 +205,10 @@ task automatic nr_report(input string test, input int unsigned adds, input int u
   kilo_per_second = real'(updates) * ClockMhz * 1000.0 / real'(clocks);
   lookup_rate = real'(keys) / real'(clocks);
   $display(
-      "UPDATES %s %s build: %0d route updates (%0d add, %0d delete) in %0d clocks = %0.1f clocks per update, %0.1f K updates/s at %0.0f MHz (target at least %0.0f K/s, at most %0d clocks per update); lookups %0.4f per clock meanwhile (target %0.4f)",
+      "UPDATES %s %s build: %0d route updates (%0d add, %0d delete) in %0d clocks = %0.1f clocks per update, %0.1f K updates/s at %0.0f MHz (target at least %0.0f K/s, at most %0d clocks per update); lookups %0.4f per clock meanwhile (target %0.4f); SCRUB_INTERVAL %0d",
       test, (VrfCount < 1024) ? "small" : "large", updates, adds, deletes, clocks, per_update,
-      kilo_per_second, ClockMhz, RtUpdateTarget, RtUpdateClocksMax, lookup_rate, TargetRate);
+      kilo_per_second, ClockMhz, RtUpdateTarget, RtUpdateClocksMax, lookup_rate, TargetRate,
+      scrub_interval);
 
   nr_stream_stop();
   lk_check(nr_keys_sent > 0 && vsb_checked == nr_keys_sent, $sformatf(
@@ -236,6 +238,16 @@ task automatic nr_report(input string test, input int unsigned adds, input int u
            ));
 endtask
 
+// The scrubber at its interval, zero to leave it stopped
+task automatic nr_scrub(input string test, input int unsigned scrub_interval);
+  logic [31:0] value;
+  if (scrub_interval == 0) return;
+  lk_reg_write(RegScrubInterval, scrub_interval);
+  lk_reg_read(RegScrubInterval, value);
+  lk_check(value == scrub_interval, $sformatf(
+           "%s: SCRUB_INTERVAL reads %0d after writing %0d", test, value, scrub_interval));
+endtask
+
 // Full key and result rate
 function automatic void nr_require_full_load(string test);
   lk_check(key_gap_pct == 0 && res_ready_pct == 100, $sformatf(
@@ -254,19 +266,20 @@ endfunction
 // delete empties the new level-5 node, surveys that node's array and leaves
 // the leaf's node without a child, so the array is read again and copied
 // back as 64 leaves in a second commit.
-task automatic body_route_rate_child_copy();
+task automatic nr_child_copy(input string test, input int unsigned scrub_interval);
   ms_route_t none   [$];
   ms_route_t below;
   nr_step_t  steps  [$];
   longint    clocks;
   longint    keys;
   rt_setup();
-  nr_require_full_load("route_rate_child_copy");
+  nr_require_full_load(test);
   nr_load("child copy, 64 leaves", none);
   nr_array_check("child copy, 64 leaves", NrChildren, 1'b1);
   ch_extra_clear();
   nr_units("child copy, 64 leaves");
   for (int p = 0; p < int'(PoolCount); p++) nr_baseline[p] = ch_reach_units[p];
+  nr_scrub(test, scrub_interval);
   nr_stream_start();
 
   // First pair, forms checked
@@ -287,14 +300,18 @@ task automatic body_route_rate_child_copy();
   end
   nr_run("child copy, a dozen pairs", steps, clocks, keys);
   nr_array_check("child copy, after the dozen pairs", NrChildren, 1'b1);
-  nr_report("route_rate_child_copy", NrPairs, NrPairs, clocks, keys);
+  nr_report(test, NrPairs, NrPairs, clocks, keys, scrub_interval);
+endtask
+
+task automatic body_route_rate_child_copy();
+  nr_child_copy("route_rate_child_copy", 0);
 endtask
 
 // A level-5 child under the first leaf makes the array 64 full nodes. A
 // delete of another node's only prefix removes that node by a copy of the
 // array without it, after a survey of all 64; its add copies the 63 back
 // with the new node.
-task automatic body_route_rate_survey();
+task automatic nr_survey(input string test, input int unsigned scrub_interval);
   ms_route_t leaves [$];
   ms_route_t anchor [$];
   ms_route_t victim;
@@ -302,7 +319,7 @@ task automatic body_route_rate_survey();
   longint    clocks;
   longint    keys;
   rt_setup();
-  nr_require_full_load("route_rate_survey");
+  nr_require_full_load(test);
   for (int unsigned c = 0; c < NrChildren; c++) leaves.push_back(nr_leaf(c));
   anchor.push_back(ch_route(NrVrf, FamilyV4, 28, 128'h0A00_0040, lk_fwd(FwdUnderlay, 3)));
   nr_load("survey, 64 full nodes", anchor);
@@ -310,6 +327,7 @@ task automatic body_route_rate_survey();
   ch_extra_clear();
   nr_units("survey, 64 full nodes");
   for (int p = 0; p < int'(PoolCount); p++) nr_baseline[p] = ch_reach_units[p];
+  nr_scrub(test, scrub_interval);
   nr_stream_start();
 
   // First pair, forms checked
@@ -330,7 +348,11 @@ task automatic body_route_rate_survey();
   end
   nr_run("survey, a dozen pairs", steps, clocks, keys);
   nr_array_check("survey, after the dozen pairs", NrChildren, 1'b0);
-  nr_report("route_rate_survey", NrPairs, NrPairs, clocks, keys);
+  nr_report(test, NrPairs, NrPairs, clocks, keys, scrub_interval);
+endtask
+
+task automatic body_route_rate_survey();
+  nr_survey("route_rate_survey", 0);
 endtask
 
 // ---------------------------------------------------------------------------
