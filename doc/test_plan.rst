@@ -254,6 +254,34 @@ surveys all 64 and copies the other 63,
 and its add copies them back with the
 new node, a dozen pairs; every result
 old or new, none lost
+the same two cases with the scrubber     top route_rate_child_copy_scrub,
+reading every 64 clocks, held to 666     route_rate_survey_scrub (both builds)
+clocks per update
+child arrays over node bank lines        top route_lines_sizes (both builds)
+under full lookup load: one parent
+grown from 1 to 64 leaves and shrunk
+from 64 full nodes to 1, its first,
+middle and last child deleted and
+added back at every size, a grandchild
+deleted and added back, small arrays
+beside spacer arrays of 1 to 7 leaves
+until arrays of both forms have started
+and ended on every row of a line; the
+parent's child bitmap and form after
+every change, keys on the changed
+prefixes and on children up to eight
+chunks away, pools back to their
+figure, every route looked up at the
+end
+arrays of 1 to 3 children of 48          top route_lines_neighbours (both builds)
+parents in 8 VRFs that share lines of
+the level-4 bank, 480 random adds and
+deletes of children and grandchildren
+in batches of eight under full lookup
+load; no half row in two arrays, pools
+against the reachable units, every
+route of the model looked up at the
+end
 result arrays in rows of eight words:    route_engine rows_share
 arrays that start and end inside a row,
 two live arrays in one row whose words

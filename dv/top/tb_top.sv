@@ -166,6 +166,7 @@ module tb_top;
   `include "dv/top/tests_delete.svh"
   `include "dv/top/tests_rate.svh"
   `include "dv/top/tests_node_rate.svh"
+  `include "dv/top/tests_lines.svh"
 `ifdef GBL_TB_ONLY
   `include "tb_only.svh"
 `endif
