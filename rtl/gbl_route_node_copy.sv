@@ -237,7 +237,15 @@ module gbl_route_node_copy
   assign old_line = line_of(old_row);
   assign old_lane = lane_of(old_row);
   assign buf_hit = buf_valid_q && buf_line_q == old_line;
-  assign take_row = buf_rows_q[old_lane];
+  // A line of one row has no lane to select
+  if (Lanes > 1) begin : g_take_lane
+    assign take_row = buf_rows_q[old_lane];
+  end else begin : g_take_row
+    logic unused_old_lane;
+
+    assign unused_old_lane = ^old_lane;
+    assign take_row        = buf_rows_q[0];
+  end
   assign take_half = old_half_q[0] ? take_row[2*HalfWidth-1:HalfWidth] : take_row[HalfWidth-1:0];
   assign line_need = active_q && cs_any && cs_take && !buf_hit && !read_open_q;
 
