@@ -180,7 +180,7 @@ side is proved without a depth limit.
 | lookup rate, IPv4 and IPv6, output always ready | 312 M/s | 0.9375 per clock = 312.2 M/s at 333 MHz | `make test` (`top small rate`) |
 | latency, both families | at most 56 clocks | 56 clocks (55 before the result memory's request moved a clock ahead of its access, 54 before the next-hop table's) | `make test` (`top small rate`, `top large lookup_latency`) |
 | failover after a liveness fall | within 16 clocks | 3 to 4 clocks (3 in the last CI run) | `make test` (`top small lookup_failover`) |
-| route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 114.6 (small) and 120.0 (large) clocks per update over a random mix, inline writing on, with a removal's survey of its keeper's array; 352.5 in both builds for updates in a 64-word result array | `make test` (`route_engine small rate`, `route_engine large rate`, `route_engine small rows_rate`, `route_engine large rows_rate`) |
+| route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 114.6 (small) and 120.0 (large) clocks per update over a random mix, inline writing on, with a removal's survey of its keeper's array; 352.5 in both builds for updates in a 64-word result array; 378.0 for adds below one of 64 leaves with their deletes and 417.3 for deletes that empty one of 64 full nodes with their re-adds, in both builds | `make test` (`route_engine small rate`, `route_engine large rate`, `route_engine small rows_rate`, `route_engine large rows_rate`, `route_engine lines_rate_copy`, `route_engine lines_rate_survey`, both builds) |
 | route update time at the top in one node with a large result array, under full lookup load | at most 666 clocks (500K/s) | 346.5 (small) and 346.4 (large) clocks per update for a /26, /27 and /28 with their 64 host routes, twelve of them deleted and added back; 331.4 and 331.3 for a last-level node holding all 127 of its prefixes under deletes, modifies and adds; lookups at 312.2 M/s meanwhile, every result old or new; 1,258 and 1,515 clocks before the result memory held eight words a row | `make test` (`top small route_rate_dense`, `top large route_rate_dense`, `top small route_rate_full_node`, `top large route_rate_full_node`) |
 | route update time at the top when an update copies or surveys a 64-node child array, under full lookup load | at most 666 clocks (500K/s) | 426.2 clocks per update in both builds for adds below one of 64 leaves and their deletes; 416.1 (small) and 417.4 (large) for deletes that empty one of 64 full nodes and their re-adds; lookups at 312.2 M/s meanwhile, every result old or new; 2,458.2 and 1,924.8 before the node banks held eight rows a line | `make test` (`top small route_rate_child_copy`, `top large route_rate_child_copy`, `top small route_rate_survey`, `top large route_rate_survey`) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
