@@ -1179,8 +1179,11 @@ update.
      - Not changed in the RTL. The round-robin is the block's rule that no
        requester starves another, and the scrubber is paced by its interval
        register, stopped after reset. The rate figures are taken with the
-       scrubber stopped, and the runs with the scrubber at an interval of 64
-       clocks measure its cost.
+       scrubber stopped. With the scrubber at an interval of 64 clocks the
+       same runs give the same figures (426.2 and at most 417.4 clocks per
+       update), but the ports do not show which table the scrubber read
+       meanwhile, so these runs do not show that it competed with the
+       copies on their bank.
      - ``top route_rate_child_copy``, ``top route_rate_survey``, and
        ``top route_rate_child_copy_scrub`` and
        ``top route_rate_survey_scrub``

@@ -182,7 +182,7 @@ side is proved without a depth limit.
 | failover after a liveness fall | within 16 clocks | 3 to 4 clocks (3 in the last CI run) | `make test` (`top small lookup_failover`) |
 | route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 114.6 (small) and 120.0 (large) clocks per update over a random mix, inline writing on, with a removal's survey of its keeper's array; 352.5 in both builds for updates in a 64-word result array; 378.0 for adds below one of 64 leaves with their deletes and 417.3 for deletes that empty one of 64 full nodes with their re-adds, in both builds | `make test` (`route_engine small rate`, `route_engine large rate`, `route_engine small rows_rate`, `route_engine large rows_rate`, `route_engine lines_rate_copy`, `route_engine lines_rate_survey`, both builds) |
 | route update time at the top in one node with a large result array, under full lookup load | at most 666 clocks (500K/s) | 346.5 (small) and 346.4 (large) clocks per update for a /26, /27 and /28 with their 64 host routes, twelve of them deleted and added back; 331.4 and 331.3 for a last-level node holding all 127 of its prefixes under deletes, modifies and adds; lookups at 312.2 M/s meanwhile, every result old or new; 1,258 and 1,515 clocks before the result memory held eight words a row | `make test` (`top small route_rate_dense`, `top large route_rate_dense`, `top small route_rate_full_node`, `top large route_rate_full_node`) |
-| route update time at the top when an update copies or surveys a 64-node child array, under full lookup load | at most 666 clocks (500K/s) | 426.2 clocks per update in both builds for adds below one of 64 leaves and their deletes; 416.1 (small) and 417.4 (large) for deletes that empty one of 64 full nodes and their re-adds; lookups at 312.2 M/s meanwhile, every result old or new; 2,458.2 and 1,924.8 before the node banks held eight rows a line | `make test` (`top small route_rate_child_copy`, `top large route_rate_child_copy`, `top small route_rate_survey`, `top large route_rate_survey`) |
+| route update time at the top when an update copies or surveys a 64-node child array, under full lookup load | at most 666 clocks (500K/s) | 426.2 clocks per update in both builds for adds below one of 64 leaves and their deletes; 416.1 (small) and 417.4 (large) for deletes that empty one of 64 full nodes and their re-adds; lookups at 312.2 M/s meanwhile, every result old or new; the same with the scrubber reading every 64 clocks, though the runs cannot show which table it read; 2,458.2 and 1,924.8 before the node banks held eight rows a line | `make test` (`top small route_rate_child_copy`, `top large route_rate_child_copy`, `top small route_rate_survey`, `top large route_rate_survey`, and the same with `_scrub`) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
 | worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +112 ps by ideal-clock timing and +3 ps by the layout estimate (1328567), met but short of the aim by both, with the node banks of levels 1 to 10 in lines of eight rows and 1,123,699 cells where there were 621,516, on the level-1 bank copier's request register into the level-1 bank's early group write data, and by the estimate on the level-4 bank's read group register through the word's parity into the walk's parity report; +199 and +2 ps on b63dd75, with the result memory in rows of eight words, on the route engine's walk opcode into its plan's old child bitmap, and by the estimate on the reconversion's busy flag into the reclaim's level cursor, with every result merge endpoint at +591 ps or more and every endpoint of the row-wide array job at +435 ps or more; +69 and +129 ps on 5735db1, on the route engine's survey state into the trie walk's level-5 early row enables, and by the estimate on the reclaim's free into a node pool's free slot flag, after the scrubber's pacing compares moved ahead of its grant, which put every scrubber endpoint at +478 ps or more; +88 and +13 ps on the tree before (99e49e3), on the group engine's region state into its record macros, and by the estimate on the group engine's bucket overlay flag through the scrubber's grant and pacing carry chain into its request valid flop; +86 and +33 ps on 23da3bc, on the ECMP selector's lookup bucket request into the same flop, with every route unit path at +213 ps or more; +61 and +17 ps on 1dc2f72, on the route engine's free into a node pool's free slot base, before that base moved a clock after its take; -119 and +21 ps on f8c9d6c (and the same on cb36efc), on a node pool's operation order into its list counts through unbuffered fan-outs, after the trie's child add was shortened and its tile-row carry taken apart, which put the trie walk's worst path at +383 ps; the best run is on the tree just before (385a740), +70 and +17 ps, on the trie walk's row enables of the level-5 bank; before that -18 and +23 ps on the level-4 bank's row enables, after the node pools' list count and listed flag were registered a clock ahead; before that -119 and +10 ps on the per-zone list counts (c832ab9), -6 and +6 ps with zones by address bits (476ca6d), -152 and +35 ps before that, and +59 and +12 ps before exact sizes | `make synth` |
 | worst setup slack of each unit alone, large build, slow corner | at least 0 at 3.0 ns | see the table below | `make synth-units` |
