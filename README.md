@@ -637,16 +637,17 @@ describes the flow, the port delays and which tree each row was taken on.
   (Design review findings, DR-78).
 - Verilator 5.052 misjudges some assertions on nets declared inside generate
   blocks, so several checkers assert on ports and flops only.
-- CI exceeds its CPU budget after two rounds of cuts. The last run of
-  `.ci/run`, in a fresh clone with an empty HOME on 8 cores, on commit
-  0a5a6fa, passed: 474 passed and none failed, the coverage check included
-  (98.3 % of lines, 97.6 % of branches, 32 of 32 cover points); all 28
-  formal tasks passed; and all 30 mutant rows passed. It took 62.0 minutes
-  of wall time and 322.3 CPU-minutes (test stage 272.0, builds 103.0 and
-  runs 142.8, formal 25.3 beside it, mutants 46.8, lint and elab 3.4), on a
-  machine that other builds and the release gate's runs loaded to an
-  load average of 8 to 26 on its 8 cores throughout, so both figures are far
-  above what the same run takes alone. The run before, on 2f58176 with a
+- CI exceeds its time and CPU budgets. The last run of `.ci/run`, in a
+  fresh clone with an empty HOME on 8 cores with nothing else running, on
+  commit 7d576dd, passed: 503 passed and none failed, the coverage check
+  included (98.3 % of lines, 97.7 % of branches, 35 of 35 cover points); all
+  28 formal tasks passed; and all 30 mutant rows passed. It took 55.9
+  minutes of wall time and 357.3 CPU-minutes (test stage 298.8, builds 123.7
+  and runs 148.4, formal 25.7 beside it, mutants 55.4, lint and elab 3.1).
+  The top-level builds, which grew with the node banks' lines, took 1,415 s
+  (small) and 1,450 s (large) of wall time with coverage, so the test stage
+  waits on them. The run on 0a5a6fa, on a machine loaded to 8 to 26, took
+  62.0 minutes and 322.3 CPU-minutes. The run before, on 2f58176 with a
   load of 9 to 13, took 22.0 minutes and 139.7 CPU-minutes, against the
   budget of 30 minutes and 110 CPU-minutes. Compiling the tests'
   sequences at -O0 saved 152 of 874 CPU-seconds of the small top's build but
