@@ -642,8 +642,10 @@ describes the flow, the port delays and which tree each row was taken on.
   commit 7d576dd, passed: 503 passed and none failed, the coverage check
   included (98.3 % of lines, 97.7 % of branches, 35 of 35 cover points); all
   28 formal tasks passed; and all 30 mutant rows passed. It took 55.9
-  minutes of wall time and 357.3 CPU-minutes (test stage 298.8, builds 123.7
-  and runs 148.4, formal 25.7 beside it, mutants 55.4, lint and elab 3.1).
+  minutes of wall time and 357.3 CPU-minutes by the shell's count, while the
+  stages report 298.8 for the tests (builds 123.7, runs 148.4), 25.7 for
+  formal beside them, 55.4 for the mutants and 3.1 for lint and elab, whose
+  sum is higher because the stages count their child processes apart.
   The top-level builds, which grew with the node banks' lines, took 1,415 s
   (small) and 1,450 s (large) of wall time with coverage, so the test stage
   waits on them. The run on 0a5a6fa, on a machine loaded to 8 to 26, took
