@@ -645,7 +645,7 @@ describes the flow, the port delays and which tree each row was taken on.
   minutes of wall time and 357.3 CPU-minutes by the shell's count, while the
   stages report 298.8 for the tests (builds 123.7, runs 148.4), 25.7 for
   formal beside them, 55.4 for the mutants and 3.1 for lint and elab, whose
-  sum is higher because the stages count their child processes apart.
+  sum is higher. We have not found where the two counts differ.
   The top-level builds, which grew with the node banks' lines, took 1,415 s
   (small) and 1,450 s (large) of wall time with coverage, so the test stage
   waits on them. The run on 0a5a6fa, on a machine loaded to 8 to 26, took
