@@ -277,8 +277,8 @@ module gbl_node_alloc_slot
   //
   // The base moves past a piece, or past the held request's units, in the
   // clock after the take or the load, from a registered step. The add then
-  // starts from flops alone, and synthesis does not merge it into the load
-  // from the engine's free, which used to put the whole free handshake in
+  // starts from flops alone, so synthesis cannot merge it into the load
+  // from the engine's free, which would put the whole free handshake in
   // front of a carry chain. A piece is not offered while its base is moving.
   // The sequencer spends at least two clocks on every piece, so only the
   // first piece of a held block's rest waits for it.

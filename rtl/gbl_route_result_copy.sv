@@ -22,7 +22,7 @@
 //
 // The lane select from a row sits in its own clock between the row FIFO and a
 // two-word FIFO, which also holds each word's parity check, so the entry walk
-// picks between two registered entries as it did with one word a read.
+// picks between two registered entries.
 module gbl_route_result_copy
   import gbl_pkg::*;
   import gbl_cfg_pkg::*;

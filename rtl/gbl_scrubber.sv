@@ -142,7 +142,7 @@ module gbl_scrubber
 
   // The compare is made twice from registered state, once as if granted and once as if not,
   // and the grant only picks one. The grant arrives late from the lookup request through the
-  // port arbiter, and letting it into the carry chain set the block's worst path.
+  // port arbiter, and in the carry chain it would set the block's worst path.
   assign table_after_grant = (row_q == row_last) ? table_next : table_q;
   assign pace_open = init_done_i && (scrub_interval_i != '0);
 

@@ -57,7 +57,7 @@ class Pool:
         # Zones of the design: each a share of the usable units rounded to the
         # nearest block of the largest request, merges kept inside a zone, and
         # one zone where a share is smaller than that block. Otherwise zones
-        # by the top address bits, as first built.
+        # by the top address bits.
         self.quarters = rule.get("quarters", False)
         if self.quarters and self.usable // self.zones < 1 << self.largest:
             self.zones = 1

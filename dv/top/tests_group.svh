@@ -482,7 +482,7 @@ endtask
 
 // With +GP_RAW_MODEL the model's words go in by raw writes and group down
 // commands in place of the group command, which checks the bench itself
-// against the lookup path while the group engine is missing. Member rows are
+// against the lookup path without the group engine. Member rows are
 // then not checked.
 
 task automatic gp_raw_model_body(input bit ok);

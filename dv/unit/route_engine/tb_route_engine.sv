@@ -3805,10 +3805,10 @@ module tb_route_engine;
     return other;
   endfunction
 
-  // Cases from the review of the survey. A last-level node whose child bitmap
-  // holds full-length prefixes keeps its array full when a sibling is
-  // removed, and a keeper that the survey removes gives back its whole array,
-  // of two leaves or of a full array of full nodes emptied in place.
+  // A last-level node whose child bitmap holds full-length prefixes keeps its
+  // array full when a sibling is removed, and a keeper that the survey removes
+  // gives back its whole array, of two leaves or of a full array of full nodes
+  // emptied in place.
   task automatic test_survey_review();
     for (int family = 0; family < 2; family++) begin
       int unsigned last;
