@@ -1210,18 +1210,15 @@ row, in any clock, is kept. A lookup that reads a row during a row write of
 the same row reads it either before or after that write, as with a word, and
 the old array stays in place until the commit's drain mark has passed.
 
-In the large build the result memory's 71,680 words take 8,960 rows, five
-tile rows of eight macros (40 macros, against 35 for one word a row). The
-pool stays at 71,680 words, so 10,240 words of the fifth tile row are not
-used. The five extra macros hold 399,360 bits, 1.5 bits for each of the
-256K IPv4 prefixes, which the provisioned figures of the sizing document do
-not yet include. Memory in use does not change. The small build's 6,144
-words take 768 rows of one tile row of eight macros, against three macros
-before. Its pool is kept at the size that its measured use sets, so the
-macros' other 1,280 rows are not used. The five more macros hold 399,360
-bits, about 24 bits for each of the small build's 16K IPv4 prefixes, and the
-sizing document does not count them either. A lookup reads eight macros where
-it read one.
+In the large build the result memory's 71,680 words take 8,960 rows in five
+tile rows of eight macros. The pool is kept at 71,680 words, so 10,240 words
+of the fifth tile row are not used. The small build's 6,144 words take 768
+rows of one tile row of eight macros. Its pool is kept at the size that its
+measured use sets, so the macros' other 1,280 rows are not used. In either
+build the unused words come to five macros' worth of bits (399,360), which
+the macro bits of the memory sizing document include and its table words
+leave out. Memory in use does not change. A lookup reads the eight macros of
+its row, where one word a row would read one.
 
 Node bank lines
 ~~~~~~~~~~~~~~~
@@ -1425,38 +1422,23 @@ build serves a spine and the small one a leaf. The formal build (16-bit
 addresses, stride 2, 16 buckets) is for proofs. The figures are in the Builds
 section of the interface specification.
 
-The small build's node bank and result memory depths are set from a
-random-order load of its stated tables (16K IPv4, 4K IPv6 and 2K host routes,
-``top small measure_capacity`` in ``make measure``), and the large build's from
-a random-order load of its stated tables (256K IPv4, 64K IPv6 and 16K host
-routes, ``top large measure_capacity``). Each depth is the smallest whole
-number of RAM tiles of 2,048 rows that is at least 1.25 times the units in use
-at that load, and a bank that needs less than one tile takes a whole one,
-because its macro has 2,048 rows in any case. The quarter covers the copies
-that copy-on-write holds while a command runs, the split blocks that a random
-load order leaves behind and the reserve. The small build's depths and use are
-below, and the measured use of every bank of both builds and the provisioned
-bits per prefix are in the sizing document.
+The node bank and result memory depths of the large and small builds are set
+from random-order loads of their stated tables (``top large measure_bits``,
+``top large measure_capacity``, ``top small measure_bits`` and ``top small
+measure_capacity`` in ``make measure``), and the small build's also from its
+use under churn (``top small route_churn_full`` in ``make test-long``). Each
+depth is at least 1.25 times the largest use measured for its bank. A node
+bank is rounded up to whole tiles of 2,048 rows (256 lines of eight rows), and
+a bank that needs less than one tile takes a whole one, because its 40 macros
+hold 256 lines in any case. The result memory is rounded up to a multiple of
+2,048 words. The quarter covers the copies that copy-on-write holds while a
+command runs, the split blocks that a random load order leaves behind and the
+reserve. The depths, the measured use of every bank of both builds, the macro
+counts and the provisioned bits per prefix are in the memory sizing document.
 
-======  =======  ==============  ========
-Level   Rows     Units in use    Use
-======  =======  ==============  ========
-1       2,048    604             15 %
-2       4,096    4,212           51 %
-3       4,096    5,817           71 %
-4       6,144    9,532           78 %
-5       2,048    1,874           46 %
-6       2,048    2,482           61 %
-7       4,096    3,363           41 %
-8       4,096    4,334           53 %
-9       2,048    1,175           29 %
-10      2,048    467             11 %
-result  6,144    3,460 words     56 %
-======  =======  ==============  ========
-
-Node units are half rows. Level 0 is the root table, 128 rows for 64 VRFs and
-two families. The wider result pointer of the small build (16 bits) makes its
-node row 160 bits, so the child pointer is 15 bits to keep the row even. The
-formal build's leaf (10 bits) is too narrow for a node pool's free record, so
-there a node record spans the first two units of a free block and every node
-block is rounded up to an even number of units.
+Level 0 is the root table, one row for each VRF and family. The wider result
+pointer of the small build (16 bits) makes its node row 160 bits, so the child
+pointer is 15 bits to keep the row even. The formal build's leaf (10 bits) is
+too narrow for a node pool's free record, so there a node record spans the
+first two units of a free block and every node block is rounded up to an even
+number of units.
