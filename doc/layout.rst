@@ -93,25 +93,39 @@ Whole top
 ~~~~~~~~~
 
 ``make synth`` synthesizes the whole ``gbl_top`` of the large build with the
-same library and clock. The target is positive slack, with each path aimed at
-150 ps or more. On 1328567 the top has 1,123,699 cells and 275,161 registers.
-Both timings meet and both are short of the aim.
+same library and clock, and ``make synth BUILD=small`` that of the small
+build. The target is positive slack, with each path aimed at 150 ps or more.
+Both builds were synthesized on 0ae05e3. Both meet the clock by both timings,
+and both are short of the aim by the estimate.
 
-===========  ========  ==========================================================
-Timing       Slack ps  Worst path
-===========  ========  ==========================================================
-estimate     +3        the level-4 bank's read group register through the word's
-                       parity into the walk's parity report
-ideal clock  +112      the level-1 bank copier's request register into the level-1
-                       bank's early group write data
-===========  ========  ==========================================================
+=====  =========  =========  ===========  ===========  ====================================
+Build  Cells      Registers  Estimate ps  Ideal clock  Worst paths
+                                          ps
+=====  =========  =========  ===========  ===========  ====================================
+large  1,123,699  275,161    +3           +112         by the estimate, the level-4 bank's
+                                                       read group register through the
+                                                       word's parity into the walk's parity
+                                                       report, and by ideal-clock timing,
+                                                       the level-1 bank copier's request
+                                                       register into the level-1 bank's
+                                                       early group write data
+small  659,369    162,377    +4           +304         by the estimate, the reclaim's free
+                                                       valid register into the level-10
+                                                       node pool's free slot flag, and by
+                                                       ideal-clock timing, the level-2 bank
+                                                       copier's request register into the
+                                                       level-2 bank's early group write
+                                                       data
+=====  =========  =========  ===========  ===========  ====================================
 
-The ten worst path groups by ideal-clock timing are the level-1 bank's early
-group write data, from its copier's request register, and the free slot flags,
-bases and add flags of the node pools, from the allocator's limbo read
-register, at +158 ps to +240 ps. No endpoint of the result merge is among the
-top's 5,000 worst by ideal-clock timing, the last of which is at +482 ps. None
-of these paths has been worked on.
+In the large build the next nine of the ten worst path groups by ideal-clock
+timing are the free slot flags, bases and add flags of the node pools, from
+the allocator's limbo read register, at +158 ps to +240 ps. No endpoint of the
+result merge is among the top's 5,000 worst by ideal-clock timing, the last
+of which is at +482 ps. In the small build the ten worst groups, at +304 ps to
++429 ps, are the early group write data of five node banks, two levels'
+lookup registers and the free slot flags of three node pools. None of these
+paths has been worked on.
 
 Layout
 ------
