@@ -1,13 +1,13 @@
 Gable-ECMP microarchitecture
 ============================
 
-Gable-ECMP is one synchronous block on a single 333 MHz clock. A lookup enters
-as a packed key, walks a fixed-latency pipeline of single-port SRAM stages and
-leaves as a result 56 clocks later. The pipeline never stalls. Keys are only
-admitted when a credit guarantees a place in the result FIFO, and one input
-slot in 16 is left empty, so every SRAM sees at least one free cycle in 16 for
-maintenance. Software changes tables through engines that use those free
-cycles, and a lookup in flight is never disturbed by them.
+Gable-ECMP is one synchronous block on a single clock. A lookup enters as a
+packed key, walks a fixed-latency pipeline of single-port SRAM stages and
+leaves as a result a fixed number of clocks later. The pipeline never stalls.
+Keys are only admitted when a credit guarantees a place in the result FIFO, and
+one input slot in 16 is left empty, so every SRAM sees at least one free cycle
+in 16 for maintenance. Software changes tables through engines that use those
+free cycles, and a lookup in flight is never disturbed by them.
 
 This document explains how the block is built. What is visible at the ports is
 specified in the interface specification, and the figures there are the ones
@@ -156,41 +156,25 @@ position in the node and its forwarding index, so it needs no result array.
 Leaves and full nodes use both forms, and an interior node without prefixes
 is inline with a count of 0. Most /24 prefixes of the internet mix sit alone
 or in twos and threes in the node of their /20, so most leaves are inline and
-most of the result memory that leaves took goes away. Bit 1 of an inline leaf
+need no result array. Bit 1 of an inline leaf
 is always 0, which keeps it apart from an allocator free record (whose low
 result-base bits are all ones).
 
-=============  ===============  ===============================================
-Field          Bits             Meaning
-=============  ===============  ===============================================
-is_inline      0                1 for an inline leaf
-zero           1                always 0
-count          3:2              prefixes held, 0 to 3
-entry[i]       i x 25 + 4 up    position (7 bits, top) and forwarding index
-                                (18 bits) of prefix i
-=============  ===============  ===============================================
+The fields of the inline form, the positions of its entries and its width in
+each build are given under Inline prefix parts in the interface
+specification. A position on the family's last level can name a full-length
+prefix, so an inline prefix part there can hold /32 and /64 prefixes, which an
+array leaf cannot.
 
-A position is ``2^j - 1 + b`` for a prefix of ``j`` bits ``b`` inside the node
-(0 to 62), or ``63 + c`` for a full-length prefix on the family's last level
-(63 to 126). Entries are kept in ascending position, which is ascending length,
-unused entries are zero, and only the first ``count`` entries take part in a
-match. On the last level an inline prefix part can therefore hold /32 and /64
-prefixes, which an array leaf cannot. There the child bitmap of a full node
-marks the full-length prefixes of an array-form prefix part, and with an
-inline prefix part it is zero and lookups ignore it. The inline form fits
-the large build's 82-bit leaf with three bits to spare and the small build's
-79-bit leaf exactly. The formal build's leaf has room for none, so the formal
-build keeps array leaves only.
-
-The level stage matches an inline leaf without a popcount. The key's chunk
-``c`` at the level is known a clock early, so we precompute its seven path
-positions (``2^j - 1 + (c >> (stride - j))`` for ``j`` = 0 to 5, and ``63 +
-c``). In the compute clock each entry's position is compared with the path
-position of its own length, and the last matching entry is the longest match
-of the node. Its forwarding index and length ride with the key in place of
-the result base and bitmap, and the result stage uses the carried index and
-does not read the result memory, so a bad result word that the lookup does
-not need can't trap it and the latency does not change.
+The level stage matches an inline leaf without a popcount. The key's chunk at
+the level is known a clock early, so we precompute its seven path positions,
+which the interface specification defines. In the compute clock each entry's
+position is compared with the path position of its own length, and the last
+matching entry is the longest match of the node. Its forwarding index and
+length ride with the key in place of the result base and bitmap, and the result
+stage uses the carried index and does not read the result memory, so a bad
+result word that the lookup does not need can't trap it and the latency does
+not change.
 
 The route engine writes a prefix part inline whenever its prefixes fit, and in
 array form otherwise. A change to one node's prefixes is a rewrite of that
@@ -227,11 +211,11 @@ overlay group's buckets name underlay groups. A single-port memory gives one
 access per clock, so the two levels are separate instances with their own
 memories, and an overlay chain is at most two levels deep by construction.
 
-The group entry gives the bucket base, log2 size (4 to 12), mode and hash
-select. The hash select lets the two levels of one lookup use independent hash
-bits. Each bucket holds a primary and a backup member, and every bucket hit
-writes the activity memory of its level with the current coarse time, in the
-same clock as the bucket read, because the activity memory is a RAM of its own.
+The group entry gives the bucket base, log2 size, mode and hash select. The
+hash select lets the two levels of one lookup use independent hash bits. Each
+bucket holds a primary and a backup member, and every bucket hit writes the
+activity memory of its level with the current coarse time, in the same clock as
+the bucket read, because the activity memory is a RAM of its own.
 
 The next-hop table is held in two copies, written together, so the primary's
 and the backup's entries are read in the same stage. Both ride in the result
@@ -251,16 +235,15 @@ Flow control and ordering
 
 ``gbl_admit`` owns a free-running 4-bit slot counter and accepts a key when the
 slot is not the reserved one, initialization has finished and a credit is
-free. Credits start at the result FIFO depth (64) and return when a result
+free. Credits start at the result FIFO's depth and return when a result
 leaves. Because latency is fixed, a lookup in flight always has its FIFO entry,
-and output backpressure only stops admission. Full rate is 15 keys in 16
-clocks, 312.2 M lookups per second.
+and output backpressure only stops admission.
 
 ``gbl_admit`` also counts lookups admitted and retired (written into the FIFO).
 When a command's last table write is granted, the dispatcher records the
 admission count as a drain mark. The mark has passed when the retirement count
-reaches it, at most 55 clocks later, and only then is the command's completion
-sent.
+reaches it, at most ``L`` clocks later (interface specification, Concurrent
+access), and only then is the command's completion sent.
 
 Each table's ``gbl_port_arbiter`` gives the port to the lookup stage whenever
 it holds a lookup. Otherwise initialization wins, and once it has written the
@@ -311,8 +294,8 @@ engine's reads of member ports.
 Long-prefix unit
 ----------------
 
-An IPv6 key's two host sets come from zlib's CRC-32 of the VRF and address,
-the low bits for bank 0 and the bits from 16 up for bank 1. The key reads one
+An IPv6 key's two host sets come from the CRC-32 of its VRF and address that
+the interface specification gives under Route commands. The key reads one
 set in all eight ways in clock 2 and compares it in clock 4. In the same clock
 2 it compares every ternary entry and keeps each entry's outcome, length and
 forwarding index, and the longest /65 to /127 hit is reduced over clocks 3 to
@@ -325,7 +308,7 @@ the emptier set, bank 0 on a tie, in the lowest free way. When both sets are
 full the engine first looks for a single move. It hashes the eight residents
 it has just read, one a clock, reads their other sets and keeps a free bit per
 way, and moves the first resident that has room. Only when none has room does
-it plan a random path of at most eight moves. Either way the moves are written
+it plan a random path of moves. Either way the moves are written
 backwards from the free way, so every copy is written before its old word is
 overwritten. Because a lookup reads both banks in one clock, it always finds a
 copy. The ternary entries are flops written as one register each, and they
@@ -428,14 +411,14 @@ below leaves one, is dropped from the copy, and its bit is cleared in the
 keeper's word with the path child's. If no node that stays has a child, an
 array of full nodes is copied as leaves and the keeper's word gets the leaf
 flag. So the keeper's one commit takes out the removed node, every empty
-sibling, and the half rows that childless full nodes no longer need. On the
+sibling, and the half rows that childless full nodes do not need. On the
 family's last level a node's child bitmap holds its full-length prefixes, and
 the survey counts a node whose child bitmap is not zero as a node with a child
 on every level, so such a node is never dropped and its array stays full. A
 word with bad parity or a free record counts as a node with a child, so it is
 copied as it is and the array stays full. The survey does not report such a
 word (``PERR_COUNT``, ``PERR_LOG`` and the parity interrupt are left alone)
-and the command completes ok. Lookups that read the word trap as before.
+and the command completes ok. Lookups that read the copied word trap on it.
 
 When the survey finds that every other child of the keeper is empty and the
 keeper holds no prefix, the keeper is removed too. The walk is still held,
@@ -450,13 +433,13 @@ line read for each line that the array spans (eight at most), and the next
 command's walk waits for it, because the walk is held until the plan is
 counted.
 
-For example, take 10.1.2.0/24 as the only prefix under 10.0.0.0/14. It sits
-in the level-4 node of 10.1.0.0/20 (IPv4 levels 1 to 5 start at /2, /8, /14,
-/20 and /26), a leaf that is its parent's only child. Its delete removes the
-leaf, and the parent, the level-3 node of 10.0.0.0/14, has no prefix and no
-other child, so it goes as well. If the level-2 node of 10.0.0.0/8 keeps other
-children, it is the keeper. Its new level-3 array is the old one less one full
-node, and the old level-3 array and the one-leaf level-4 array are freed.
+For example, take 10.1.2.0/24 as the only prefix under 10.0.0.0/14. It sits in
+the level-4 node of 10.1.0.0/20, a leaf that is its parent's only child. Its
+delete removes the leaf, and the parent, the level-3 node of 10.0.0.0/14, has
+no prefix and no other child, so it goes as well. If the level-2 node of
+10.0.0.0/8 keeps other children, it is the keeper. Its new level-3 array is the
+old one less one full node, and the old level-3 array and the one-leaf level-4
+array are freed.
 
 A lookup reads the keeper's word once. With the old word it walks the old path
 and finds the deleted prefix, and with the new one it stops at the keeper with
@@ -467,8 +450,8 @@ row first, so it is repeated as for any commit.
 The copy needs a child array one node smaller than the old one, which can fail
 on a full node bank. A delete therefore asks for the copy's block with the
 reserve bit, like its result array requests, and when the node pool has no
-block and nothing in limbo, the delete falls back to the old rule: the changed
-node gets an empty prefix part written in place and stays in its parent's
+block and nothing in limbo, the delete falls back to writing an empty prefix
+part into the changed node in place, and the node stays in its parent's
 array. Such a node stays until the next removal from the same array drops it
 in its survey, or until an add puts a prefix in it again. It is reachable and
 counted as allocated, so it is not a leak. A delete never completes with no
@@ -483,14 +466,11 @@ engine copies the new array from the reserve block into the held block, as a
 rebuild that keeps every entry, writes the same commit word again with the
 held block's base, and frees the reserve block with the second commit's
 mark. Any leaf reconversion below runs after that free, and the command
-completes with the second commit's drain mark. The second commit waits for the first commit's mark like any commit,
-which has passed by then because the held block leaves limbo only after it.
-A lookup across either commit reads an array with the same entries, and a
-walk of the next command that read the commit row is repeated after each
-commit. With ``+WHOLE`` the route engine bench's allocator model takes every
-such result block whole, which ``route_engine small lengths``,
-``boundaries`` and ``random`` run. No listed run takes a prune through this
-path yet.
+completes with the second commit's drain mark. The second commit waits for
+the first commit's mark like any commit, which has passed by then because the
+held block leaves limbo only after it. A lookup across either commit reads an
+array with the same entries, and a walk of the next command that read the
+commit row is repeated after each commit.
 
 A prune on a full node bank works the same way when its node is left empty: the
 node's whole word is rewritten in place with an empty prefix part and a zero
@@ -556,16 +536,16 @@ maintenance requester serves the reclaim walk alone.
 Reclaiming pruned subtrees
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A prune copies its node's child array without the children under its prefix
-and commits as before. Its node's old child array is not freed by the commit,
-unlike every other unlinked block, because the detached children are read from
-it. After that commit's drain mark has passed, the engine
-walks every detached subtree in its own maintenance slots and frees what it
-reaches. The walk is depth first and keeps one array cursor per level in flops
-(base, child count, leaf flag and position), eleven at most. It reads each node
-of a detached array, frees the node's result array when its prefix part is in
-array form, and descends into its child array. An array is freed once all of
-its words have been read, so no block is handed out again while the walk still
+A prune copies its node's child array without the children under its prefix and
+commits as any update does. Its node's old child array is not freed by the
+commit, unlike every other unlinked block, because the detached children are
+read from it. After that commit's drain mark has passed, the engine walks every
+detached subtree in its own maintenance slots and frees what it reaches. The
+walk is depth first and keeps one array cursor per level in flops (base, child
+count, leaf flag and position), eleven at most. It reads each node of a
+detached array, frees the node's result array when its prefix part is in array
+form, and descends into its child array. An array is freed once all of its
+words have been read, so no block is handed out again while the walk still
 needs it. The old child array of the pruned node itself is freed last, because
 the detached children are read from it. Every block is freed with a mark that
 has already passed, so it goes straight through limbo.
@@ -582,13 +562,13 @@ inverted. A flip in a child base, child bitmap or leaf flag makes the count
 walk follow the wrong range, which frees nothing and only makes the count
 wrong, and it may read any words that range reaches.
 
-The prune completes when its commit's drain mark has passed, as before. The
-reclaim walk then runs in the back end, one read per maintenance slot of each
-bank and one free per allocator acceptance, and the back end takes no new
-command until it is done. The front end may walk the next command meanwhile.
-So a command that follows a prune waits at most the reclaim time of that prune,
-which the interface specification bounds by the number of words the walk
-reads. The next command starts once the allocator has taken every free of
+The prune completes when its commit's drain mark has passed, as every command
+does. The reclaim walk then runs in the back end, one read per maintenance slot
+of each bank and one free per allocator acceptance, and the back end takes no
+new command until it is done. The front end may walk the next command
+meanwhile. So a command that follows a prune waits at most the reclaim time of
+that prune, which the interface specification bounds by the number of words the
+walk reads. The next command starts once the allocator has taken every free of
 the walk, and the pool usage settles when the allocator has finished merging
 them.
 
@@ -638,34 +618,33 @@ and units 22 and 23. A tail piece's buddy lies inside the block just handed
 out, so tail pieces go straight onto their lists without a buddy read. A free
 of ``n`` units at base ``b`` rounds ``n`` as its request was rounded, frees
 the aligned pieces of the result from ``b`` up, smallest last, and each piece
-merges with its buddy as before, so the free of a 33-unit array returns its
-whole 64-unit block. So a child array
-of 20 leaves takes 20 half rows instead of 32, and a result array of three
-words takes three words instead of four. A request for no unit, or for more
+merges with its buddy, so the free of a 33-unit array returns its whole
+64-unit block. So a child array of 20 leaves takes 20 half rows, where a
+buddy block would take 32, and a result array of three words takes three
+words, where a buddy block would take four. A request for no unit, or for more
 than the pool's largest array, fails.
 
 A request for more than 32 units is rounded up to the next power of two, so a
-large array takes a whole buddy block and gives no tail back. Without this a
-random-order load refused adds with most of a bank free. A large child array
-grows one node at a time and moves on every add, and the one- and two-node
-arrays that took its old tail pieces kept its old block from merging again,
-so no 128-unit block was left (``top small measure_capacity`` refused 1,240 of
-22,528 routes with the level-2 bank 38 % allocated). Arrays of 32 units or
-fewer, which are most of them, keep their exact size.
+large array takes a whole buddy block and gives no tail back. A large child
+array grows one node at a time and moves on every add. At exact sizes, the
+one- and two-node arrays that take its old tail pieces would keep its old
+block from merging again, and a random-order load would run out of 128-unit
+blocks with most of a bank free. Arrays of 32 units or fewer, which are most
+of them, keep their exact size.
 
-Small and large blocks are kept in different parts of a node pool. A request
-of up to 32 units takes its block from the lowest zone that holds a free block
-of its order or above, and a larger request from the highest such zone. In
-each case the zone's smallest such list gives the block. Without the zones a
-random-order load of 256K IPv4 prefixes still refused 692 adds with no space,
-all of them in the level-3 bank with 57 % of it allocated, and all of them
-requests for 18 to 102 units. The small arrays' blocks lay all over the bank,
-so no free block of 32 units or more was left. With the zones, small
-arrays fill the bank from its low end and large arrays from its high end, and
-the block a large array leaves behind when it grows goes to the next large
-array.
+Small and large blocks are kept in different parts of a node pool. A request of
+up to 32 units takes its block from the lowest zone that holds a free block of
+its order or above, and a larger request from the highest such zone. In each
+case the zone's smallest such list gives the block. In a pool of one zone the
+small arrays' blocks lie all over the bank and leave no free block of 32 units
+or more. Measured with one zone, on node banks of a power of two, a
+random-order load of 256K IPv4 prefixes refused 692 adds with no space, all of
+them in the level-3 bank with 57 % of it allocated, and all of them requests
+for 18 to 102 units. With the zones, small arrays fill the bank from its low
+end and large arrays from its high end, and the block a large array leaves
+behind when it grows goes to the next large array.
 
-We chose the rule by replaying the allocation trace of that load under each
+The rule comes from replaying the allocation trace of that load under each
 candidate. The trace is written by the testbench's allocation monitor
 (``make alloc-replay`` runs the loads with it and then
 ``dv/scripts/alloc_replay.py``). The replay model keeps the design's lists and
@@ -680,7 +659,7 @@ at once, so that the rest of the trace still applies. Figures of a rule that
 refuses requests are therefore approximate and are left out.
 
 This way of replaying has a limit that matters for the first table. Its trace
-comes from the design before the zones, which refused 692 adds. Under a rule
+is that of the run with one zone, which refused 692 adds. Under a rule
 that places them, those arrays would have grown by a node and later adds under
 the same nodes would have asked for more, so the trace lacks exactly the
 hardest requests. The replay chooses between rules, but it does not show that
@@ -691,7 +670,7 @@ itself follow the table.
 Rule                                       Refused   Bits per     Refused at
                                                      prefix       70 %
 =========================================  ========  ===========  ===========
-Exact up to 32 units, one zone (before)    692       87.4         2,738
+Exact up to 32 units, one zone (traced)    692       87.4         2,738
 Exact up to 16 units                       0         92.0         758
 Exact up to 8 units                        0         96.4         0
 Every request a power of two               0         102.3        0
@@ -718,22 +697,23 @@ nothing under any of these rules at full size. Compaction by the engine's
 copy-on-write would also free large blocks, but it needs the route engine,
 and the zones meet the figure in the allocator alone.
 
-With zones by the top two address bits built, ``top large measure_bits``
-places all 262,144 prefixes at 88.1 bits per prefix, on the same denominator,
-and the replay of its own trace under that rule hands out every block the
-design handed out. The zones of a quarter each had the same bounds on the
-banks of that time, which were powers of two, but they keep every merge inside
-a zone and build each zone's blocks on their own, so they hand out other blocks
-from the start. We replayed the new trace (``dv/scripts/alloc_replay.py`` with
-``--scale 0.7`` and ``--above``) at the sizes then shipped and with every node bank one eighth larger than its power
-of two, such as 147,456 half rows for the level-3 bank of 131,072, where zones
-by the top address bits leave zone 3 empty, each at full size and at 70 %.
-The table gives the requests refused.
+The second table replays the trace of the same load under zones by the top
+two address bits, with which ``top large measure_bits`` placed all 262,144
+prefixes at 88.1 bits per prefix, on the same denominator. The replay of that
+trace under its own rule hands out every block that the run handed out. On
+banks of a power of two, zones of a quarter each have the same bounds as zones
+by address bits, but they keep every merge inside a zone and build each zone's
+blocks on their own, so they hand out other blocks from the start. The trace
+is replayed (``dv/scripts/alloc_replay.py`` with ``--scale 0.7`` and
+``--above``) on node banks of a power of two and on node banks one eighth
+larger than their power of two, such as 147,456 half rows for a level-3 bank
+of 131,072, where zones by the top address bits leave zone 3 empty, each at
+full size and at 70 %. The table gives the requests refused.
 
 =========================================  =======  =======  =======  =======
-Rule                                       Shipped  At 70 %  One      One
-                                                             eighth   eighth
-                                                             over     over, at
+Rule                                       Power    Power    One      One
+                                           of two   of two,  eighth   eighth
+                                                    at 70 %  over     over, at
                                                                       70 %
 =========================================  =======  =======  =======  =======
 Exact up to 32 units, one zone             50       2,575    0        1,346
@@ -749,12 +729,13 @@ Eight zones                                0        0        0        0
 
 Every rule that places the whole trace holds 88.1 bits per prefix on it. On
 this trace the quarters refuse nothing at 70 %, where zones by address bits
-refused 9. The banks one eighth over leave so much room that even the
+refuse 9. The banks one eighth over leave so much room that even the
 degenerate address-bit zones refuse nothing, so on this load the quarters'
 gain for such banks is in the rule and not in a measured figure. The margin
-depends on the trace. Eight zones would double the list flops again, so we
-keep four. With the zones of a quarter each built, ``top large measure_bits``
-places all 262,144 prefixes at 88.1 bits per prefix (commit 385a740).
+depends on the trace. Eight zones would take twice the list flops of four, so
+the pools keep four. With the zones of a quarter each, ``top large
+measure_bits`` places all 262,144 prefixes at 88.1 bits per prefix (commit
+385a740).
 
 A node block of an odd number of units ends in the lower half of a row whose
 upper half is a tail piece or another block. Until the engine writes that last
@@ -795,12 +776,12 @@ into another zone, so every free block lies in one zone, and a buddy that may
 merge lies in the block's own zone and on its list. A buddy that lies past the
 end of the pool, holds its last unit, or would merge across a zone bound is
 never merged with, and this is decided by address without a read. The
-clear is needed because of exact sizes. A buddy can now lie inside a live block
+clear is needed because of exact sizes. A buddy can lie inside a live block
 that does not start there (a tail piece's buddy always does), and a block is
 written by the engine only after it is handed out, or never when its command is
-aborted. A record left behind by an earlier merge could then be read as a free
-buddy, and two such records can still point at each other. With the clear, a
-unit holds a record only while its block is on a list.
+aborted. Without the clear, a record left behind by an earlier merge could be
+read as a free buddy, and two such records could point at each other. With the
+clear, a unit holds a record only while its block is on a list.
 
 Every record the allocator reads is parity-checked. A bad record read through a
 list head abandons that list, counts the list's units as leaked and reports the
@@ -836,21 +817,20 @@ limbo, and otherwise fails with no space.
 
 The result pool keeps a reserve so that a route delete can shrink a result
 array on a full result memory. The reserve is one free block of the order of
-the largest result array, ``2^stride`` words (64 at stride 6, ``2 x 2^stride -
-1`` entries), or of the largest block of a smaller pool. An add's request is
-refused when it would take or split the last free block of that order, when no
-larger block is free. Splitting a larger block always leaves a block of the
-reserve order, because no request is larger than the reserve. (A first form of
-the rule also refused a split of the last larger block, which stopped adds with
-half of the result memory free.)
-Like a request that finds nothing, it then waits while the pool has blocks in
-limbo and fails with no space only when limbo is empty. Once no such block is
-left, adds may still take smaller blocks. The engine marks every request of a
-delete or prune command with a reserve bit, and such a request may take the
-last block. Node pools keep no reserve. A delete or prune copies at most
-one child array, one node smaller than the one it frees, and when a node pool
-has no block for it the delete falls back to an empty prefix part written in
-place, as the Route engine section describes.
+the largest result array (interface specification, Route commands), or of the
+largest block of a smaller pool. An add's request is refused when it would take
+or split the last free block of that order, when no larger block is free.
+Splitting a larger block always leaves a block of the reserve order, because no
+request is larger than the reserve, so such a split is allowed. Refusing it
+would stop adds with half of the result memory free. A refused add waits, like
+a request that finds nothing, while the pool has blocks in limbo and fails with
+no space only when limbo is empty. Once no such block is left, adds may still
+take smaller blocks. The engine marks every request of a delete or prune
+command with a reserve bit, and such a request may take the last block. Node
+pools keep no reserve. A delete or prune copies at most one child array, one
+node smaller than the one it frees, and when a node pool has no block for it
+the delete falls back to an empty prefix part written in place, as the Route
+engine section describes.
 
 A delete that splits the reserve block for a small array would leave the
 next delete that needs a whole 64-word block without space, with or without
@@ -890,12 +870,6 @@ because one command holds the reserve at a time. A held request waits in the
 pool until the hold is filled and the free slot is empty. One asked for more
 than the hold is refused and frees the whole hold, which the engine never
 does and an assertion checks. Reset clears the hold and the reserve flag.
-``node_alloc small reserve_whole`` fills the result memory and runs deletes
-from five words to four, from 33 to 32 and from four to four through this
-path, and checks after each that the free, allocated and leaked units add up
-to the pool and that an add takes the surplus again.
-``node_alloc small reserve_out_wait`` and ``node_alloc small
-reserve_hold_reset`` cover the wait and a reset with the hold full.
 
 Group engine
 ------------
@@ -915,7 +889,8 @@ that port, so this costs no grant.
 
 The scan opens a group on a quota unit of its own, with its own below-quota
 map per level, so commands never disturb an opening. When a command has
-waited 256 clocks the opening is set aside. It issues no new reads, lets the
+waited for the time that ends a turn (interface specification, Resilient
+groups and aging), the opening is set aside. It issues no new reads, lets the
 issued ones return and resumes at its level's next step with its progress
 kept. A member command or a swap that completes on the group being scanned
 has just rewritten every quota and backup choice, so its map is copied into
@@ -954,13 +929,11 @@ value (all zeros, which has good parity) into every word of every table, using
 all cycles. A table deeper than 2,048 rows is written with fills. The port
 arbiter passes the fill flag of a granted initialization write to
 ``gbl_sram_sp``, which then writes the same row of every 2,048-row macro tile
-in one clock (row 5 also clears rows 2053, 4101 and so on). Such a table is
-empty after 2,048 clocks. The group engine's member tables are still written
-one row per clock, and the underlay member table, the deeper of the two, sets
-the time. The node allocator builds its free lists only after
-``gbl_mem_init`` is done, because a fill that came later would overwrite a
-list record. The key and command ports stay not ready until both have
-finished, while the register port works from the first cycle.
+in one clock (row 5 also clears rows 2053, 4101 and so on). The group engine's
+member tables are filled the same way. The node allocator builds its free lists
+only after ``gbl_mem_init`` is done, because a fill that came later would
+overwrite a list record. The key and command ports stay not ready until both
+have finished, while the register port works from the first cycle.
 
 Every register that holds control state is reset: valids, states, counters,
 pointers and flags, and the fields of a queue entry that steer a handshake or
@@ -985,22 +958,20 @@ RAM wrapper and tables of many tiles
 tiles, with as many tile columns as the width needs and as many tile rows as
 the depth needs. A table of the large build can span many tiles. The next-hop
 table holds 64 (two copies of 32 rows), the result memory 128 and the level-4
-node bank about 320. In the first form of the wrapper every path of such a
-table crossed the whole macro field in one clock. The address, enable and write
-data ran from one register, through the port arbiter's choice, to every tile,
-and the read ran from every tile through one row select into one output
-register.
+node bank about 320. A wrapper that drives every tile of such a table from
+one register makes every path cross the whole macro field in one clock. The
+address, enable and write data then run from that register, through the port
+arbiter's choice, to every tile, and the read runs from every tile through one
+row select into one output register.
 
-We laid out the large build's next-hop table alone (``gbl_nexthop``, large
-build, ``make pnr`` flow, 4,131 synthesized cells on a die of 0.55 mm²). An
-earlier flow, with port delays from an ideal edge, missed setup at WC by
-4,893 ps and hold by 758 ps after the clock tree. With the port delays
-following the clock tree and the slew repair after the global route, the same
-RTL routes with no router DRC and is proved equivalent, but it meets only
-through long chains of buffers, and it still misses hold at BC. The table gives
-the worst paths of the routed unit, split into the delay of the design's own
-logic, of the repeaters that the flow adds for slew and distance, of the hold
-buffers and of the wires.
+The large build's next-hop table was laid out alone in that form
+(``gbl_nexthop``, large build, ``make pnr`` flow, 4,131 synthesized cells on a
+die of 0.55 mm²), with the port delays following the clock tree and the slew
+repair after the global route. It routes with no router DRC and is proved
+equivalent, but it meets only through long chains of buffers, and it misses
+hold at BC. The table gives the worst paths of the routed unit, split into the
+delay of the design's own logic, of the repeaters that the flow adds for slew
+and distance, of the hold buffers and of the wires.
 
 ==============  =====  ======  =====  =========  ====  =====  ======  =======
 Path            Check  Slack   Logic  Repeaters  Hold  Wires  Stages  Fan-out
@@ -1051,8 +1022,8 @@ only registers cross the field.
 * With macros, a group's address register holds only the row inside a tile,
   since the tile-row bits end at the enables.
 * The port arbiter decides in that early clock too. The lookup's request is
-  known a clock ahead and wins as before, and the maintenance grant leaves a
-  register in the access clock, so a grant still returns its word two clocks
+  known a clock ahead and always wins, and the maintenance grant leaves a
+  register in the access clock, so a grant returns its word two clocks
   later. A requester granted in one clock is not chosen again for the next,
   because its next request is not yet known. Initialization is the exception:
   it gets its grant in the choosing clock, so its row counter presents the next
@@ -1097,15 +1068,14 @@ seed table                  2        access clock, one group
 ternary table               5        access clock, one group
 ==========================  =======  ============================================
 
-The trie keeps its three clocks per level: the request moves into the previous
-level's compute clock and the last select into the compute clock. The bucket
-and activity tables were asked in the clock of the bucket add for a while,
-but the add and the row decode of 64 tile rows then missed that clock by
-211 ps (``make synth-units``), so they take their request in the access clock
-again and still drive their tiles from one point. The result
-memory's request is decided from registers of the walk, the long-prefix unit
-and the context, so it costs a clock, which brings the latency to 56 clocks,
-the limit. No other stage of the lookup path may take a clock.
+The trie keeps its three clocks per level, with the request in the previous
+level's compute clock and the last select in the compute clock. The bucket and
+activity tables take their request in the access clock and drive their tiles
+from one point, because the bucket add and the row decode of 64 tile rows in
+one clock miss it by 211 ps (``make synth-units``). The result memory's
+request is decided from registers of the walk, the long-prefix unit and the
+context, so it costs a clock, and with it the latency reaches the
+requirements' limit. No other stage of the lookup path may take a clock.
 
 An array of 4,096 bits or less, such as the small build's seed table, stays a
 flop array. It keeps the wrapper's port, the parity bit, the arbitration, the
@@ -1117,8 +1087,8 @@ Since the next level's request is decided in a level's compute clock, the
 decision uses that clock's own results: the child bit for the key's chunk and
 the node's kind. A walk that ends there does not ask the next bank. The word's
 parity is left off the request, because its tree and the request's fan-out to
-the arbiter's mux and the row decode took the slack of the path into the next
-bank's enables. A lookup trapped there on parity therefore still reads the
+the arbiter's mux and the row decode would take the slack of the path into the
+next bank's enables. A lookup trapped there on parity therefore still reads the
 next bank, but it reaches the next level inactive, which drops the word
 without a parity check, so a bad word in the row that its child count points
 at can neither trap it nor log an error. Such a read takes one clock from the
@@ -1131,37 +1101,37 @@ Result memory rows
 ~~~~~~~~~~~~~~~~~~
 
 A route update in a node whose prefixes sit in a result array rebuilds that
-whole array copy-on-write. The largest array is that of a full last-level
-node, 63 internal and 64 full-length prefixes in 64 words. Under full lookup
-load the result memory gives maintenance one cycle in 16, so with one word an
-access such an array took 64 reads and 64 writes, over 2,000 clocks, where
-500K updates per second allow 666. The result memory is therefore laid out in
-rows of ``ResultLanes`` words, and the array job moves a whole row in one
-access. The large and small builds have eight lanes. The formal build keeps
-one word a row, so its proofs do not reach two arrays in one row.
+whole array copy-on-write. The largest array is that of a full last-level node,
+63 internal and 64 full-length prefixes in 64 words. Under full lookup load the
+result memory gives maintenance one cycle in 16, so with one word an access
+such an array would take 64 reads and 64 writes, over 2,000 clocks, where 500K
+updates per second allow 666. The result memory is therefore laid out in rows
+of ``ResultLanes`` words, and the array job moves a whole row in one access.
+The large and small builds have eight lanes. The formal build keeps one word a
+row, so its proofs do not reach two arrays in one row.
 
 Word ``w`` is lane ``w mod ResultLanes`` of row ``w / ResultLanes``. Each lane
 is its own column of macros with its own enable and write enable, so a write
 takes any set of a row's lanes and leaves the others as they were. Arrays
-start on a word and the result pool counts words, as before, so an array owns
-whole words. Two arrays and a free record can share a row, and a write of one
+start on a word and the result pool counts words, so an array owns whole
+words. Two arrays and a free record can share a row, and a write of one
 never needs a read of the others. Every word keeps its own parity bit at its
 top.
 
 A lookup reads the row of its word. The wrapper selects the word's lane in
 the clock after the access, as Node bank lines below describes for the node
-banks, so the merge finds its word in lane 0 and checks its parity as before.
-The request and the read latency do not change.
+banks, so the merge finds its word in lane 0 and checks its parity there.
+The request and the read latency are those of every other table.
 
 A maintenance request carries a lane mask beside its address.
 
 * With a zero mask it is a word access, as on every other table. The arbiter
-  sends the row of the address, enables the write of the word's lane alone
-  with the data on every lane, and returns the word of that lane on the
-  requester's response. Raw access, the scrubber and the allocator's records
-  use word accesses, so their addresses, data and timing are as before. So
-  does a modify in place, which rewrites one word under the table lock
-  because a word holds two entries.
+  sends the row of the address, enables the write of the word's lane alone with
+  the data on every lane, and returns the word of that lane on the requester's
+  response. Raw access, the scrubber and the allocator's records use word
+  accesses, so their addresses, data and timing are those of a table of one
+  word a row. So does a modify in place, which rewrites one word under the
+  table lock because a word holds two entries.
 * With a mask that is not zero it is a row access. The address is the word
   address of the row's lane 0. A write takes the marked lanes from a row-wide
   data bus beside the request, and a read returns the whole row on a row-wide
@@ -1185,20 +1155,19 @@ job at a time, so the row on the bus is always that job's.
 
 The job reads the old array row by row, from the row of its first word to the
 row of its last, and ignores the lanes outside the array. It keeps up to two
-rows in a FIFO and walks the old and new entry bits together as before, one
-entry a clock, taking each old entry from its lane of the head row. It checks
-the parity of each word of the array as it takes the word, and a bad word is
-handled as before: a rebuild carries its surviving entries into new words
-with inverted parity, and a gather that meets it makes the command write
-nothing and complete with status parity. The new words are packed into a row
-register. When the register reaches the last lane or the array ends, its
-words and mask move into the request register, and packing goes on once that
-register is free. The job ends when its last write has been granted, and
-only then can the commit be written. So an array of ``n`` words takes at most
-``ceil(n / ResultLanes) + 1`` row reads and as many row writes. The largest
-array takes at most 9 row reads and 9 row writes, 18 accesses where it took
-128, and with the allocator's record accesses for its new block and the free
-of its old one an update stays near 25 of the engine's free cycles on the
+rows in a FIFO and walks the old and new entry bits together, one entry a
+clock, taking each old entry from its lane of the head row. It checks the
+parity of each word of the array as it takes the word. A rebuild carries the
+surviving entries of a bad word into new words with inverted parity, and a
+gather that meets a bad word makes the command write nothing and complete with
+status parity. The new words are packed into a row register. When the register
+reaches the last lane or the array ends, its words and mask move into the
+request register, and packing goes on once that register is free. The job ends
+when its last write has been granted, and only then can the commit be written.
+So an array of ``n`` words takes at most ``ceil(n / ResultLanes) + 1`` row
+reads and as many row writes. The largest array takes at most 9 row reads and 9
+row writes, and with the allocator's record accesses for its new block and the
+free of its old one an update stays near 25 of the engine's free cycles on the
 result memory. The engine shares those cycles round-robin with raw access and
 the scrubber, which its interval register paces.
 
@@ -1227,55 +1196,57 @@ Node bank lines
 ~~~~~~~~~~~~~~~
 
 A child-array copy, a removal's survey and a reconversion each touch every
-node of an array. With one row an access, an array of 64 full nodes took 64
-reads and 64 writes to copy, and a removal's survey read the 64 nodes once
-more. Under full lookup load a bank gives maintenance one cycle in 16, so an
-add below one of 64 leaves with its delete took 2,458 clocks an update, and a
-delete that empties one of 64 full nodes with its re-add 1,925, where 666 are
-allowed. The node banks of levels 1 to 10 therefore hold their rows
+node of an array. With one row an access, an array of 64 full nodes would
+take 64 reads and 64 writes to copy, and a removal's survey would read the 64
+nodes once more. Under full lookup load a bank gives maintenance one cycle in
+16, so an add below one of 64 leaves with its delete, or a delete that empties
+one of 64 full nodes with its re-add, would take far longer than the update
+rate allows. The node banks of levels 1 to 10 therefore hold their rows
 ``NodeLanes`` to a line, and these jobs move a whole line in one access. The
 large and small builds have eight lanes. The root table keeps one row a line,
 because it only takes single root entries, and so does the formal build.
 
 Row ``r`` of a bank is lane ``r mod NodeLanes`` of line ``r / NodeLanes``.
 Everything outside the RAM wrapper, its arbiter and the engine's array jobs
-still counts rows: child and result pointers, the allocator's half-row units
-and records, the walk, raw access and the scrubber. Nothing at the block's
-ports changes. Each lane is its own column of macros with its own enable, so
+counts rows: child and result pointers, the allocator's half-row units and
+records, the walk, raw access and the scrubber. Lines are not visible at the
+block's ports. Each lane is its own column of macros with its own enable, so
 a write takes any set of a line's lanes and leaves the others as they were.
 
 The line banks are built from the PDK's 256-row by 34-bit macro. A lane of a
 row (166 bits in the large build, 160 in the small) takes five of them, so a
 line takes 40, and a tile of 256 lines holds 2,048 rows, as a tile of the
-2,048-row macros did. The tile-row bits of a row address, the lookup's carry
-into them, the groups of tile rows and their registers therefore stay as they
-are. Initialization fills 256 lines in every line bank, each fill writing
-every lane of that line in every tile row, so a line bank is written in 256
-clocks where it took 2,048. A fill is neither of the two maintenance accesses
-below. A tile row of 40 small macros
-covers 15,002 um², where the five 2,048-row macros that held the same rows
-covered 16,935 um², because a lane wastes 4 or 10 bits of 170 where it wasted
-29 or 35 of 195. The large build's node banks take 6,400 macros where they
-took 800, and the small build's 720 where they took 90. No bank of full size
-has been laid out in either form.
+2,048-row macro does. The tile-row bits of a row address, the lookup's carry
+into them, the groups of tile rows and their registers are therefore those of
+every other table. Initialization fills 256 lines in every line bank, each
+fill writing every lane of that line in every tile row, so a line bank is
+written in 256 clocks. A fill is neither of the two maintenance accesses
+below. A tile row of 40 small macros covers 15,002 um², and the five 2,048-row
+macros that would hold the same rows cover 16,935 um², because a lane wastes
+4 or 10 bits of 170 and a row of those macros 29 or 35 of 195. The large
+build's node banks take 6,400 macros, which would be 800 of the 2,048-row
+macros, and the small build's 720, which would be 90. No bank of full size has
+been laid out with either macro.
 
 A lookup reads the line of its row. The lane is the low bits of the row,
-which the previous level's compute clock adds as before, and each group
+which the previous level's compute clock adds, and each group
 registers them with the row. In the clock after the access each group selects
 its tile row and then the lane, and puts the lane's word in lane 0 of its
 group register, beside lanes 1 to 7 as they were read. The level's compute
 clock takes its word from lane 0 after the select between groups, so that
 clock gains no gate. The result memory uses the same select. The cost is the
-group registers, whose read word and write data hold a whole line where they
-held a row: 44 groups of twice 1,328 bits in the large build (102,256 more
-flops) and 10 groups of twice 1,280 bits in the small (22,400 more).
+group registers, whose read word and write data hold a whole line, 44 groups
+of twice 1,328 bits in the large build and 10 groups of twice 1,280 bits in
+the small. That is 102,256 flops more than registers of one row in the large
+build and 22,400 more in the small.
 
 Apart from the fill, a maintenance request carries a lane mask, as on the
 result memory. With a zero mask it is a row access: it goes to the line of its
 row address, a write enables that row's lane alone, and a read returns that
 row on the requester's response. Raw access, the scrubber, the allocator, the
 walk, the reclaim walk and the engine's read-modify-writes use row accesses,
-so their addresses, data and timing are as before. With a mask that is not
+so their addresses, data and timing are those of a bank of one row a line.
+With a mask that is not
 zero it is a line access. Its address is the row of lane 0, a write takes the
 marked lanes from a line-wide data bus beside the request, and a read returns
 the whole line on a line-wide response bus. Only the copier of each bank
@@ -1285,30 +1256,29 @@ accesses mark lane 0 alone. Each bank has its own pair of line buses between
 its arbiter and its copier, which pass the engine's share and the route
 unit's share with the allocator unchanged, as on the result memory.
 
-Each bank's copier (``gbl_route_node_copy``) runs a child-array job as before,
-in child-bit order, with the same rules for dropped, copied, new and
-converted children. It reads the old array line by line, from the line of
-its first row to the line of its last, into a buffer of one line, and takes
-each kept child from its lane and half of the buffer. The next line is read
-when the job needs a child past the buffer. The new rows are packed into a
-line register with a lane mask. When the next new row falls in another line,
-or the job's last child has been packed, the register's rows and mask become
-a line write request, held with their data until the grant, and packing goes
-on once the grant has come. A leaf array whose first or last leaf sits alone
-in a row, the other half belonging to another block or a free record, still
-writes that row by a read-modify-write under the table lock, as before. Each
-half row carries its own parity bit, and the other half goes back with its
-parity as read, so a bad other half stays bad. So a
-job over ``n`` old rows and ``m`` new rows takes at most ``ceil(n /
-NodeLanes) + 1`` line reads, ``ceil(m / NodeLanes) + 1`` line writes and two
-read-modify-writes. An array of 64 full nodes now takes at most 9 line reads
-and 9 line writes. The walk of the next command still goes ahead of the
-copy's reads, one row at a time. A single new node is a job of one row and
-writes it as a line write with one lane marked, or by read-modify-write when
-it is a half row.
+Each bank's copier (``gbl_route_node_copy``) runs a child-array job in
+child-bit order, with the rules for dropped, copied, new and converted children
+that the Route engine section gives. It reads the old array line by line, from
+the line of its first row to the line of its last, into a buffer of one line,
+and takes each kept child from its lane and half of the buffer. The next line
+is read when the job needs a child past the buffer. The new rows are packed
+into a line register with a lane mask. When the next new row falls in another
+line, or the job's last child has been packed, the register's rows and mask
+become a line write request, held with their data until the grant, and packing
+goes on once the grant has come. A leaf array whose first or last leaf sits
+alone in a row, the other half belonging to another block or a free record,
+writes that row by a read-modify-write under the table lock. Each half row
+carries its own parity bit, and the other half goes back with its parity as
+read, so a bad other half stays bad. So a job over ``n`` old rows and ``m`` new
+rows takes at most ``ceil(n / NodeLanes) + 1`` line reads, ``ceil(m /
+NodeLanes) + 1`` line writes and two read-modify-writes. An array of 64 full
+nodes takes at most 9 line reads and 9 line writes. The walk of the next
+command goes ahead of the copy's reads, one row at a time. A single new node is
+a job of one row and writes it as a line write with one lane marked, or by
+read-modify-write when it is a half row.
 
 The survey (``gbl_route_survey``) and the reconversion's check
-(``gbl_route_reconvert``) no longer read the bank themselves. Each hands the
+(``gbl_route_reconvert``) do not read the bank themselves. Each hands the
 bank's copier a scan job, which reads the array line by line like a copy and,
 in place of writing, passes every node that the job names to the engine, one
 node a clock with its child position, on a narrow stream. A full node comes
@@ -1324,14 +1294,14 @@ takes at most ``ceil(n / NodeLanes) + 1`` reads, and the 64 full nodes 9,
 and no line bus leaves a bank's copier. A scan runs only while its bank's
 copier has no other job: the survey runs before the copy asks for its block,
 and the check after the first commit's jobs have ended.
-The walk of the next command still goes ahead of a scan's reads.
+The walk of the next command goes ahead of a scan's reads.
 
 Line accesses meet other work on the same bank as follows.
 
 * A line read may return rows of other blocks, free records, rows that the
   allocator is writing and rows with bad parity. A job uses only the lanes
   of its own array, and checks the parity of a row only when it takes that
-  row, as before.
+  row.
 * A line write marks only rows that lie wholly inside the job's new block,
   which the allocator handed out and writes no record into until it is freed.
   A record or a half row that the allocator or a read-modify-write writes in
@@ -1340,15 +1310,15 @@ Line accesses meet other work on the same bank as follows.
 * A lookup reads a line either before or after a line write of the same
   line, so it finds its row old or new, as with one row, and the new array is
   reachable only after its commit.
-* The old array stays in place until the commit's drain mark has passed, as
-  before, so a copy's reads never see it change.
+* The old array stays in place until the commit's drain mark has passed, so
+  a copy's reads never see it change.
 
 Each copier of levels 1 to 10 keeps one line buffer and one line register
 (26,560 flops in the large build, 25,600 in the small). Only one array job runs
 at a time, so one pair could serve every bank, but then a pair of 1,328-bit
 buses would reach all ten banks, and we keep the wide buses beside their bank
-instead. The select between groups, which chose one row, now chooses a whole
-line for the line reads, 1,328 bits from up to 13 groups at level 4.
+instead. The select between groups chooses a whole line for the line reads,
+1,328 bits from up to 13 groups at level 4.
 
 The proofs run on the formal build, whose banks keep one row a line, so they
 reach no two blocks in one line. Masks are checked in simulation instead. A
@@ -1362,9 +1332,9 @@ Layout of one trie level
 
 ``gbl_trie_stage`` holds one level's compute stage, its bank's arbiter and its
 RAM wrapper, and is the unit that ``gbl_trie_walk`` repeats. Its default level
-is 4, the large build's largest bank. The runs below were made when that bank
-held 131,072 rows of 166 bits in 320 macros and 16 groups, and it now holds
-100,352 rows in 245 macros and 13 groups. Its request enters at a port, as it
+is 4, the large build's largest bank, which holds 100,352 rows in 245 macros
+and 13 groups. The runs below are of the stage with that bank at 131,072 rows
+of 166 bits in 320 macros and 16 groups. Its request enters at a port, as it
 comes from the previous level's compute clock, and the next level's request
 leaves at a port, so the two halves of a compute clock's path meet at the
 ports' budgets of 600 ps.
@@ -1376,11 +1346,11 @@ fan-out of 166 to the row's bits, then the child count, the add and the row's
 high bits, and leaves at the next level's row output at 2,134 ps of the
 2,163 ps allowed. So the next bank's decode, arbiter and crossing must fit in
 the 600 ps that the port leaves, which a crossing of a field this size does
-not. That run predates the short child add and the tile-row carry taken
-apart, which take the add off the path into the next bank's enables, and the
-stage has not been synthesized alone or laid out since.
+not. That run is of RTL without the short child add and without the tile-row
+carry taken apart, which take the add off the path into the next bank's
+enables. The stage with them has not been synthesized alone or laid out.
 
-We laid the stage out twice on four cores, and it does not meet. Both runs put
+Two layouts of the stage on four cores do not meet. Both runs put
 the 320 macros on a die of 1.65 mm by 1.65 mm (2.7 mm²) at 40 % utilization,
 and both were stopped before routing, so neither reached the BC corner or the
 router. The first, with the group registers loaded under the request's
@@ -1409,21 +1379,22 @@ request off their enables (23,943 cells). The data then came through the
 arbiter's mux, which the request selects, so the same crossing moved to the
 write data: after the clock tree the setup repair ended at -4,250 ps on a far
 group's write-data register, and the run was stopped during the hold repair.
-A level's compute clock therefore still holds two crossings of its field, as
-the review said. The fixes not yet built are to take the tile row out of the
+In these runs a level's compute clock holds two crossings of its field, as
+the design review found. The tile-row carry takes the tile row out of the
 add, so that the row enables decode from the child base in parallel with the
-count, to keep the maintenance write data out of the early clock by loading
-it from the held request rather than from the arbiter's mux, and to cap the
-span of a bank or split the level-4 bank.
+count. Two further fixes are not built: loading the maintenance write data
+from the held request rather than from the arbiter's mux, which keeps it out
+of the early clock, and capping the span of a bank or splitting the level-4
+bank.
 
 Builds
 ------
 
 Every size is a parameter of one configuration package per build, and each
 build has its own file list that compiles its own ``gbl_cfg_pkg``. The large
-build serves a spine and the small one a leaf. The formal build (16-bit
-addresses, stride 2, 16 buckets) is for proofs. The figures are in the Builds
-section of the interface specification.
+build serves a spine and the small one a leaf. The formal build is for
+proofs. The figures are in the Builds section of the interface
+specification.
 
 The small build's node bank and result memory depths are set from a
 random-order load of its stated tables (16K IPv4, 4K IPv6 and 2K host routes,

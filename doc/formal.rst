@@ -1,10 +1,10 @@
 Formal proofs
 =============
 
-``make formal`` runs SymbiYosys on the formal build (16-bit addresses, stride 2,
-16 buckets). Each property is also a concurrent assertion in a checker of
-``rtl/chk/``, so every simulation checks it too, and the test plan's Formal
-proofs section names them.
+``make formal`` runs SymbiYosys on the formal build, whose sizes are in the
+Builds section of the interface specification. Each property is also a
+concurrent assertion in a checker of ``rtl/chk/``, so every simulation checks
+it too, and the test plan's Formal proofs section names them.
 
 The lookup proof runs on ``gbl_top`` itself. It keeps the lookup path as built
 and frees everything that reaches it only as data: every table's read data is
@@ -24,15 +24,15 @@ without an edit of the proofs.
 The long-prefix bound check (``formal/gbl_long_prefix_bound_fv.sv``) runs the
 long-prefix engine alone. Every word its tables return is a free input, so the
 proof holds for any contents, and each grant comes within the wait that the
-grant proofs give, 48 clocks on the ternary table and 49 on a host way, with
-the read latency of the RTL. It asserts the two engine bounds of the interface
+grant proofs give (interface specification, Concurrent access), with the read
+latency of the RTL. It asserts the two engine bounds of the interface
 specification at the completion. The harness gives each engine state the
 latest clock at which it can be entered and the longest it can last, and
 those helper assertions make the bound inductive at depth 4. With each
 bound one clock lower in a copy of the harness, the induction fails on the
 bound assertion, so the stated bounds are the tightest that these helpers
 give, though not shown to be reached. With the engine's longest path raised
-to nine moves in a copy of the RTL, the proof no longer passes. The cover
+to nine moves in a copy of the RTL, the proof fails. The cover
 task grants every request at once and reaches the new route's write after a
 one-move search at step 32, after a walk of two moves at step 48, and that
 walk's completion with status ok at step 49, the steps that the engine's
@@ -40,53 +40,50 @@ states give with no grant wait (13 minutes, run by hand).
 
 The group bound checks prove the completion bounds of every group command in
 three layers, each on the formal build with free table words and the grant
-waits of the grant proofs (48 clocks on the group, bucket and activity tables,
-49 on the member tables, 98 on next-hop copy A). ``gbl_group_bound`` runs the
-bucket unit alone and proves that a pass of each mode (fill, swap, add or
-weight, remove) ends within 301 clocks a bucket plus 251, and an aging visit
-within 468, for any size the unit is given and any below-quota map.
-``gbl_group_quota_bound`` runs the quota unit alone and proves that a command's
-member passes end within 416 clocks a member row plus 153, and a clear within
-51 a row plus 153, for any nonzero member limit. Its paused task proves the
-scan's unit quiet 99 clocks into a pause, and its zero task proves that with
-a member limit of zero the first pass never ends. The engine therefore never
-starts a pass with that limit. A swap of such a group is refused at its checks
-and the scan passes over it. ``gbl_group_engine_bound``
+waits of the grant proofs (interface specification, Concurrent access).
+``gbl_group_bound`` runs the bucket unit alone and proves that a pass of each
+mode (fill, swap, add or weight, remove) ends within 301 clocks a bucket plus
+251, and an aging visit within 468, for any size the unit is given and any
+below-quota map. ``gbl_group_quota_bound`` runs the quota unit alone and proves
+that a command's member passes end within 416 clocks a member row plus 153, and
+a clear within 51 a row plus 153, for any nonzero member limit. Its paused task
+proves the scan's unit quiet 99 clocks into a pause, and its zero task proves
+that with a member limit of zero the first pass never ends. The engine
+therefore never starts a pass with that limit. A swap of such a group is
+refused at its checks and the scan passes over it. ``gbl_group_engine_bound``
 runs the group engine with those three units cut out by the script and held
 only to what their proofs show, with the sequencer, scan walk, aging timer and
 occupancy record as built. It proves the bounds of the interface
 specification's group table, counted from the first clock a command is
-presented while no other command runs, with one aging step in the way, for
-any group entry, a member limit of zero included. Every task also asserts
-that the command's quota unit is never started with a member limit of zero
-(``h_quota_bounded``). The scan's quota unit is held only to its pause, so
-for the scan this is seen in simulation only (``group_engine
-scan_zero_limit``). Each
-harness gives every state an upper bound on the clocks left, taken from the
-remaining grant waits, and asserts that this falls by at least one a clock,
-which makes each bound inductive at depth 2. With one clock less in the
-engine harness's fixed part, the remove task's induction fails. The unit
-bounds keep a few clocks of slack: the bucket remove task also proves with 300
-clocks a bucket, and the member passes with 261 for the second pass of a row.
-The engine's cover tasks, run by hand after the zero member limit was
-refused, reach a completion with status ok for a remove (step 13), a delete
-(step 18, where the tree before reached it at step 21), a create (step 33)
-and a swap (step 36), and a remove that waited for an aging visit (step 22),
-in 12 s to 40 s each. The bucket unit's cover task, last run before that
-change, reaches a bucket pass of 16 buckets (step 27) and an aging visit that
-moved its bucket (step 19). The unit
-contracts rest on three points the harnesses take from the RTL without proof:
-a unit reports done only in a job it started, each unit is idle when the
+presented while no other command runs, with one aging step in the way, for any
+group entry, a member limit of zero included. Every task also asserts that the
+command's quota unit is never started with a member limit of zero
+(``h_quota_bounded``). The scan's quota unit is held only to its pause, so for
+the scan this is seen in simulation only (``group_engine scan_zero_limit``).
+Each harness gives every state an upper bound on the clocks left, taken from
+the remaining grant waits, and asserts that this falls by at least one a clock,
+which makes each bound inductive at depth 2. With one clock less in the engine
+harness's fixed part, the remove task's induction fails. The unit bounds keep a
+few clocks of slack: the bucket remove task also proves with 300 clocks a
+bucket, and the member passes with 261 for the second pass of a row. The
+engine's cover tasks, run by hand (commit d24441c), reach a completion with
+status ok for a remove (step 13), a delete (step 18), a create (step 33) and a
+swap (step 36), and a remove that waited for an aging visit (step 22), in 12 s
+to 40 s each. The bucket unit's cover task, last run on commit ec66348, whose
+group engine accepts a zero member limit, reaches a bucket pass of 16 buckets
+(step 27) and an aging visit that moved its bucket (step 19). The unit
+contracts rest on three points the harnesses take from the RTL without proof: a
+unit reports done only in a job it started, each unit is idle when the
 sequencer starts it, and a hit on a level comes only in a clock whose table
-port the lookup holds. The checker ``gbl_group_engine_bound_chk`` makes the same
-check in every simulation, adding every clock in which a request waits past
-its proved wait.
+port the lookup holds. The checker ``gbl_group_engine_bound_chk`` makes the
+same check in every simulation, adding every clock in which a request waits
+past its proved wait.
 
 The group bounds leave a few things out. They are counted from the first
 clock the engine is offered a command, not from its last command beat, so the
 dispatcher's clocks around it are not covered. They take the member tables'
 general 49-clock grant wait and add every wait one after another, so they are
-far looser than the specification's member remove bound, which is still
+far looser than the specification's member remove bound, which is
 measured in simulation only (``top group_remove_bound``), and they hold on the
 formal build only. Each engine task presents commands of one kind only, so a
 delete's or swap's drain wait is exercised only before a later delete or swap.
@@ -99,50 +96,50 @@ reconversion and reclaim walk. Every word its tables return is a free input.
 The allocator is replaced by a model that takes one request at a time,
 answers it within ``a`` clocks and accepts a free within ``f``, where ``a``
 and ``f`` are free inputs held from reset (up to 255). That answer time is an
-assumption, because no proof bounds the real allocator's. The root table
-grants within 48 clocks, the wait of ``gbl_port_grant`` prove. Every other
-port grants within 147 clocks, three waits of ``gbl_port_grant`` prove_early,
-because the route unit shares it with the allocator and a locked
+assumption, because no proof bounds the real allocator's. Each port grants
+within the wait that the interface specification gives the route engine under
+Concurrent access. That is one wait of ``gbl_port_grant`` prove on the root
+table and three waits of ``gbl_port_grant`` prove_early on every other port,
+because the route unit shares those with the allocator and a locked
 read-modify-write of the allocator can pass two accesses ahead. That rule of
 the share is asserted in simulation by ``gbl_mnt_share_chk``, not proved. A
-read returns two clocks after its grant, and every lookup retires exactly 46
-clocks after its admission, which is the timing that ``gbl_lookup_order`` pipe
-proves, so every drain mark passes within 46 clocks. Commands arrive at any
+read returns two clocks after its grant, and every lookup retires exactly
+``L`` clocks after its admission (``L`` as under Concurrent access in the
+interface specification), which is the timing that ``gbl_lookup_order`` pipe
+proves, so every drain mark passes within ``L`` clocks. Commands arrive at any
 time. The harness tracks one that the engine accepts while it holds no other
 command, with its back end and reclaim walk idle, and asserts that its
 completion is offered within the bound of its class in the interface
 specification, and that every table request stays up and unchanged until its
 grant. The next command can be accepted and walk meanwhile.
 
-The bound is not proved. The pdr task (``make formal-route-bound``, outside
-CI) ran for 47 minutes on a loaded machine without an answer, its deepest
-frame 28 and no counterexample, so it is a failure and is listed in the known
-issues. An earlier form of the harness, which let no other command into the
-engine, found in 2 minutes a request that changed its fill bit while waiting.
-No unit of the engine ever sets that bit, and every flop behind it only holds
-its reset value of zero, yet the bit is free in the model. We have not found
-which step of the script frees it, and other fields that a unit never writes
-after reset (the reclaim walk's write enable and data) may be free in the
-same way. The hold assertion leaves the fill bit out. With that change the
-earlier form ran for 15 minutes, to frame 39 without a counterexample, before
-we stopped it. The prove task, k-induction to depth 8 with no helper
-assertions, passes its base case and fails its step on the hold assertion of
-a node bank, from a state that no run reaches (112 s). It needs helper
-assertions on the state of every unit, as the long-prefix harness has, and
-none were written. The cover task grants every request at once. In 25
-minutes it reached a prune and a modify completed with status ok at step 25
-and a delete at step 26, and its time-out stopped it at step 26 before an add
-was reached. With the node copiers' line accesses and the node line buses in
-the harness it was run again with no time-out and reached all four, the add
-at step 33, in 2,087 s of wall time and 1,511 CPU-seconds at a load average
-of 8 to 19. No bounded check reaches any of the bounds, which are thousands of clocks
-deep. In simulation the checker ``gbl_route_bound_chk`` asserts the
-same bounds on every command that the engine accepts while it holds no other,
-with the real allocator and tables, and it adds the clocks in which the engine
-waits for an allocator answer or a free, or a grant waits past the limits
-above. With the add bound lowered to 20 clocks in a copy of the checker,
-``route_engine small add_delete`` and ``top small route_add_delete`` fail on
-it.
+The bound is not proved. The pdr task (``make formal-route-bound``, outside CI)
+ran for 47 minutes on a loaded machine without an answer (commit 1a6aff2), its
+deepest frame 28 and no counterexample, so it is a failure and is listed in
+the known issues. The fill bit of a request is free in the model, although no
+unit of the engine ever sets it and every flop behind it only holds its reset
+value of zero. A form of the harness that lets no other command into the engine
+found, in 2 minutes, a request that changed its fill bit while waiting. We have
+not found which step of the script frees the bit, and other fields that a unit
+never writes after reset (the reclaim walk's write enable and data) may be free
+in the same way. The hold assertion therefore leaves the fill bit out, and with
+it left out that form ran for 15 minutes, to frame 39, without a counterexample
+before it was stopped. The prove task, k-induction to depth 8 with no helper
+assertions, passes its base case and fails its step on the hold assertion of a
+node bank, from a state that no run reaches (112 s). It needs helper assertions
+on the state of every unit, as the long-prefix harness has, and none are
+written. The cover task grants every request at once. Run with no time-out, it
+reached an add, a delete, a modify and a prune completed with status ok, the
+add at step 33, in 2,087 s of wall time and 1,511 CPU-seconds at a load average
+of 8 to 19 (commit 43c9df4). Of the route bound tasks, only the cover task has
+been run with the node copiers' line accesses in the harness. No bounded check
+reaches any of the bounds, which are thousands of clocks deep. In simulation
+the checker ``gbl_route_bound_chk`` asserts the same bounds on every command
+that the engine accepts while it holds no other, with the real allocator and
+tables, and it adds the clocks in which the engine waits for an allocator
+answer or a free, or a grant waits past the limits above. With the add bound
+lowered to 20 clocks in a copy of the checker, ``route_engine small
+add_delete`` and ``top small route_add_delete`` fail on it.
 
 .. list-table::
    :header-rows: 1
@@ -153,7 +150,7 @@ it.
      - mode
      - wall, CPU
    * - ``gbl_lookup_order`` pipe
-     - each key reaches the result FIFO exactly 46 clocks after acceptance with its own key id, and lookups leave every table one clock in 16
+     - each key reaches the result FIFO exactly ``L`` clocks after acceptance with its own key id, and lookups leave every table one clock in 16
      - k-induction
      - 141 s, 48 s
    * - ``gbl_lookup_order`` order
@@ -235,11 +232,11 @@ it.
    * - ``gbl_engine_commit`` bmc (``make formal-commit``)
      - the first command's builds go to fresh blocks, whole rows at a time, ahead of its commit; commits a drain apart (never reached, see below)
      - bounded, depth 30
-     - 843 s, 812 s
+     - 2,043 s, 1,496 s
    * - ``gbl_engine_commit`` reach (by hand)
-     - a build followed by a commit (expected to fail, and does, at step 28 since the node copiers' line accesses, 27 before)
+     - a build followed by a commit (expected to fail, and does, at step 28)
      - bounded, depth 30
-     - 362 s, 191 s
+     - 702 s, CPU time not recorded
    * - ``gbl_engine_commit`` reach_second (by hand)
      - a commit followed by another (not reached within the depth)
      - bounded, depth 30
@@ -255,54 +252,57 @@ it.
      - not finished, stopped after step 55 at 29 min
 
 
-The times are from one ``make formal`` run, on the tree before the RAM wrapper's
-group registers, on a shared 8-core machine with a load average between 15
-and 23. The whole run took 19.9 minutes of wall time and 11.8 CPU-minutes, one
-task at a time. After the result memory's request moved a clock ahead and the
-arbiter's early choice got its own proof, ``gbl_lookup_order`` pipe and order
-and ``gbl_port_grant`` prove and prove_early were run again and passed (the
-prove_early time is from that run). When the harness of ``gbl_cmd_bound`` took
-the early grant waits, the host table ways' read latency and the raised
-bounds, its prove task was run again alone, with the command that `make
-formal` uses, and passed (the time is from that run, at a load average
-between 14 and 19). The task ``gbl_long_prefix_bound`` prove was added
-later and run alone by ``make formal FORMAL_TASKS=gbl_long_prefix_bound:prove``,
-at a load average of about 26. The allocator tasks went to depth 40 when
-the pools began to pause after each block of their build, and were run again
-then. The fourteen group bound tasks were added later. After the zero member
-limit was refused they were run again by ``make formal FORMAL_TASKS=...``
-with those tasks only, at a load average between 9 and 11, and all passed in
-74 s of wall time and 1.3 CPU-minutes together (their times are from that
-run). The bounded tasks ``gbl_group_keep`` bmc
-(depth 16) and scan (depth 20), ``gbl_route_commit`` add and every cover task but the walk commit one
-stay in their ``.sby`` files and are run by hand. The cover tasks reach a tagged
-result (step 48), a share wait of 95 clocks, a next-hop write's completion,
-a host table way's word returning for the tracked raw read (step 7, run with
-the new harness) and a moved bucket. The cover task of the early choice, ``gbl_port_grant``
-cover_early, has not been run.
+The times in the table are wall time and CPU time, one task at a time on a
+shared 8-core machine. A commit named beside a run below is the commit that
+recorded the run's figures. A time that the list below does not give to another
+run is from one ``make formal`` run on commit c7705ed, at a load average of 15
+to 23, which took 19.9 minutes of wall time and 11.8 CPU-minutes.
 
-The commit tasks were run on this tree with the commands that ``make formal``
-uses, at a load average of 7 to 11. The walk prove task
-was run alone by ``make formal FORMAL_TASKS=gbl_walk_commit:prove``. Its base
-case and induction run as two solver processes, so its CPU time exceeds its
-wall time, and it adds about a minute and a half of CPU time to ``make
-formal``. The engine bmc and walk cover times are from one ``make
-formal-commit`` run, which took 15 minutes of wall time. An earlier run of
-the engine bmc task alone, at a lower load, took 467 s. The reach and
-reach_second tasks ran pinned to two cores beside a simulator build. The
-reach task ends as an error rather than a failure, because the witness tool
-stops with a Python assertion while it converts the trace, so its failing
-step is read from the engine's log and the model's assertion list
-(``model/design_aiger.ywa``).
+* ``gbl_lookup_order`` pipe and order and ``gbl_port_grant`` prove and
+  prove_early were run again, each alone, with the result memory asked a clock
+  ahead and the arbiter's early choice, and passed (commit c2d80cd). Only the
+  prove_early time is from that run.
+* ``gbl_cmd_bound`` prove, with the early grant waits, the host table ways'
+  read latency and the bounds of the interface specification in its harness,
+  was run alone with the command that ``make formal`` uses, at a load average
+  of 14 to 19 (commit f10fbc3).
+* ``gbl_long_prefix_bound`` prove was run alone by ``make formal
+  FORMAL_TASKS=gbl_long_prefix_bound:prove``, at a load average of about 26
+  (commit bc5f734).
+* The allocator tasks run to depth 40, because the pools pause after each
+  block of their build, and all four were run at that depth (commit 4600560).
+  A time marked at depth 32 is from the run on commit c7705ed.
+* The fourteen group bound tasks were run by ``make formal FORMAL_TASKS=...``
+  with those tasks only, at a load average of 9 to 11, and all passed in 74 s
+  of wall time and 1.3 CPU-minutes together (commit 172870e).
+* The walk commit prove task was run alone by ``make formal
+  FORMAL_TASKS=gbl_walk_commit:prove``, at a load average of 7 to 11 (commit
+  26e839a). Its base case and induction run as two solver processes, so its
+  CPU time exceeds its wall time, and it adds about a minute and a half of CPU
+  time to ``make formal``.
+* The walk commit cover time is from one ``make formal-commit`` run, which
+  took 15 minutes of wall time, at a load average of 7 to 11 (commit 8ef5817).
+* The engine commit bmc task was run alone with the command that ``make
+  formal-commit`` uses and passed, at a load average of 8 to 19 (commit
+  43c9df4), and the reach task was run by hand (commit 04a9d9d), both with the
+  node copiers' line accesses, whose data the harness carries on each node bank's line bus. The
+  reach_second task was run pinned to two cores beside a simulator build
+  (commit 26e839a) and has not been run with the line accesses.
 
-The engine bmc task was run again alone after the node copiers took their
-line accesses, whose data the harness now carries on each node bank's line
-bus. The formal build keeps one row a line, so every line access names its
-row and marks lane 0, and the harness's rule for a build is unchanged. It
-passed to depth 30 in 2,043 s of wall time and 1,496 CPU-seconds, at a load
-average of 8 to 19, with the command that ``make formal-commit`` uses. The reach task, run by
-hand then, failed at step 28 as expected, in 702 s of wall time, and ended as
-an error for the witness tool as before.
+The formal build keeps one row a line, so every line access in the engine
+commit harness names its row and marks lane 0, and the harness's rule for a
+build is the same as for a row access. The reach task ends as an error rather
+than a failure, because the witness tool stops with a Python assertion while
+it converts the trace, so its failing step is read from the engine's log and
+the model's assertion list (``model/design_aiger.ywa``).
+
+The bounded tasks ``gbl_group_keep`` bmc (depth 16) and scan (depth 20),
+``gbl_route_commit`` add and every cover task but the walk commit one stay in
+their ``.sby`` files and are run by hand. The cover tasks reach a tagged
+result (step 48), a share wait of 95 clocks, a next-hop write's completion, a
+host table way's word returning for the tracked raw read (step 7) and a moved
+bucket. The cover task of the early choice, ``gbl_port_grant`` cover_early,
+has not been run.
 
 Lookups across a commit
 -----------------------
@@ -368,26 +368,26 @@ engine write is a commit. Three assertions are checked:
   the previous commit has retired
 
 The bmc task holds to depth 30. Its reach task asserts that no build is ever
-followed by a commit and fails first at step 28 (27 before the node copiers'
-line accesses), the earliest clock at which a command that builds can
-commit. The reach_second task asserts that no
-commit ever follows another, and it passes to depth 30. So the depth holds the
-first command's builds and its commit, with any table contents, but no second
-commit, and ``a_commit_drained`` is never put to the test by the bmc task.
-Each step past 25 costs about twice the one before (in the run of 467 s the
-solver had spent 193 s by the end of step 28 and 449 s by the end of step
-29), so a deeper run is out of reach. In simulation
-``a_commit_drained`` of ``gbl_route_engine_chk`` makes the same check on every
-engine write, with the real allocator. There a node row counts as a build
-when either half is fresh, because the real allocator's odd blocks end in the
-low half of a row whose other half has another owner. In a copy of the RTL
-whose route update commits without waiting for the previous commit's mark,
-``a_commit_drained`` fails in 24 of the 43 runs of the route engine bench.
+followed by a commit and fails first at step 28, the earliest clock at which a
+command that builds can commit. The reach_second task asserts that no commit
+ever follows another, and it passes to depth 30 (commit 26e839a). So the depth
+holds the first command's builds and its commit, with any table contents, but
+no second commit, and ``a_commit_drained`` is never put to the test by the bmc
+task. Each step past 25 costs about twice the one before. In a run of the bmc
+task alone that took 467 s (commit 26e839a), the solver had spent 193 s by the
+end of step 28 and 449 s by the end of step 29, so a deeper run is out of
+reach. In simulation ``a_commit_drained`` of ``gbl_route_engine_chk`` makes the
+same check on every engine write, with the real allocator. There a node row
+counts as a build when either half is fresh, because the real allocator's odd
+blocks end in the low half of a row whose other half has another owner. In a
+copy of the RTL whose route update commits without waiting for the previous
+commit's mark, ``a_commit_drained`` fails in 24 of the 43 runs of the route
+engine bench.
 
 We join the parts as follows. A lookup reads its table words between its
 admission and its retirement. That follows from the pipeline's fixed clocks
 (the walk takes the key one clock after acceptance, and ``gbl_lookup_order``
-pipe proves the FIFO write 46 clocks after it), though no harness checks it
+pipe proves the FIFO write ``L`` clocks after it), though no harness checks it
 against the counts. If each commit waits for
 the previous commit's drain mark, a lookup meets at most one commit, and
 every other engine write in its flight goes to a unit handed out since the
@@ -441,7 +441,7 @@ property on every lookup of every top-level test, against a model of all trie
 routes and with the real allocator, and ``a_commit_drained`` checks the drain
 rule in every run that holds the route engine.
 
-The earlier route commit harness (``formal/gbl_route_commit_fv.sv``) runs the
+The route commit harness (``formal/gbl_route_commit_fv.sv``) runs the
 engine, the walk and a route-set model of one watched key together. Its add
 task sends one add into empty tables and is bounded at depth 66. It did not
 finish: it checked every step up to 55 in 29 minutes, a step then took four

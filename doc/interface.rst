@@ -61,7 +61,7 @@ protocol      8      IP protocol
 src_port      16     L4 source port
 dst_port      16     L4 destination port
 flow_label    20     IPv6 flow label, ignored for IPv4
-ingress_port  8      ingress port, carried for later use and not used today
+ingress_port  8      ingress port, carried and not used
 ============  =====  ======================================================
 
 Bit 127 of an IPv6 address is its first bit on the wire, and bit 31 of an IPv4
@@ -475,15 +475,14 @@ such block takes it whole and gives it back before it completes, so on a
 table that adds have filled every delete completes, whatever adds ran in
 between. Such a delete commits twice at the same word, the second time after
 the first commit's drain mark, and so takes at least two drain times before
-it completes. A result array
-of more than 32 words takes a whole block of the next power of two. A route modify changes the
+it completes. A route modify changes the
 forwarding index of an existing prefix. A route prune detaches the subtree
 under a prefix and gives its memory back. It completes after its commit's
 drain mark as every command does, and the engine then reads each detached word
 once and frees the result arrays and child arrays it names. A word with bad
 parity, or one that holds an allocator free record, is reported as a parity
 error, and every block under it is left allocated and counted in
-``ROUTE_LEAK``. So a prune is still how software recovers a range whose words
+``ROUTE_LEAK``. So a prune is how software recovers a range whose words
 have bad parity before adding its routes again. There is one exception. A
 prune whose length falls on a level boundary, on a full node bank, while the
 covered node's word has bad parity or holds a free record, writes nothing and
@@ -761,8 +760,7 @@ full lookup load.
 We have also proved a bound for every group command on the group engine of the
 formal build, from the first clock the engine is offered the command while no
 other command runs, to the clock in which it offers the completion. The proof
-takes each grant wait that the port proofs give (48 clocks on the group, bucket
-and activity tables, 49 on the member tables and 98 on next-hop copy A) in
+takes each grant wait that the port proofs give (see Concurrent access) in
 place of the free cycles of full lookup load, any table contents, and a drain
 mark that passes ``L + 1`` clocks after it is set, with ``L`` as under
 Concurrent access. The bound includes one aging step that the command may wait
@@ -915,12 +913,13 @@ The node allocator keeps one pool per node bank of levels 1 and up and one for
 the result memory. Pool ``p`` below ``levels - 1`` holds level ``p + 1`` and
 counts half rows, and pool ``levels - 1`` holds the result memory and counts
 words, so the large build has pools 0 to 10. A freed unit counts as allocated
-until it leaves limbo. A block takes exactly the units of its array, and in
-the formal build a node block is rounded up to whole rows. The last unit of
-every pool (the last row of a formal-build node pool) is never handed out, so
-after reset ``POOL_FREE[p]`` reads the pool's units less one (less two there).
-Whenever no allocation or free is in progress, ``POOL_ALLOC[p] + POOL_FREE[p]
-+ POOL_LEAK[p]`` equals that value.
+until it leaves limbo. A block takes exactly the units of its array when the
+array has 32 units or fewer, and the next power of two of units when it has
+more. In the formal build a node block is also rounded up to whole rows. The
+last unit of every pool (the last row of a formal-build node pool) is never
+handed out, so after reset ``POOL_FREE[p]`` reads the pool's units less one
+(less two there). Whenever no allocation or free is in progress,
+``POOL_ALLOC[p] + POOL_FREE[p] + POOL_LEAK[p]`` equals that value.
 
 Register bits that the table does not name read as zero and ignore writes.
 Counters and the writable interval registers are 32 bits wide, and counters
@@ -1035,8 +1034,7 @@ one after it, and the new route over the first, so a move needs no separate
 clear. With ``T`` ternary entries, the engine offers its completion within
 the bound below of the clock in which it accepted the command, whatever the
 tables hold, bad parity included, once initialization has finished. Each
-grant takes the wait stated above, 48 clocks on the ternary table and 49 on a
-host way.
+grant takes the wait stated above.
 
 ==========================================  ================  ============  ========
 Long-prefix command                         Bound             large, small  formal
@@ -1109,20 +1107,20 @@ at most two, 96 clocks. A free of ``n`` units takes at most ``A`` allocator
 accesses, one merge through every order for each aligned piece of ``n``, so
 the wait is at most ``192 W + 96 A (2W + 1)`` clocks. The bound assumes that
 every free merges that far, which a real table never does, so it is loose.
-With a model allocator that answers at once, the reclaim of 82 words took
+With a model allocator that answers at once, the reclaim of 82 words takes
 1,293 clocks under full lookup load (``route_engine small reclaim``, run by
 ``make test``), one word in each free cycle of its bank.
 
 =====  ======  =============================================
-Build  ``A``   Pool that sets it
+Build  ``A``   Counted for
 =====  ======  =============================================
 large  565     result memory of 2^18 words, five pieces
 small  460     result memory of 2^15 words, five pieces
 =====  ======  =============================================
 
-We took ``A`` for the result memories of the earlier depths. A free's accesses
-grow with its pool's address bits, and no pool of either build now has more
-address bits than those memories had, so the figures still bound every free.
+The table counts ``A`` for result memories with at least as many address bits
+as any pool of either build has. A free's accesses grow with its pool's
+address bits, so the figures bound every free.
 
 =========================================  ====================================
 Case                                       Outcome

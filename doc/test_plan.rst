@@ -90,7 +90,7 @@ Liveness and failover
 =======================================  ============================================
 Case                                     Tests
 =======================================  ============================================
-failover within 16 clocks                top lookup_failover, admit failover
+failover within the specified time       top lookup_failover, admit failover
 failover with output backpressure and    top lookup_failover_backpressure,
 a full FIFO, stable payload              lookup_failover_full_fifo, admit liveness
 liveness flapping                        top lookup_liveness_flap,
@@ -106,7 +106,7 @@ Flow control, commands and registers
 =======================================  ============================================
 Case                                     Tests
 =======================================  ============================================
-15 keys in 16 clocks, latency 56         top rate, lookup_latency, admit full_rate,
+full rate and specified latency          top rate, lookup_latency, admit full_rate,
                                          admit latency
 output backpressure, no loss             top backpressure, lookup_random_backpressure,
                                          admit backpressure, admit credits
@@ -194,7 +194,8 @@ every delete with a smaller result       route_engine lengths, boundaries (with
 array through the whole-take path: kept  +STALL) and random, each with +WHOLE;
 free, held request, copy and second      checker a_held_in_second_pass,
 commit, lookups checked across both      a_reserve_free_after_commit,
-commits                                  a_whole_completes_last
+commits (no listed run takes a prune     a_whole_completes_last
+through this path)
 an odd node block whose last unit holds  node_alloc stale_last_row
 half of an old full node
 a one-unit block split from old full     node_alloc stale_split
@@ -204,7 +205,7 @@ not a power of two; no free block or     a_insert_in_zone, a_head_in_zone,
 merge across a zone bound                a_zone_register
 the allocator's read-modify-write of a   node_alloc rmw_race; share checker
 half row against the engine's            a_one_rmw_open
-no block handed out while a live path    formal gbl_alloc_pool node, result (depth 40),
+no block handed out while a live path    formal gbl_alloc_pool node, result (bounded),
 or an unretired lookup can reach it      node_reach, result_reach; checker
                                          a_alloc_not_reachable in every run
 reset in mid-command                     top route_reset; route_engine reset_mid
@@ -646,11 +647,12 @@ remove bound while the scan opens a      top group_remove_bound_load
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on the formal build (16-bit addresses, stride
-2, 16 buckets). Each property is also a concurrent assertion in a checker of
-``rtl/chk/``, so every simulation checks it too. A task marked unbounded is a
+The formal proofs document describes each harness, its runs and what it
+leaves out. The table maps each property to its formal task and to the
+checker that asserts it in every simulation. A task marked unbounded is a
 k-induction proof, or a proof by property-directed reachability where its
-``.sby`` file names ``abc pdr``. A bounded task holds only to the depth given.
+``.sby`` file names ``abc pdr``. A bounded task holds only to the depth that
+the formal proofs document gives.
 
 =======================================  ============================================
 Property                                 Formal task; checker
@@ -663,14 +665,15 @@ result, in order                         gbl_top with free table data and free
                                          gbl_admit_chk a_one_result_in_order,
                                          a_fifo_write_timing
 each key reaches the result FIFO         ``gbl_lookup_order`` pipe, unbounded;
-exactly 46 clocks (formal build) after   gbl_admit_chk a_fifo_write_timing,
-acceptance, which bounds every drain     gbl_top_chk alignment assertions
+exactly ``L`` clocks after acceptance    gbl_admit_chk a_fifo_write_timing,
+(interface specification, Concurrent     gbl_top_chk alignment assertions
+access), which bounds every drain
 lookups leave every table free at least  ``gbl_lookup_order`` pipe a_slot_free,
 one clock in 16                          unbounded; gbl_top_chk a_slot_free
 a held maintenance request is granted    ``gbl_port_grant`` prove and
-within 48 clocks, 96 through the         prove_early, unbounded;
-next-hop share, and within 49 and 98     gbl_port_arbiter_chk a_grant_wait,
-where the port is chosen a clock early   a_round_robin; gbl_mnt_share_chk
+within its proved wait, in the access    prove_early, unbounded;
+clock or a clock early, and through      gbl_port_arbiter_chk a_grant_wait,
+the next-hop share                       a_round_robin; gbl_mnt_share_chk
                                          a_one_turn
 no operation, raw read and write,        ``gbl_cmd_bound`` prove, unbounded, with
 next-hop, seed and group down commands   the grant and drain waits above and
@@ -709,16 +712,16 @@ engine never starts one                  with a limit of zero in every
                                          (h_quota_bounded); the scan's only in
                                          simulation, group_engine scan_zero_limit
 a member add, remove or weight pass      ``gbl_group_keep`` keep on the bucket unit,
-keeps every surviving owner              unbounded (bmc, depth 16, by hand);
+keeps every surviving owner              unbounded (its bmc task by hand);
                                          gbl_group_bucket_keep_chk a_owner_kept,
                                          a_head_parity; gbl_group_bucket_chk
                                          a_remove_keeps
 aging moves only idle buckets with no    ``gbl_group_keep`` aging on the bucket
-hit up to the write                      unit, unbounded (scan, depth 20, by hand);
+hit up to the write                      unit, unbounded (its scan task by hand);
                                          gbl_group_bucket_chk a_scan_move_idle,
                                          a_scan_no_hit, a_scan_hit_stops
-the allocator never hands out a block    ``gbl_alloc_pool`` node and result, bmc,
-in use                                   depth 40, with the reach tasks that show
+the allocator never hands out a block    ``gbl_alloc_pool`` node and result,
+in use                                   bounded, with the reach tasks that show
                                          the depth holds a reuse;
                                          gbl_node_alloc_reuse_chk
                                          a_alloc_not_reachable
@@ -728,7 +731,7 @@ or the new longest match                 three trie walks with free table words,
                                          write returns the walk before or after
                                          it); ``gbl_engine_commit`` bmc on the
                                          route engine with a model allocator,
-                                         depth 30, ``make formal-commit`` (the
+                                         bounded, ``make formal-commit`` (the
                                          first command's builds go to fresh
                                          blocks ahead of its commit; no second
                                          commit is reached, so the drain rule
