@@ -956,9 +956,10 @@ RAM wrapper and tables of many tiles
 
 ``gbl_sram_sp`` maps an array above 4,096 bits to 2,048-row by 39-bit macro
 tiles, with as many tile columns as the width needs and as many tile rows as
-the depth needs. A table of the large build can span many tiles. The next-hop
-table holds 64 (two copies of 32 rows), the result memory 128 and the level-4
-node bank about 320. A wrapper that drives every tile of such a table from
+the depth needs. The node banks of levels 1 to 10 use 256-row by 34-bit macros
+instead, eight rows a line (see Node bank lines). A table of the large build
+can span many macros. The next-hop table holds 64 (two copies of 32 rows), the
+result memory 40 and the level-4 node bank 1,960. A wrapper that drives every tile of such a table from
 one register makes every path cross the whole macro field in one clock. The
 address, enable and write data then run from that register, through the port
 arbiter's choice, to every tile, and the read runs from every tile through one
@@ -1045,28 +1046,28 @@ The read latency, from the access clock to the clock that uses the word, is
 arbiter's response take it from there. The host table's ways add a register
 before the unit's ports on their maintenance responses, so a maintenance read
 there returns its word a clock later (``gbl_response_latency``). With the early
-choice a held maintenance request waits at most 48 clocks for its grant, one
-more than with a choice in the access clock.
+choice a held maintenance request is granted within 49 clocks, one more than
+with a choice in the access clock.
 
 The table shows where each table of the lookup path and the engines is asked.
-Tiles are counted at the large build's sizes. A table of one group has no
+Macros are counted at the large build's sizes. A table of one group has no
 field to cross beyond its own group, and stays asked in its access clock.
 
-==========================  =======  ============================================
-Table                       Tiles    Request
-==========================  =======  ============================================
-root table                  5        access clock, one group
-node banks, levels 1 to 10  20-320   previous level's compute clock
-result memory               128      ranking in clock 35, a clock of latency
-group tables                2, 4     access clock, one group
-bucket tables               16, 128  access clock, from the bucket add's register
-activity tables             8, 64    access clock, from the bucket add's register
-next-hop copies             32, 32   clock the context enters the unit
-host table ways             8 x 10   clock 1, from the key's hashes, for clock 2
-member tables               16, 128  engine's request, registered a clock early
-seed table                  2        access clock, one group
-ternary table               5        access clock, one group
-==========================  =======  ============================================
+==========================  =========  ============================================
+Table                       Macros     Request
+==========================  =========  ============================================
+root table                  5          access clock, one group
+node banks, levels 1 to 10  120-1,960  previous level's compute clock
+result memory               40         ranking in clock 35, a clock of latency
+group tables                2, 4       access clock, one group
+bucket tables               16, 128    access clock, from the bucket add's register
+activity tables             8, 64      access clock, from the bucket add's register
+next-hop copies             32, 32     clock the context enters the unit
+host table ways             8 x 10     clock 1, from the key's hashes, for clock 2
+member tables               16, 128    engine's request, registered a clock early
+seed table                  2          access clock, one group
+ternary table               5          access clock, one group
+==========================  =========  ============================================
 
 The trie keeps its three clocks per level, with the request in the previous
 level's compute clock and the last select in the compute clock. The bucket and
@@ -1329,9 +1330,10 @@ Layout of one trie level
 
 ``gbl_trie_stage`` holds one level's compute stage, its bank's arbiter and its
 RAM wrapper, and is the unit that ``gbl_trie_walk`` repeats. Its default level
-is 4, the large build's largest bank, which holds 100,352 rows in 245 macros
-and 13 groups. The runs below are of the stage with that bank at 131,072 rows
-of 166 bits in 320 macros and 16 groups. Its request enters at a port, as it
+is 4, the large build's largest bank, which holds 100,352 rows in 1,960 of the
+256-row macros (49 tile rows of 40) and 13 groups. The runs below were made
+while the node banks were built of 2,048-row macros, on the stage with that
+bank at 131,072 rows of 166 bits in 320 macros and 16 groups. Its request enters at a port, as it
 comes from the previous level's compute clock, and the next level's request
 leaves at a port, so the two halves of a compute clock's path meet at the
 ports' budgets of 600 ps.

@@ -973,9 +973,11 @@ and then executed as usual. The scrubber starts only after initialization, so
 ``SCRUB_INTERVAL`` may be written at any time without a read of an unwritten
 word.
 
-A table deeper than 2,048 rows is written 2,048 rows at a time, one row of
-every 2,048-row part in each clock, so every table is empty after at most
-2,048 writes. The allocator then writes one free record for each block of
+Initialization writes one row of every 2,048-row tile of a table in each
+clock. A node bank of levels 1 to 10 is written a line of eight rows at a
+time, one line of every tile in each clock, so it is empty after 256 writes,
+and the result memory a row of eight words at a time. Every table is empty
+after at most 2,048 writes. The allocator then writes one free record for each block of
 its initial lists, so a pool whose zones are not powers of two takes longer.
 ``STATUS`` bit 0 rises at most 2,304 clocks after ``rst_ni`` rises, after
 2,143 clocks in the small build and 2,219 in the large one (``top
