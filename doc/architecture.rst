@@ -1221,9 +1221,8 @@ fill writing every lane of that line in every tile row, so a line bank is
 written in 256 clocks. A fill is neither of the two maintenance accesses
 below. A tile row of 40 small macros covers 15,002 um², and the five 2,048-row
 macros that would hold the same rows cover 16,935 um², because a lane wastes
-4 or 10 bits of 170 and a row of those macros 29 or 35 of 195. The large
-build's node banks take 6,400 macros, which would be 800 of the 2,048-row
-macros, and the small build's 720, which would be 90. No bank of full size has
+4 or 10 bits of 170 and a row of those macros 29 or 35 of 195. The memory
+sizing document gives the macro count of every bank. No bank of full size has
 been laid out with either macro.
 
 A lookup reads the line of its row. The lane is the low bits of the row,
