@@ -165,7 +165,8 @@ def main():
             if not met:
                 failures.append(f"{unit}: a figure is missed")
         except (ReportError, ValueError, json.JSONDecodeError) as error:
-            lines.append(f"| `{unit}` | {build} | failed: {error} |")
+            # A failed unit keeps the table's twelve columns
+            lines.append(f"| `{unit}` | {build} | failed: {error} |" + " |" * 9)
             failures.append(f"{unit}: {error}")
     if args.gate:
         lines.append("")
