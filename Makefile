@@ -118,7 +118,7 @@ formal:
 	  fi; \
 	done; exit $$status
 
-# The engine commit check takes 8 to 14 minutes, too long for CI
+# The engine commit check takes over half an hour, too long for CI
 FORMAL_COMMIT_TASKS ?= gbl_engine_commit:bmc gbl_walk_commit:cover
 
 formal-commit:

@@ -9,47 +9,26 @@ Each unit top is synthesized alone at the slow corner with the clock of
 register and the wire (``syn/gbl.sdc``). The first slack is the synthesis
 tool's estimate of the layout and the second is ideal-clock timing of the
 netlist. The README's table of synthesis timing per unit gives the figures of
-``make synth-units`` for the large build. Several units were not synthesized
-again on the current tree, and the rows were taken on the trees below. Tree
-1328567 has the node banks of levels 1 to 10 in lines of eight rows, the lane
-select in the RAM wrapper and the copiers' line accesses.
+``make synth-units`` for the large build, all taken on 70bd133. That tree has
+the node banks of levels 1 to 10 in lines of eight rows, the lane select in
+the RAM wrapper and the copiers' line accesses. The port arbiter's unit top
+has one lane, its default.
 
-==========================================  =================================
-Units                                       Tree
-==========================================  =================================
-``gbl_trie_walk``, ``gbl_result_merge``,    1328567
-``gbl_port_arbiter``, ``gbl_route_unit``
-``gbl_scrubber``                            5735db1
-``gbl_ecmp_select``, ``gbl_nexthop``,       an earlier tree, with the result
-``gbl_long_prefix``, ``gbl_group_engine``   memory's early request and the
-                                            host table's response registers
-``gbl_key_hash``                            an earlier tree, with the RAM
-                                            wrapper's group registers
-``gbl_admit``, ``gbl_cmd_dispatch``,        earlier trees
-``gbl_regs``, ``gbl_mem_init``
-==========================================  =================================
-
-The figures of the units not taken on 1328567 predate the RAM wrapper's lane
-select, the lane index pins of the one-lane tables and the group address
-registers that hold only the row bits of one tile in every table asked a clock
-early. The port arbiter's unit top has one lane, its default.
-
-On 1328567 the two largest units give these figures:
+The two largest units give these figures:
 
 ====================  =======  ===========  ==============  ==============================
 Unit                  Cells    Estimate ps  Ideal clock ps  Worst paths
 ====================  =======  ===========  ==============  ==============================
 ``gbl_trie_walk``     524,567  +108         +184            by the estimate, level 9's read
                                                             group register through the
-                                                            select between its groups and
-                                                            the level's match into its
-                                                            lookup register, and by
+                                                            select between its groups into
+                                                            its lookup register, and by
                                                             ideal-clock timing, level 2's
                                                             read group register into the
                                                             level-3 bank's early group
                                                             address register
 ``gbl_route_unit``    375,852  +116         +271            by both, an update slot's
-                                                            allocation flag into a node
+                                                            allocation flag into the result
                                                             pool's free slot flag
 ====================  =======  ===========  ==============  ==============================
 
@@ -83,9 +62,11 @@ against a constant and needs no adder. The scrubber's checker holds the
 request valid flop to a pacing model that makes one compare after the grant's
 choice.
 
-The group engine's paths within 150 ps have been pipelined. Its unbalanced
-count is only as wide as the number of groups, which keeps its carry chain off
-the worst paths. The bucket pass's buffer takes each word's parity as the word
+The group engine's unbalanced count is only as wide as the number of groups,
+which keeps its carry chain off the worst paths. Its worst path by ideal-clock
+timing, at +68 ps, runs from the activity time input into the bucket pass's
+state register, and by the estimate, at +97 ps, from the quota map's read
+select into its above-quota flags. Neither has been worked on. The bucket pass's buffer takes each word's parity as the word
 arrives, which keeps the parity off the rewrite decision's path into the write
 request.
 
@@ -110,8 +91,8 @@ large  1,123,699  275,161    +3           +112         by the estimate, the leve
                                                        register into the level-1 bank's
                                                        early group write data
 small  659,369    162,377    +4           +304         by the estimate, the reclaim's free
-                                                       valid register into the level-10
-                                                       node pool's free slot flag, and by
+                                                       valid register into the result
+                                                       pool's free slot flag, and by
                                                        ideal-clock timing, the level-2 bank
                                                        copier's request register into the
                                                        level-2 bank's early group write
@@ -124,7 +105,8 @@ the allocator's limbo read register, at +158 ps to +240 ps. No endpoint of the
 result merge is among the top's 5,000 worst by ideal-clock timing, the last
 of which is at +482 ps. In the small build the ten worst groups, at +304 ps to
 +429 ps, are the early group write data of five node banks, two levels'
-lookup registers and the free slot flags of three node pools. None of these
+lookup registers and the free slot flags of two node pools and the result
+pool. None of these
 paths has been worked on.
 
 Layout
@@ -188,30 +170,33 @@ how the units' pipelines, ports and control fare in layout, but not the
 registers and buses a whole line wide, the logic depth of a stride-6 level or
 the walk's RAM macros.
 
-The rows of the layout table were taken on these trees:
+The rows of the layout table were taken on the trees below. A commit that
+only records figures names the tree just before it.
 
-=====================  ======  ==================================================
-Unit                   Build   Tree
-=====================  ======  ==================================================
-``gbl_port_arbiter``   large   1328567
-``gbl_result_merge``   small   1328567
-``gbl_trie_walk``      formal  1328567
-``gbl_route_unit``     formal  1328567
-``gbl_nexthop``        large   the tree with the RAM wrapper's group registers
-``gbl_host_table``     small   the tree with the RAM wrapper's group registers
-``gbl_group_engine``   small   the tree before the RAM wrapper's group registers
-``gbl_ecmp_select``    small   an earlier tree
-=====================  ======  ==================================================
+==========================================  ======  ==========================
+Unit                                        Build   Tree
+==========================================  ======  ==========================
+``gbl_port_arbiter``                        large   1328567
+``gbl_result_merge``                        small   1328567
+``gbl_trie_walk``, ``gbl_route_unit``       formal  1328567
+``gbl_nexthop``                             large   recorded in 088f2bd
+``gbl_host_table``                          small   recorded in 088f2bd
+``gbl_group_engine``                        small   recorded in f314c34
+``gbl_key_hash``                            large   recorded in 4c75fc2
+``gbl_ecmp_select``                         small   recorded in 4c75fc2
+``gbl_admit``, ``gbl_cmd_dispatch``,        large   recorded in 47da505
+``gbl_regs``, ``gbl_scrubber``,
+``gbl_mem_init``,
+``gbl_long_prefix_engine``,
+``gbl_ternary_table``
+``gbl_trie_stage``                          large   recorded in d65de99
+==========================================  ======  ==========================
 
-The other units (``gbl_admit``, ``gbl_key_hash``, ``gbl_cmd_dispatch``,
-``gbl_regs``, ``gbl_scrubber``, ``gbl_mem_init``, ``gbl_long_prefix_engine``
-and ``gbl_ternary_table``) were laid out at the large build's sizes on earlier
-trees. The units not taken on 1328567 were not laid out again, though every
-table's RAM wrapper and port arbiter have changed since. The route
-unit's node copier has changed after 1328567 only for lines of one row, which
-the formal build uses, and the route unit's layout predates that change. The
-level-4 trie stage with its bank (``gbl_trie_stage``) fails layout, as the
-README's known issues describe.
+The units not taken on 1328567 were not laid out again, though every table's
+RAM wrapper and port arbiter have changed since. The route unit's node copier
+has changed after 1328567 only for lines of one row, which the formal build
+uses, and the route unit's layout predates that change. The level-4 trie
+stage with its bank fails layout, as the README's known issues describe.
 
 Hold buffers at the fast corner
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

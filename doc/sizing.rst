@@ -117,8 +117,9 @@ that each delete a random quarter and add a fresh quarter with lookups at full
 rate. Once the spare routes of the generated file run out, the fresh routes
 are loaded routes moved to a nearby VRF, so they share fewer nodes than the
 generated table. The "Churn" column is the largest use read at the end of a
-round. The run on commit 6952776, with banks 3 and 4 at the depths above,
-refused no add or delete and leaked nothing. The churn use sets the
+round. The run on commit 6952776, with banks 3 and 4 set by hand to the depths
+above, which the next commit made the default, refused no add or delete and
+leaked nothing. The churn use sets the
 depths of banks 3 and 4, because depths from their loads alone would leave
 them less than a quarter above it, and bank 3 below it. Every other bank's
 depth from its loads already leaves a quarter above its churn use.

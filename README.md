@@ -188,52 +188,52 @@ where it was not measured on the current tree.
 | lookup rate, IPv4 and IPv6, output always ready | 312 M/s | 0.9375 per clock = 312.2 M/s at 333 MHz | `make test` (`top small rate`) |
 | latency, both families | at most 56 clocks | 56 clocks | `make test` (`top small rate`, `top large lookup_latency`) |
 | failover after a liveness fall | within 16 clocks | 3 clocks | `make test` (`top small lookup_failover`) |
-| route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 114.6 (small) and 120.0 (large) clocks per update over a random mix with inline writing and a removal's survey of its keeper's array; 352.5 in both builds for updates in a 64-word result array; 378.0 for adds below one of 64 leaves with their deletes and 417.3 for deletes that empty one of 64 full nodes with their re-adds, in both builds | `make test` (`route_engine rate`, `rows_rate`, `lines_rate_copy`, `lines_rate_survey`, both builds) |
+| route update time, route engine alone with a model allocator, one free cycle in 16 | at most 666 clocks (500K/s) | 87.1 (small) and 88.7 (large) clocks per update over a random mix of 3,000 commands with inline writing and a removal's survey of its keeper's array; 352.5 in both builds for updates in a 64-word result array; 378.0 for adds below one of 64 leaves with their deletes and 417.3 for deletes that empty one of 64 full nodes with their re-adds, in both builds | `make test` (`route_engine rate`, `rows_rate`, `lines_rate_copy`, `lines_rate_survey`, both builds) |
 | route update time at the top in one node with a large result array, under full lookup load | at most 666 clocks (500K/s) | 346.4 (small) and 346.3 (large) clocks per update for a /26, /27 and /28 with their 64 host routes, twelve of them deleted and added back; 331.3 (small) and 331.7 (large) for a last-level node holding all 127 of its prefixes under deletes, modifies and adds; lookups at 312.2 M/s meanwhile, every result old or new | `make test` (`top route_rate_dense`, `top route_rate_full_node`, both builds) |
 | route update time at the top when an update copies or surveys a 64-node child array, under full lookup load | at most 666 clocks (500K/s) | 426.2 clocks per update in both builds for adds below one of 64 leaves and their deletes; 416.1 (small) and 417.4 (large) for deletes that empty one of 64 full nodes and their re-adds; with the scrubber reading every 64 clocks, 426.2 and 414.8 (small) and 426.2 and 417.4 (large), though the runs cannot show which table the scrubber read; lookups at 312.2 M/s meanwhile, every result old or new | `make test` (`top route_rate_child_copy`, `top route_rate_survey`, and the same with `_scrub`, both builds) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused (38b086b) | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
 | worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +112 ps by ideal-clock timing and +3 ps by the layout estimate, 1,123,699 cells; met, short of the aim (see the known issues) | `make synth` |
 | worst setup slack, whole top with every engine, small build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +304 ps by ideal-clock timing and +4 ps by the layout estimate, 659,369 cells; met, short of the aim by the estimate (see the known issues) | `make synth BUILD=small` |
 | worst setup slack of each unit alone, large build, slow corner | at least 0 at 3.0 ns | see the table below | `make synth-units` |
-| unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | every unit top in the layout table meets every figure, each on the tree the synthesis and layout document gives; the trie's level-4 stage with its bank does not (see the known issues) | `make pnr`, `make pnr-rows` |
+| unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | every unit top in the layout table meets every figure, each on the tree that the synthesis and layout document gives; the trie's level-4 stage with its bank does not (see the known issues) | `make pnr`, `make pnr-rows` |
 | small build's synthesized top in one top-level test, from unknown register values | passes, control outputs known | `top small lookup_one_group` passes, control outputs known in every clock out of reset (1328567) | `make pnr-gate` |
 | member remove in a 4,096-bucket group of 512 members under full lookup load | within the specification's bound (427,008 clocks) | 136,385 clocks (38b086b) | `make test-long` (`top large group_remove_bound`) |
 | initialization after reset | none set | 2,219 clocks (large) and 2,143 (small): a RAM tile's 2,048 rows at one a clock, then the allocator's build of its free lists | `make test` (every top-level log) |
 | line and branch coverage of `rtl/` with the listed exclusions, checkers' cover points | 90 %, 90 %, every point | 98.3 % of lines, 97.7 % of branches, 35 of 35 points (7d576dd) | `make test` |
-| bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 88.1 in use, all 262,144 placed (8fe52f1); the small build's 16K load places all 16,384 at 91.3 in use; provisioned, 218.2 bits per IPv4 prefix counted in table words and 224.7 in macro bits (large), and 374.6 and 421.5 (small), for the banks of levels 1 to 10 and the result memory, computed from the depths (the memory sizing document) | `make measure` (`top large measure_bits`, `top small measure_bits`) |
-| stated load of the small build (16K IPv4, 4K IPv6, 2K host), random order, then a lookup of every route | all placed and found | 22,528 of 22,528 placed, every lookup matching the model (94a00ee, with the level-3 and level-4 banks at 4,096 and 6,144 rows, where they now have 6,144 and 8,192) | `make measure` (`top small measure_capacity`) |
+| bits per IPv4 prefix, large build with 256K generated prefixes | at most 96 | 88.1 in use, all 262,144 placed (8fe52f1); the small build's 16K load places all 16,384 at 91.3 in use (94a00ee); provisioned, 218.2 bits per IPv4 prefix counted in table words and 224.7 in macro bits (large), and 374.6 and 421.5 (small), for the banks of levels 1 to 10 and the result memory, computed from the depths (the memory sizing document) | `make measure` (`top large measure_bits`, `top small measure_bits`) |
+| stated load of the small build (16K IPv4, 4K IPv6, 2K host), random order, then a lookup of every route | all placed and found | 22,528 of 22,528 placed, every lookup matching the model (94a00ee, with the level-3 and level-4 banks at 4,096 and 6,144 rows) | `make measure` (`top small measure_capacity`) |
 | stated load of the large build (256K IPv4, 64K IPv6, 16K host), random order, then a lookup of every route | all placed and found | 344,064 of 344,064 placed, every lookup matching the model, fullest pool 80 % (level 7, 52,165 of 65,536 half rows), result memory 78 % (55,814 of 71,680 words) (8fe52f1, at the current depths) | `make measure` (`top large measure_capacity`) |
 | route updates per second on the full small table under full lookup load | at least 500K | 4.46 M (74.7 clocks per update, 4,000 mixed updates), lookups at 312.2 M/s meanwhile (9a9a26e) | `make measure` (`top small measure_update_rate`) |
 | route updates per second at the top under full lookup load, small build | at least 500K | 2.13 M (156.1 clocks per update, 2,000 mixed updates over 5,150 prefixes), lookups at 312.2 M/s meanwhile (daca5cc) | `make test-long` (`top small route_update_rate`) |
 | route updates per second at the top under full lookup load, large build, 12,078 prefixes loaded | at least 500K | 2.31 M (144.2 clocks per update, 3,000 mixed updates), lookups at 312.2 M/s meanwhile (aa8f5de) | `make test-long` (`top large route_update_rate`) |
 | route updates per second under full lookup load, large build, 32,768 prefixes loaded | at least 500K | 4.00 M (83.3 clocks per update, 4,000 mixed updates: 1,664 adds, 1,369 deletes, 967 modifies), lookups at 312.2 M/s meanwhile, all 346,153 results returned and each matching the old or the new state (5ace250) | `make measure` (`top large measure_update_rate`) |
-| route churn at the small build's whole stated table, lookups at full rate | no add or delete refused, nothing leaked | 22,528 loaded, then ten rounds of 5,120 deletes and 5,120 adds with none refused, 9.3 M results checked with no mismatch, every pool's allocated units equal to the units reachable from the root rows (6952776, at the current depths) | `make test-long` (`top small route_churn_full`) |
+| route churn at the small build's whole stated table, lookups at full rate | no add or delete refused, nothing leaked | 22,528 loaded, then ten rounds of 5,120 deletes and 5,120 adds with none refused, 9.3 M results checked with no mismatch, every pool's allocated units equal to the units reachable from the root rows (6952776, with the level-3 and level-4 banks set by hand to the current 6,144 and 8,192 rows, which the next commit made the default) | `make test-long` (`top small route_churn_full`) |
 | route churn on the large build, shorter run, lookups at full rate | no add or delete refused, nothing leaked | 10,240 routes (8,192 IPv4, 2,048 IPv6) and 512 host routes loaded, then four rounds of 2,560 deletes and 2,560 adds with none refused, 1.78 M results checked with no mismatch, every pool's allocated units equal to the units reachable from the root rows (5ace250, at the current depths) | `make test-long` (`top large route_churn`) |
 
 ### Synthesis timing per unit
 
 Each unit top is synthesized alone at the slow corner with a 3.0 ns clock
-(`make synth-units`, large build). The first slack is the synthesis tool's
-estimate of the layout and the second is ideal-clock timing of the netlist.
-The synthesis and layout document (`doc/layout.rst`) gives the constraints
-and the tree each row was taken on.
+(`make synth-units`, large build, on 70bd133). The first slack is the
+synthesis tool's estimate of the layout and the second is ideal-clock timing
+of the netlist, and the path is the one with the lower slack. The synthesis
+and layout document (`doc/layout.rst`) gives the constraints.
 
 | unit | cells | estimate ps | ideal clock ps | worst path |
 | --- | ---: | ---: | ---: | --- |
 | `gbl_admit` | 32,727 | +348 | +770 | result store read pointer to result data |
-| `gbl_key_hash` | 8,372 | +323 | +992 | lookup valid input to seed port grant output |
-| `gbl_trie_walk` | 524,567 | +108 | +184 | level 9's read group register through the select between its line-wide groups and the level's match into its lookup register; by ideal-clock timing level 2's read group register into the level-3 bank's early group address register |
+| `gbl_key_hash` | 8,380 | +474 | +1,025 | lookup valid input to the seed table's grant output |
+| `gbl_trie_walk` | 524,567 | +108 | +184 | level 9's read group register through the select between its line-wide groups into the level's lookup register |
 | `gbl_result_merge` | 8,093 | +928 | +994 | the RAM wrapper's read group register through the select between groups and the word's parity into the context output |
-| `gbl_ecmp_select` | 11,904 | +985 | +906 | bucket table's maintenance request input to a group's read row register |
-| `gbl_nexthop` | 7,683 | +1,225 | +825 | context valid input to a group's row enable register |
-| `gbl_cmd_dispatch` | 28,533 | +503 | +996 | slot word to the raw request output |
-| `gbl_regs` | 5,009 | +1,028 | +1,121 | write strobe to a counter |
-| `gbl_scrubber` | 10,546 | +875 | +1,166 | a read in flight to the parity report |
-| `gbl_mem_init` | 8,110 | +1,939 | +1,899 | grant input to a row counter |
+| `gbl_ecmp_select` | 11,892 | +935 | +972 | lookup bucket request register to the bucket table's grant output |
+| `gbl_nexthop` | 7,534 | +1,243 | +967 | context valid input to a group's row enable register |
+| `gbl_cmd_dispatch` | 29,035 | +399 | +820 | the executor's slot word to an engine's maintenance request output |
+| `gbl_regs` | 4,735 | +818 | +1,173 | write address index to a counter |
+| `gbl_scrubber` | 10,799 | +898 | +1,187 | a read in flight to the parity report |
+| `gbl_mem_init` | 8,257 | +1,906 | +1,928 | running flag to the maintenance request output |
 | `gbl_port_arbiter` | 965 | +937 | +897 | lookup request input to the RAM write enable, at the unit top's default of one lane |
-| `gbl_long_prefix` | 86,513 | +169 | +636 | engine's way word to its walk's path register |
-| `gbl_route_unit` | 375,852 | +116 | +271 | an update slot's allocation flag into a node pool's free slot flag |
-| `gbl_group_engine` | 62,178 | +160 | +152 | aging interval input to the aging tick |
+| `gbl_long_prefix` | 86,371 | +123 | +585 | the engine's way word to its walk's path register |
+| `gbl_route_unit` | 375,852 | +116 | +271 | an update slot's allocation flag into the result pool's free slot flag |
+| `gbl_group_engine` | 62,117 | +97 | +68 | activity time input to the bucket pass's state register; by the estimate, the quota map's read select into its above-quota flags |
 
 ## Layout
 
@@ -265,7 +265,7 @@ describes the flow, the port delays and which tree each row was taken on.
 | `gbl_group_engine` | small | 23,646 | 664 | 65 | 1158 | 28 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_trie_walk` | formal | 30,821 | 775 | 59 | 1232 | 28 | 0 | 0 | 0 | 0 / 0 | equivalent |
 | `gbl_route_unit` | formal | 48,560 | 1138 | 40 | 1678 | 23 | 0 | 0 | 0 | 0 / 0 | equivalent |
-| `gbl_trie_stage` | large | failed: step layout failed |
+| `gbl_trie_stage` | large | failed: step layout failed | | | | | | | | | |
 
 | gate-level run | size | test |
 | --- | ---: | --- |
@@ -277,33 +277,42 @@ describes the flow, the port delays and which tree each row was taken on.
 ### Timing and layout
 
 - Both whole tops meet 3.0 ns at the slow corner, but neither meets the aim of
-  150 ps by the layout estimate (`make synth` and `make synth BUILD=small` on
-  0ae05e3). The large top gives +112 ps by ideal-clock timing, from the
-  level-1 bank copier's request register into the level-1 bank's early group
-  write data, and +3 ps by the estimate, from the level-4 bank's read group
-  register through the word's parity into the walk's parity report. The
-  small top gives +304 ps by ideal-clock timing, from the level-2 bank
-  copier's request register into the level-2 bank's early group write data,
-  and +4 ps by the estimate, from the reclaim's free valid register into the
-  level-10 node pool's free slot flag. None of these paths has been worked
-  on. Synthesis draws the netlist anew on any change of the text, and on this
+  150 ps by the layout estimate (Measured results, `make synth` and `make
+  synth BUILD=small` on 0ae05e3). In the large top the estimate's worst path
+  runs from the level-4 bank's read group register through the word's parity
+  into the walk's parity report, and ideal-clock timing's from the level-1
+  bank copier's request register into the level-1 bank's early group write
+  data. In the small top the estimate's worst runs from the reclaim's free
+  valid register into the result pool's free slot flag, and ideal-clock
+  timing's from the level-2 bank copier's request register into the level-2
+  bank's early group write data. None of these paths has been worked on.
+  Synthesis draws the netlist anew on any change of the text, and on this
   design that has moved paths with unchanged logic by up to about 100 ps.
+- Synthesis leaves the pins of 56,809 nets of the large top and 5,590 of the
+  small over their slew limit, and 26 and 19 nets over their load limit.
+  Only a layout's repair would show what buffering them costs, and the whole
+  top has not been laid out.
+- Synthesis warns that three reads can index past the end of their arrays:
+  the route plan's inline remove (a prefix position), and the reclaim's pool
+  pair flag and response select (a pool and a level). Each index stays in
+  range by construction, below 127 positions, the pool count and the level
+  count, but no assertion states it.
 - The node banks below the root are built from the PDK's 256-row macro, eight
   rows a line and five macros a row: 6,400 macros in the large build and
   720 in the small. No bank of full size has been laid out, and the
   halos and pins of that many macros are not counted in any area figure.
   Each group's read and write registers of a line bank and each bank's
-  copier hold whole lines, about 129,000 flops in the large build and 48,000
-  in the small, so the whole top has 1,123,699 synthesized cells (large) and
-  659,369 (small). Each group keeps its own copy of the line write data, so
+  copier hold whole lines, which costs about 129,000 flops in the large build
+  and 48,000 in the small over banks of one row a line. Each group keeps its own copy of the line write data, so
   that no register drives the whole macro field. Taking that data from the
   copier's held request instead would save most of the write half, and is
   not built.
 - The largest trie level stage with its bank, `gbl_trie_stage` at level 4 of
   the large build, does not meet timing after two attempts of `make
-  pnr-rows` with `PNR_UNITS=gbl_trie_stage`. Both were made when the node
-  banks were built of 2,048-row macros, at an earlier depth of 320 macros
-  (2.7 mm²). The level-4 bank now takes 1,960 (49 tile rows of 40) of the 256-row macros.
+  pnr-rows` with `PNR_UNITS=gbl_trie_stage` (recorded in d65de99). Both were
+  made with the bank built of 2,048-row macros, 131,072 rows in 320 macros
+  (2.7 mm²). Built of the 256-row macros, the level-4 bank holds 100,352 rows
+  in 1,960 macros (49 tile rows of 40), and it has not been laid out so.
   The first attempt missed setup at WC by 3,272 ps after the clock tree, from
   the request input to a far group's write-data register, and the second, with
   the group registers loaded in every clock, by 4,250 ps on the same crossing
@@ -311,9 +320,10 @@ describes the flow, the port delays and which tree each row was taken on.
   has no hold, DRC or equivalence figures. The architecture document's
   wrapper section splits these paths, with the fixes not yet built.
 - The small build's trie walk, past the 40,000-cell guide, was laid out once
-  outside `make pnr`, when its node banks were built of 2,048-row macros
-  (50,986 cells and 100 RAM macros then, 725 macros now). It
-  missed setup at WC by 1,052 ps after the clock tree and repair, from the
+  by the flow of `make pnr` run by hand at 40 % core utilization (recorded in
+  f314c34), with its node banks built of 2,048-row macros (50,986 cells and
+  100 RAM macros). Built of the 256-row macros its banks and root table take
+  725 macros, and it has not been laid out so. That layout missed setup at WC by 1,052 ps after the clock tree and repair, from the
   lookup's VRF input to the write data of a level-0 macro. Over its die of
   0.86 mm² the clock tree reached the registers after about 1.0 ns, and hold
   repair at 3,866 endpoints took back setup slack. The run was stopped before
@@ -337,14 +347,14 @@ describes the flow, the port delays and which tree each row was taken on.
   the large build) take their request in the access clock and drive their
   tiles from one point. Asked in the clock of the bucket add, the add and the
   decode of 64 tile rows miss the clock by 211 ps by ideal-clock timing
-  (`make synth-units`), and the latency budget has no clock left for them.
+  (`make synth-units`, recorded in 57559f1), and the latency budget has no clock left for them.
   The group tables, the key unit's seed table and the ternary table also take
   their request in the access clock, but each is one group of at most four
   tile rows.
 - Initialization's grant on a table chosen a clock early depends on the
   lookup's early request in the same clock. In the trie walk no grant output
   is among the 5,000 worst endpoints by ideal-clock timing, the last at
-  +552 ps (`make synth-units`), and in the top that output runs on to the
+  +552 ps (`make synth-units` on 70bd133), and in the top that output runs on to the
   initialization unit's row counters, which are not near the banks.
 - The gate-level run covers one top-level test, `top small
   lookup_one_group` (`make pnr-gate`), on the synthesized netlist without
@@ -399,8 +409,8 @@ describes the flow, the port delays and which tree each row was taken on.
   whole power-of-two block, and each node pool is split into four zones of a
   quarter each, small blocks taken from the low end and large ones from the
   high end, with no merge across a zone bound. A replay of the large load's
-  allocation traces with every node bank cut to 70 % refuses no request under
-  this rule (`make alloc-replay`, the Node allocator section of the
+  allocation trace on node banks of a power of two and on banks one eighth
+  over, each at full size and cut to 70 %, refuses no request under this rule (`make alloc-replay`, the Node allocator section of the
   architecture document). A load of another shape can still fragment a pool,
   and only the generated loads have been measured or replayed.
 - The bank depths of both builds are 1.25 times the use measured at their
@@ -408,12 +418,10 @@ describes the flow, the port delays and which tree each row was taken on.
   RAM tiles (the memory sizing document). This leaves less room for a load of
   another shape than the generated one. The large build has not been run
   under churn at its stated load.
-- The provisioned memory is more than twice the target of 96 bits per IPv4
-  prefix, which the memory in use meets, because the banks also hold the
-  IPv6 table and keep a quarter of headroom. In the large build the banks of
-  levels 1 to 10 and the result memory come to 218.2 bits per IPv4 prefix
-  counted in table words and 224.7 counted in macro bits, and with the root
-  table 219.5 and 226.2. The small build's come to 374.6 and 421.5.
+- The provisioned memory per IPv4 prefix (Measured results, and the memory
+  sizing document with the root table) is more than twice the target of 96
+  bits, which the memory in use meets, because the banks also hold the IPv6
+  table and keep a quarter of headroom.
 - A host route is placed with one move when one will do, and otherwise by a
   random path of at most eight moves, so a /128 can overflow to the ternary
   table while a longer path of moves exists.
@@ -529,7 +537,8 @@ describes the flow, the port delays and which tree each row was taken on.
   7d576dd, passed: 503 passed and none failed, the coverage check included;
   all 28 formal tasks passed; and all 30 mutant rows passed. It took 55.9
   minutes of wall time and 357.3 CPU-minutes by the shell's count, against
-  30 minutes and 110 CPU-minutes. The stages' own counts (tests 298.8, of
+  the project's budget of 30 minutes on 8 cores and 110 CPU-minutes, which
+  keeps a run on two cores within two hours. The stages' own counts (tests 298.8, of
   which builds 123.7 and runs 148.4, formal 25.7 beside them, mutants 55.4,
   lint and elab 3.1) sum higher, and we have not found where the two counts
   differ. The top-level builds with coverage took 1,415 s (small) and
@@ -537,20 +546,21 @@ describes the flow, the port delays and which tree each row was taken on.
   top-level runs spend most of their time evaluating the design a clock at a
   time, mostly on route adds through the command port.
 - To stay nearer the budget, these runs are in `make test-long` only: the
-  formal-size runs of every unit bench; the large-build runs of
+  formal-size runs of the unit benches but `node_alloc formal reserve_mix`;
+  the large-build runs of
   `route_dependent_convert`, `route_dependent_collapse`,
   `route_dependent_flap`, `route_dependent_modify`, `route_dependent_region`,
   `group_scan_stream_other`, `group_remove_keeps` and `group_candidate_hits`
   (their small-build runs stay in CI); the churn run over 3/16 of the small
   build's stated table (CI runs 1/16); and the two reserve sequences, which
   fill the result memory at its shipped depth. `make test-long` is the gate
-  that must pass before a release, and it has not passed. Its last whole
-  run, on 907eb78, before the result memory rows and the node bank lines,
-  passed 96 runs and failed 3. `node_alloc formal random` failed on a fault
-  of its bench, which is fixed, and every run of the allocator's `long.list`
-  passes since. `top large route_delete_full_memory` and `top small
-  route_churn_full` hit the runner's limit of 2,400 s and passed alone in
-  3,745 s and 4,368 s, and the gate now gives each run 10,800 s.
+  that must pass before a release, and it has not passed. It gives each run
+  10,800 s. Its last whole run, on 907eb78, without the result memory rows and
+  the node bank lines, passed 96 runs and failed 3. `node_alloc formal
+  random` failed on a fault of its bench, whose fix in 973f4b5 was run with
+  every run of the allocator's `long.list`, all passing. `top large
+  route_delete_full_memory` and `top small route_churn_full` hit that run's
+  limit of 2,400 s and passed alone with no limit in 3,745 s and 4,368 s.
 - In the second simulator (`make test-sim2`, outside CI) the 199 top-level
   runs of `dv/top/tests*.list` gave 198 passed and 1 failed on commit
   2f58176. The failing run, `small lookup_underlay`, matched the reference
@@ -558,7 +568,8 @@ describes the flow, the port delays and which tree each row was taken on.
   the test requires at least 20. Its list line has no `+SEED`, so its keys
   and downed ports follow the simulator's own random stream, which differs
   from Verilator's (41 backup results there). Its stimulus has not been
-  widened.
+  widened. The lists now hold 215 top-level runs, so 16 of them have
+  not run in the second simulator.
 - Verilator records no hit for a branch of the form `if (...) return ...;`,
   so seven such lines are left out of the coverage figures with that reason.
 - Verilator 5.052 misjudges some assertions on nets declared inside generate
@@ -578,5 +589,6 @@ describes the flow, the port delays and which tree each row was taken on.
 - `gbl_node_alloc_pool` has 808 lines that are neither blank nor comment,
   above the 600-line guide, with its usage counters, request slots, list
   flops and initial block walk already in modules of their own.
-  `gbl_group_bucket` (572), `gbl_group_control` (585) and
-  `gbl_long_prefix_engine` (595) sit just under it.
+  `gbl_route_plan` has 705, and `gbl_group_control` (600),
+  `gbl_group_bucket` (599) and `gbl_long_prefix_engine` (595) sit at the
+  guide.
