@@ -972,12 +972,14 @@ and whose pool usage comes from the bench's allocator model.
        so a stream of deletes from a 64-leaf array spends more bank time
        per update than the rate target allows.
      - medium
-     - Not fixed. The survey is not skipped when it cannot change the copy,
-       and the next walk does not run beside it. The README gives the rate
-       of the random mix with the survey. A removal-heavy stream was not
-       measured.
-     - ``route_engine small rate`` and ``large rate`` (random mix only), not
-       run again for this review
+     - Rate fixed by the node bank lines, which let the survey read its
+       array a line at a time. Deletes that empty one of 64 full nodes, with
+       their re-adds, take 417.3 clocks per update in the route engine's
+       bench and 416.1 (small) and 417.4 (large) at the top under full
+       lookup load, within 666. The survey is still not skipped when it
+       cannot change the copy, and the next walk does not run beside it.
+     - ``route_engine lines_rate_survey`` and ``top route_rate_survey``
+       (both builds)
    * - DR-78
      - A level-boundary prune on a full node bank whose covered word has bad
        parity completes with no space and writes nothing, while the interface

@@ -161,7 +161,7 @@ a die of about 0.4 mm² for 3,300 µm² of cells.
 Units past 40,000 cells are laid out at reduced sizes. The group engine is
 laid out at the small build's, 23,646 cells with 20 RAM macros. The trie walk
 and the route unit stay past 40,000 cells even at the small build's sizes
-(50,986 cells with 100 RAM macros, and 204,822 cells, on an earlier tree), so
+(50,986 cells with 100 RAM macros, and 204,822 cells, recorded in f314c34), so
 they are laid out at the formal build's. There the walk has eight levels of
 stride 2 whose node banks, 8 to 32 rows each, are flops, and the route unit
 has no RAM. On 1328567 they have 30,821 and 48,560 cells. The formal build

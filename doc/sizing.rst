@@ -106,7 +106,7 @@ Bank    Rows     Units    Used, IPv4  Used, all   Churn    Use    Headroom  Macr
 result  6,144    6,144    3,460       3,460       2,598    56 %   1.78      8
 ======  =======  =======  ==========  ==========  =======  =====  ========  ======
 
-Banks 1, 9 and 10 need less than one tile, so most of their headroom is the
+Banks 1, 5, 6, 9 and 10 need less than one tile, so most of their headroom is the
 rounding to a whole tile. The IPv6 routes of this load take no result word, so
 the result memory's use is that of the IPv4 load. The root table needs only 128
 rows, and it still takes five 2,048-row macros.
@@ -118,7 +118,7 @@ rate. Once the spare routes of the generated file run out, the fresh routes
 are loaded routes moved to a nearby VRF, so they share fewer nodes than the
 generated table. The "Churn" column is the largest use read at the end of a
 round. The run on commit 6952776, with banks 3 and 4 set by hand to the depths
-above, which the next commit made the default, refused no add or delete and
+above, which 2e3d61d made the default, refused no add or delete and
 leaked nothing. The churn use sets the
 depths of banks 3 and 4, because depths from their loads alone would leave
 them less than a quarter above it, and bank 3 below it. Every other bank's

@@ -173,15 +173,17 @@ in `tools/`, whose README gives their versions and the step each one runs.
 
 `make formal` runs SymbiYosys on the formal build (16-bit addresses, stride 2,
 16 buckets). Each property is also a concurrent assertion in a checker of
-`rtl/chk/`, so every simulation checks it too. The formal proofs document (`doc/formal.rst`) describes each
+`rtl/chk/`, so every simulation checks it too. The formal proofs document describes each
 harness, what it proves, to which depth, and its run time, and the known issues
 below list what is not proved. Of the commit property, only the trie walk's
 side is proved without a depth limit.
 
 ## Measured results
 
-Each figure names the make target and test that measured it, and the commit
-where it was not measured on the current tree.
+Each figure names the make target and test that measured it. A figure with
+no commit was measured on 0ae05e3, whose RTL and testbench differ from the
+current tree in comments only, and a figure with a commit on that commit's
+tree.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -192,8 +194,8 @@ where it was not measured on the current tree.
 | route update time at the top in one node with a large result array, under full lookup load | at most 666 clocks (500K/s) | 346.4 (small) and 346.3 (large) clocks per update for a /26, /27 and /28 with their 64 host routes, twelve of them deleted and added back; 331.3 (small) and 331.7 (large) for a last-level node holding all 127 of its prefixes under deletes, modifies and adds; lookups at 312.2 M/s meanwhile, every result old or new | `make test` (`top route_rate_dense`, `top route_rate_full_node`, both builds) |
 | route update time at the top when an update copies or surveys a 64-node child array, under full lookup load | at most 666 clocks (500K/s) | 426.2 clocks per update in both builds for adds below one of 64 leaves and their deletes; 416.1 (small) and 417.4 (large) for deletes that empty one of 64 full nodes and their re-adds; with the scrubber reading every 64 clocks, 426.2 and 414.8 (small) and 426.2 and 417.4 (large), though the runs cannot show which table the scrubber read; lookups at 312.2 M/s meanwhile, every result old or new | `make test` (`top route_rate_child_copy`, `top route_rate_survey`, and the same with `_scrub`, both builds) |
 | host routes placed with lookups running | 16K (large), 2K (small) | 16,384 and 2,048, none refused (38b086b) | `make test-long` (`top large long_capacity`), `make test` (`top small long_capacity`) |
-| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +112 ps by ideal-clock timing and +3 ps by the layout estimate, 1,123,699 cells; met, short of the aim (see the known issues) | `make synth` |
-| worst setup slack, whole top with every engine, small build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +304 ps by ideal-clock timing and +4 ps by the layout estimate, 659,369 cells; met, short of the aim by the estimate (see the known issues) | `make synth BUILD=small` |
+| worst setup slack, whole top with every engine, large build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +112 ps by ideal-clock timing and +3 ps by the layout estimate, 1,123,699 cells and 275,161 registers; met, short of the aim (see the known issues) | `make synth` |
+| worst setup slack, whole top with every engine, small build, slow corner | at least 0 at 3.0 ns, aim 150 ps | +304 ps by ideal-clock timing and +4 ps by the layout estimate, 659,369 cells and 162,377 registers; met, short of the aim by the estimate (see the known issues) | `make synth BUILD=small` |
 | worst setup slack of each unit alone, large build, slow corner | at least 0 at 3.0 ns | see the table below | `make synth-units` |
 | unit tops laid out at 333 MHz, setup and hold at WC and BC, routing, router DRC, equivalence | no negative slack, every net routed, no violation, proved | every unit top in the layout table meets every figure, each on the tree that the synthesis and layout document gives; the trie's level-4 stage with its bank does not (see the known issues) | `make pnr`, `make pnr-rows` |
 | small build's synthesized top in one top-level test, from unknown register values | passes, control outputs known | `top small lookup_one_group` passes, control outputs known in every clock out of reset (1328567) | `make pnr-gate` |
@@ -207,7 +209,7 @@ where it was not measured on the current tree.
 | route updates per second at the top under full lookup load, small build | at least 500K | 2.13 M (156.1 clocks per update, 2,000 mixed updates over 5,150 prefixes), lookups at 312.2 M/s meanwhile (daca5cc) | `make test-long` (`top small route_update_rate`) |
 | route updates per second at the top under full lookup load, large build, 12,078 prefixes loaded | at least 500K | 2.31 M (144.2 clocks per update, 3,000 mixed updates), lookups at 312.2 M/s meanwhile (aa8f5de) | `make test-long` (`top large route_update_rate`) |
 | route updates per second under full lookup load, large build, 32,768 prefixes loaded | at least 500K | 4.00 M (83.3 clocks per update, 4,000 mixed updates: 1,664 adds, 1,369 deletes, 967 modifies), lookups at 312.2 M/s meanwhile, all 346,153 results returned and each matching the old or the new state (5ace250) | `make measure` (`top large measure_update_rate`) |
-| route churn at the small build's whole stated table, lookups at full rate | no add or delete refused, nothing leaked | 22,528 loaded, then ten rounds of 5,120 deletes and 5,120 adds with none refused, 9.3 M results checked with no mismatch, every pool's allocated units equal to the units reachable from the root rows (6952776, with the level-3 and level-4 banks set by hand to the current 6,144 and 8,192 rows, which the next commit made the default) | `make test-long` (`top small route_churn_full`) |
+| route churn at the small build's whole stated table, lookups at full rate | no add or delete refused, nothing leaked | 22,528 loaded, then ten rounds of 5,120 deletes and 5,120 adds with none refused, 9.3 M results checked with no mismatch, every pool's allocated units equal to the units reachable from the root rows (6952776, with the level-3 and level-4 banks set by hand to the current 6,144 and 8,192 rows, which 2e3d61d made the default) | `make test-long` (`top small route_churn_full`) |
 | route churn on the large build, shorter run, lookups at full rate | no add or delete refused, nothing leaked | 10,240 routes (8,192 IPv4, 2,048 IPv6) and 512 host routes loaded, then four rounds of 2,560 deletes and 2,560 adds with none refused, 1.78 M results checked with no mismatch, every pool's allocated units equal to the units reachable from the root rows (5ace250, at the current depths) | `make test-long` (`top large route_churn`) |
 
 ### Synthesis timing per unit
@@ -216,7 +218,7 @@ Each unit top is synthesized alone at the slow corner with a 3.0 ns clock
 (`make synth-units`, large build, on 70bd133). The first slack is the
 synthesis tool's estimate of the layout and the second is ideal-clock timing
 of the netlist, and the path is the one with the lower slack. The synthesis
-and layout document (`doc/layout.rst`) gives the constraints.
+and layout document gives the constraints.
 
 | unit | cells | estimate ps | ideal clock ps | worst path |
 | --- | ---: | ---: | ---: | --- |
@@ -242,7 +244,7 @@ OpenROAD-flow-scripts with the ASAP7 platform and its RAM macros, from one
 flow configuration (`pnr/config.mk`) and one constraint file (`pnr/gbl.sdc`),
 at 333 MHz. Units past 40,000 cells are laid out at reduced sizes: the group
 engine at the small build's, and the trie walk and the route unit at the
-formal build's. The synthesis and layout document (`doc/layout.rst`)
+formal build's. The synthesis and layout document
 describes the flow, the port delays and which tree each row was taken on.
 `tools/pnr_table.py` writes the table below from the reports.
 
@@ -289,22 +291,25 @@ describes the flow, the port delays and which tree each row was taken on.
   Synthesis draws the netlist anew on any change of the text, and on this
   design that has moved paths with unchanged logic by up to about 100 ps.
 - Synthesis leaves the pins of 56,809 nets of the large top and 5,590 of the
-  small over their slew limit, and 26 and 19 nets over their load limit.
+  small over their slew limit, and 26 and 19 nets over their load limit
+  (`make synth` and `make synth BUILD=small`).
   Only a layout's repair would show what buffering them costs, and the whole
   top has not been laid out.
-- Synthesis warns that three reads can index past the end of their arrays:
+- Synthesis of both tops warns that three reads can index past the end of
+  their arrays:
   the route plan's inline remove (a prefix position), and the reclaim's pool
   pair flag and response select (a pool and a level). Each index stays in
   range by construction, below 127 positions, the pool count and the level
   count, but no assertion states it.
 - The node banks below the root are built from the PDK's 256-row macro, eight
-  rows a line and five macros a row: 6,400 macros in the large build and
-  720 in the small. No bank of full size has been laid out, and the
-  halos and pins of that many macros are not counted in any area figure.
-  Each group's read and write registers of a line bank and each bank's
-  copier hold whole lines, which costs about 129,000 flops in the large build
-  and 48,000 in the small over banks of one row a line. Each group keeps its own copy of the line write data, so
-  that no register drives the whole macro field. Taking that data from the
+  rows a line and five macros a row (the memory sizing document gives the
+  macro counts). No bank of full size has been laid out, and the halos and
+  pins of that many macros are not counted in any area figure. Each group's
+  read word and write data of a line bank hold a whole line, 102,256 flops
+  more than registers of one row in the large build and 22,400 more in the
+  small (the architecture document's Node bank lines section), and each
+  bank's copier holds a line buffer. Each group keeps its own copy of the
+  line write data, so that no register drives the whole macro field. Taking that data from the
   copier's held request instead would save most of the write half, and is
   not built.
 - The largest trie level stage with its bank, `gbl_trie_stage` at level 4 of
@@ -335,9 +340,9 @@ describes the flow, the port delays and which tree each row was taken on.
   build's. The formal build keeps one result word a row and one node row a
   line, so these layouts do not show the cost of line-wide registers and
   buses.
-- Several unit tops were laid out on earlier trees and not again after the
-  RAM wrapper's and the port arbiter's later changes (the synthesis and
-  layout document gives each row's tree). Among them the large build's
+- Several unit tops were laid out on trees without the RAM wrapper's and the
+  port arbiter's current form (the synthesis and layout document names each
+  row's commit). Among them the large build's
   next-hop table (64 RAM macros) and the host table (small build, 40 RAM
   macros), which meet every figure in the layout table.
 - The layout and synthesis read the RAM macros' only Liberty view, at the
@@ -408,11 +413,14 @@ describes the flow, the port delays and which tree each row was taken on.
 - Blocks of up to 32 units take their exact size, a larger request takes its
   whole power-of-two block, and each node pool is split into four zones of a
   quarter each, small blocks taken from the low end and large ones from the
-  high end, with no merge across a zone bound. A replay of the large load's
-  allocation trace on node banks of a power of two and on banks one eighth
-  over, each at full size and cut to 70 %, refuses no request under this rule (`make alloc-replay`, the Node allocator section of the
-  architecture document). A load of another shape can still fragment a pool,
-  and only the generated loads have been measured or replayed.
+  high end, with no merge across a zone bound. Replays of the large loads'
+  allocation traces under this rule (`make alloc-replay`) refuse no request
+  at the current depths (the memory sizing document), nor on node banks of a
+  power of two and banks one eighth over, each cut to 70 % (recorded in
+  e3f1f74, the Node allocator section of the architecture document). The
+  current depths have not been replayed cut to 70 %. A load of another shape
+  can still fragment a pool, and only the generated loads have been measured
+  or replayed.
 - The bank depths of both builds are 1.25 times the use measured at their
   stated loads, and in the small build also under churn, rounded up to whole
   RAM tiles (the memory sizing document). This leaves less room for a load of
@@ -464,7 +472,7 @@ describes the flow, the port delays and which tree each row was taken on.
   depth, all on the formal build (the formal proofs document). Of the fifth,
   the commit property, it proves the trie walk's side without a depth limit,
   and `make formal-commit` checks the route engine's side to depth 30
-  (2,043 s of wall time on a loaded machine).
+  (2,043 s of wall time on a loaded machine, recorded in 43c9df4).
 - The completion bound is proved for the commands that the dispatcher
   executes itself, and for every long-prefix command on the long-prefix
   engine alone, from its accept to its completion. The dispatcher's clocks
@@ -478,7 +486,7 @@ describes the flow, the port delays and which tree each row was taken on.
 - Route add, delete, modify and prune have no proved bound. Their bounds in
   the interface specification are sums of accesses taken from the RTL, and
   the route engine's harness with a model allocator (`make
-  formal-route-bound`, outside CI) did not finish: PDR ran for 47 minutes
+  formal-route-bound`, outside CI) did not finish: PDR ran for 47 minutes (recorded in 1a6aff2)
   without an answer, and k-induction with no helper assertions fails its
   step from a state that no run reaches. The bounds are checked only in
   simulation, by `gbl_route_bound_chk`, and they also rest on an allocator
@@ -506,9 +514,10 @@ describes the flow, the port delays and which tree each row was taken on.
   the same units (steps 35 and 37). The drain is the limbo FIFO's rule
   written into the harness, so the FIFO itself is checked only in simulation
   by the allocator's bound checkers. The property has no proof without a
-  depth limit: k-induction to depth 20 on the result pool ends undecided,
-  its induction step starting from free lists that no run builds, and PDR on
-  the result pool did not close in 25 minutes.
+  depth limit. In runs by hand recorded in a44027d, k-induction to depth 20 on
+  the result pool ended undecided, its induction step starting from free
+  lists that no run builds, and PDR on the result pool did not close in 25
+  minutes.
 - The property that a lookup across a commit sees the old or the new longest
   match is not proved whole. A walk across one commit write returns the walk
   before or after it, without a depth limit. The route engine's check
@@ -517,7 +526,7 @@ describes the flow, the port delays and which tree each row was taken on.
   command and a leaf reconversion's or a delete's second commit, is checked
   in simulation only (`a_commit_drained`), and a prune's reclaim is not
   reached. The route commit harness's add task, bounded at depth 66 and run
-  by hand, did not finish (stopped after step 55 at 29 minutes), so it is
+  by hand, did not finish (stopped after step 55 at 29 minutes, recorded in c7705ed), so it is
   not a pass. In simulation `gbl_route_commit_chk` checks the whole property
   on every lookup of every top-level test.
 - The formal build keeps array leaves only, one row a line, and node records
@@ -551,7 +560,7 @@ describes the flow, the port delays and which tree each row was taken on.
   `route_dependent_convert`, `route_dependent_collapse`,
   `route_dependent_flap`, `route_dependent_modify`, `route_dependent_region`,
   `group_scan_stream_other`, `group_remove_keeps` and `group_candidate_hits`
-  (their small-build runs stay in CI); the churn run over 3/16 of the small
+  (their small-build runs stay in CI); the two churn runs over 3/16 of the small
   build's stated table (CI runs 1/16); and the two reserve sequences, which
   fill the result memory at its shipped depth. `make test-long` is the gate
   that must pass before a release, and it has not passed. It gives each run
@@ -568,8 +577,8 @@ describes the flow, the port delays and which tree each row was taken on.
   the test requires at least 20. Its list line has no `+SEED`, so its keys
   and downed ports follow the simulator's own random stream, which differs
   from Verilator's (41 backup results there). Its stimulus has not been
-  widened. The lists now hold 215 top-level runs, so 16 of them have
-  not run in the second simulator.
+  widened. The 16 top-level runs added to the lists after 2f58176 have not
+  run in the second simulator.
 - Verilator records no hit for a branch of the form `if (...) return ...;`,
   so seven such lines are left out of the coverage figures with that reason.
 - Verilator 5.052 misjudges some assertions on nets declared inside generate
@@ -577,7 +586,7 @@ describes the flow, the port delays and which tree each row was taken on.
 - One mutant is waived with its reason in `dv/mutants/waivers.tsv`. Row 9
   changes only a value that the read pointer never selects. Its proof (`make
   mutant-proofs`, Yosys's equiv passes matching both netlists signal by
-  signal) closed in 1,943 s on a loaded machine, too long for the
+  signal) closed in 1,943 s on a loaded machine (recorded in 38b086b), too long for the
   per-landing run, so CI keeps the waiver. Rows 7, 23 and 27 are proved
   equivalent on the small build in every mutation run, row 7 by the equiv
   passes and rows 23 and 27 by eqy. Row 27 changes the reset value of a
