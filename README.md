@@ -173,9 +173,9 @@ in `tools/`, whose README gives their versions and the step each one runs.
 
 `make formal` runs SymbiYosys on the formal build (16-bit addresses, stride 2,
 16 buckets). Each property is also a concurrent assertion in a checker of
-`rtl/chk/`, so every simulation checks it too. The formal proofs document describes each
-harness, what it proves, to which depth, and its run time, and the known issues
-below list what is not proved. Of the commit property, only the trie walk's
+`rtl/chk/`, so every simulation checks it too. The formal proofs document
+describes each harness, what it proves, to which depth, and its run time, and
+the known issues below list what is not proved. Of the commit property, only the trie walk's
 side is proved without a depth limit.
 
 ## Measured results
@@ -307,11 +307,11 @@ describes the flow, the port delays and which tree each row was taken on.
   pins of that many macros are not counted in any area figure. Each group's
   read word and write data of a line bank hold a whole line, 102,256 flops
   more than registers of one row in the large build and 22,400 more in the
-  small (the architecture document's Node bank lines section), and each
-  bank's copier holds a line buffer. Each group keeps its own copy of the
-  line write data, so that no register drives the whole macro field. Taking that data from the
-  copier's held request instead would save most of the write half, and is
-  not built.
+  small (the architecture document's Node bank lines section), and each bank's
+  copier holds a line buffer. Each group keeps its own copy of the line write
+  data, so that no register drives the whole macro field. Taking that data
+  from the copier's held request instead would save most of the write half,
+  and is not built.
 - The largest trie level stage with its bank, `gbl_trie_stage` at level 4 of
   the large build, does not meet timing after two attempts of `make
   pnr-rows` with `PNR_UNITS=gbl_trie_stage` (recorded in d65de99). Both were
@@ -328,11 +328,11 @@ describes the flow, the port delays and which tree each row was taken on.
   by the flow of `make pnr` run by hand at 40 % core utilization (recorded in
   f314c34), with its node banks built of 2,048-row macros (50,986 cells and
   100 RAM macros). Built of the 256-row macros its banks and root table take
-  725 macros, and it has not been laid out so. That layout missed setup at WC by 1,052 ps after the clock tree and repair, from the
-  lookup's VRF input to the write data of a level-0 macro. Over its die of
-  0.86 mm² the clock tree reached the registers after about 1.0 ns, and hold
-  repair at 3,866 endpoints took back setup slack. The run was stopped before
-  routing.
+  725 macros, and it has not been laid out so. That layout missed setup at WC
+  by 1,052 ps after the clock tree and repair, from the lookup's VRF input to
+  the write data of a level-0 macro. Over its die of 0.86 mm² the clock tree
+  reached the registers after about 1.0 ns, and hold repair at 3,866 endpoints
+  took back setup slack. The run was stopped before routing.
 - The trie walk and the route unit are laid out only at the formal build's
   sizes and the group engine only at the small build's. The whole top has
   not been laid out, nor any unit at the large build's sizes where it holds
@@ -348,19 +348,19 @@ describes the flow, the port delays and which tree each row was taken on.
 - The layout and synthesis read the RAM macros' only Liberty view, at the
   typical corner, for the slow and the fast corner, so macro timing is not
   at the slow corner.
-- The ECMP selector's bucket and activity tables (128 and 64 RAM macros in
-  the large build) take their request in the access clock and drive their
-  tiles from one point. Asked in the clock of the bucket add, the add and the
-  decode of 64 tile rows miss the clock by 211 ps by ideal-clock timing
-  (`make synth-units`, recorded in 57559f1), and the latency budget has no clock left for them.
-  The group tables, the key unit's seed table and the ternary table also take
-  their request in the access clock, but each is one group of at most four
-  tile rows.
+- The ECMP selector's bucket and activity tables (128 and 64 RAM macros in the
+  large build) take their request in the access clock and drive their tiles
+  from one point. Asked in the clock of the bucket add, the add and the decode
+  of 64 tile rows miss the clock by 211 ps by ideal-clock timing (`make
+  synth-units`, recorded in 57559f1), and the latency budget has no clock left
+  for them. The group tables, the key unit's seed table and the ternary table
+  also take their request in the access clock, but each is one group of at
+  most four tile rows.
 - Initialization's grant on a table chosen a clock early depends on the
   lookup's early request in the same clock. In the trie walk no grant output
-  is among the 5,000 worst endpoints by ideal-clock timing, the last at
-  +552 ps (`make synth-units` on 70bd133), and in the top that output runs on to the
-  initialization unit's row counters, which are not near the banks.
+  is among the 5,000 worst endpoints by ideal-clock timing, the last at +552
+  ps (`make synth-units` on 70bd133), and in the top that output runs on to
+  the initialization unit's row counters, which are not near the banks.
 - The gate-level run covers one top-level test, `top small
   lookup_one_group` (`make pnr-gate`), on the synthesized netlist without
   wire delays.
@@ -484,14 +484,14 @@ describes the flow, the port delays and which tree each row was taken on.
   command's scan, so the long-prefix bounds are loose by up to about 45
   clocks a ternary entry (1,440 clocks in the large and small builds).
 - Route add, delete, modify and prune have no proved bound. Their bounds in
-  the interface specification are sums of accesses taken from the RTL, and
-  the route engine's harness with a model allocator (`make
-  formal-route-bound`, outside CI) did not finish: PDR ran for 47 minutes (recorded in 1a6aff2)
-  without an answer, and k-induction with no helper assertions fails its
-  step from a state that no run reaches. The bounds are checked only in
-  simulation, by `gbl_route_bound_chk`, and they also rest on an allocator
-  answer time and on the route unit's share passing at most two allocator
-  accesses ahead, which no proof covers.
+  the interface specification are sums of accesses taken from the RTL, and the
+  route engine's harness with a model allocator (`make formal-route-bound`,
+  outside CI) did not finish: PDR ran for 47 minutes (recorded in 1a6aff2)
+  without an answer, and k-induction with no helper assertions fails its step
+  from a state that no run reaches. The bounds are checked only in simulation,
+  by `gbl_route_bound_chk`, and they also rest on an allocator answer time and
+  on the route unit's share passing at most two allocator accesses ahead,
+  which no proof covers.
 - The group commands' bounds are proved on the group engine alone, with the
   limits that the formal proofs document lists, and the specification's
   member remove bound is measured in simulation only (`top
@@ -520,13 +520,13 @@ describes the flow, the port delays and which tree each row was taken on.
   minutes.
 - The property that a lookup across a commit sees the old or the new longest
   match is not proved whole. A walk across one commit write returns the walk
-  before or after it, without a depth limit. The route engine's check
-  reaches only the first command after reset in its 30 clocks and no second
-  commit, so the rule that commits come a drain apart, and with it a second
-  command and a leaf reconversion's or a delete's second commit, is checked
-  in simulation only (`a_commit_drained`), and a prune's reclaim is not
-  reached. The route commit harness's add task, bounded at depth 66 and run
-  by hand, did not finish (stopped after step 55 at 29 minutes, recorded in c7705ed), so it is
+  before or after it, without a depth limit. The route engine's check reaches
+  only the first command after reset in its 30 clocks and no second commit, so
+  the rule that commits come a drain apart, and with it a second command and a
+  leaf reconversion's or a delete's second commit, is checked in simulation
+  only (`a_commit_drained`), and a prune's reclaim is not reached. The route
+  commit harness's add task, bounded at depth 66 and run by hand, did not
+  finish (stopped after step 55 at 29 minutes, recorded in c7705ed), so it is
   not a pass. In simulation `gbl_route_commit_chk` checks the whole property
   on every lookup of every top-level test.
 - The formal build keeps array leaves only, one row a line, and node records
@@ -545,15 +545,15 @@ describes the flow, the port delays and which tree each row was taken on.
   clone with an empty HOME on 8 cores with nothing else running, on commit
   7d576dd, passed: 503 passed and none failed, the coverage check included;
   all 28 formal tasks passed; and all 30 mutant rows passed. It took 55.9
-  minutes of wall time and 357.3 CPU-minutes by the shell's count, against
-  the project's budget of 30 minutes on 8 cores and 110 CPU-minutes, which
-  keeps a run on two cores within two hours. The stages' own counts (tests 298.8, of
+  minutes of wall time and 357.3 CPU-minutes by the shell's count, against the
+  project's budget of 30 minutes on 8 cores and 110 CPU-minutes, which keeps a
+  run on two cores within two hours. The stages' own counts (tests 298.8, of
   which builds 123.7 and runs 148.4, formal 25.7 beside them, mutants 55.4,
   lint and elab 3.1) sum higher, and we have not found where the two counts
-  differ. The top-level builds with coverage took 1,415 s (small) and
-  1,450 s (large) of wall time, so the test stage waits on them. Profiles of
-  top-level runs spend most of their time evaluating the design a clock at a
-  time, mostly on route adds through the command port.
+  differ. The top-level builds with coverage took 1,415 s (small) and 1,450 s
+  (large) of wall time, so the test stage waits on them. Profiles of top-level
+  runs spend most of their time evaluating the design a clock at a time,
+  mostly on route adds through the command port.
 - To stay nearer the budget, these runs are in `make test-long` only: the
   formal-size runs of the unit benches but `node_alloc formal reserve_mix`;
   the large-build runs of
@@ -586,15 +586,14 @@ describes the flow, the port delays and which tree each row was taken on.
 - One mutant is waived with its reason in `dv/mutants/waivers.tsv`. Row 9
   changes only a value that the read pointer never selects. Its proof (`make
   mutant-proofs`, Yosys's equiv passes matching both netlists signal by
-  signal) closed in 1,943 s on a loaded machine (recorded in 38b086b), too long for the
-  per-landing run, so CI keeps the waiver. Rows 7, 23 and 27 are proved
-  equivalent on the small build in every mutation run, row 7 by the equiv
-  passes and rows 23 and 27 by eqy. Row 27 changes the reset value of a
-  register that every region check loads before reading it. Its proof
-  leaves the region unit's state machine unmatched, so that PDR finds the
-  invariant from the reset state, and replaces the record RAM by one whose
-  read data is an input shared by both designs while every RAM input is
-  proved equal.
+  signal) closed in 1,943 s on a loaded machine (recorded in 38b086b), too
+  long for the per-landing run, so CI keeps the waiver. Rows 7, 23 and 27 are
+  proved equivalent on the small build in every mutation run, row 7 by the
+  equiv passes and rows 23 and 27 by eqy. Row 27 changes the reset value of a
+  register that every region check loads before reading it. Its proof leaves
+  the region unit's state machine unmatched, so that PDR finds the invariant
+  from the reset state, and replaces the record RAM by one whose read data is
+  an input shared by both designs while every RAM input is proved equal.
 - `gbl_node_alloc_pool` has 808 lines that are neither blank nor comment,
   above the 600-line guide, with its usage counters, request slots, list
   flops and initial block walk already in modules of their own.
