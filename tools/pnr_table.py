@@ -150,10 +150,11 @@ def main():
     )
     args = parser.parse_args()
 
+    columns = ["unit", "build", "synthesized cells", "setup WC ps", "hold WC ps", "setup BC ps",
+               "hold BC ps", "router DRC", "opens", "antennas", "slew / load limits", "equivalence"]
     lines = [
-        "| unit | build | synthesized cells | setup WC ps | hold WC ps | setup BC ps | hold BC ps "
-        "| router DRC | opens | antennas | slew / load limits | equivalence |",
-        "| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |",
+        "| " + " | ".join(columns) + " |",
+        "| --- | --- | " + "---: | " * (len(columns) - 3) + "--- |",
     ]
     failures = []
     for entry in args.units:
@@ -165,8 +166,8 @@ def main():
             if not met:
                 failures.append(f"{unit}: a figure is missed")
         except (ReportError, ValueError, json.JSONDecodeError) as error:
-            # A failed unit keeps the table's twelve columns
-            lines.append(f"| `{unit}` | {build} | failed: {error} |" + " |" * 9)
+            # A failed unit keeps every column of the table
+            lines.append(f"| `{unit}` | {build} | failed: {error} |" + " |" * (len(columns) - 3))
             failures.append(f"{unit}: {error}")
     if args.gate:
         lines.append("")
