@@ -1398,15 +1398,10 @@ The node bank and result memory depths of the large and small builds are set
 from random-order loads of their stated tables (``top large measure_bits``,
 ``top large measure_capacity``, ``top small measure_bits`` and ``top small
 measure_capacity`` in ``make measure``), and the small build's also from its
-use under churn (``top small route_churn_full`` in ``make test-long``). Each
-depth is at least 1.25 times the largest use measured for its bank. A node
-bank is rounded up to whole tiles of 2,048 rows (256 lines of eight rows), and
-a bank that needs less than one tile takes a whole one, because its 40 macros
-hold 256 lines in any case. The result memory is rounded up to a multiple of
-2,048 words. The quarter covers the copies that copy-on-write holds while a
-command runs, the split blocks that a random load order leaves behind and the
-reserve. The depths, the measured use of every bank of both builds, the macro
-counts and the provisioned bits per prefix are in the memory sizing document.
+use under churn (``top small route_churn_full`` in ``make test-long``), with a
+quarter of headroom, in whole RAM tiles. The memory sizing document gives the
+rule, the depths, the measured use of every bank of both builds, the macro
+counts and the provisioned bits per prefix.
 
 Level 0 is the root table, one row for each VRF and family. The wider result
 pointer of the small build (16 bits) makes its node row 160 bits, so the child
